@@ -1,0 +1,814 @@
+Bodmin-HT interface specification
+=================================
+
+Bodmin-HT finds tracks in tracker stubs with a Hough transform. Every 36 cycles
+it takes one event of up to 288 stubs from 18 input links, finds track
+candidates in eight sectors, fits them, and sends up to 128 tracks on four
+output links. Nothing inside the block waits on data, so every event leaves a
+fixed number of cycles after it arrives.
+
+This document defines everything that can be seen at the ports and registers.
+All numbers are for the default build parameters in ``bht_pkg``. The unit
+documents describe how the RTL reaches this behaviour.
+
+Conventions
+-----------
+
+A cycle is one period of ``clk``. A signal "at cycle t" is sampled at the rising
+edge that ends cycle t. Fixed-point values are two's complement where marked
+signed. ``a >>> n`` is an arithmetic shift right, which rounds towards minus
+infinity, and ``a >> n`` is a logical shift of an unsigned value. ``sat_n(x)``
+clamps x to the range of an n-bit signed number. Multiplications and sums are
+exact, with no intermediate truncation, unless a width is given.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 80 MHz
+   * - ``rst_ni``
+     - in
+     - 1
+     - Asynchronous reset, active low
+   * - ``rx_valid_i``
+     - in
+     - 18
+     - Input link word valid, one bit per link
+   * - ``rx_ctrl_i``
+     - in
+     - 18
+     - Input link word is a control word (header or trailer)
+   * - ``rx_data_i``
+     - in
+     - 18 x 64
+     - Input link word
+   * - ``tx_valid_o``
+     - out
+     - 4
+     - Output link word valid
+   * - ``tx_ctrl_o``
+     - out
+     - 4
+     - Output link word is a control word
+   * - ``tx_data_o``
+     - out
+     - 4 x 64
+     - Output link word
+   * - ``PSEL``, ``PENABLE``, ``PWRITE``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``PADDR``
+     - in
+     - 16
+     - APB4 byte address, bits 1:0 ignored
+   * - ``PWDATA``, ``PSTRB``, ``PPROT``
+     - in
+     - 32, 4, 3
+     - APB4 write data, strobes, protection (ignored)
+   * - ``PREADY``, ``PRDATA``, ``PSLVERR``
+     - out
+     - 1, 32, 1
+     - APB4 response
+
+The input and output links have no backpressure. An input link delivers at most
+one word every other cycle. A valid word on the cycle right after another valid
+word of the same link is ignored.
+
+Reset
+~~~~~
+
+``rst_ni`` is synchronized inside the block. The block is in reset while
+``rst_ni`` is low and for the first two rising edges after it rises, so the
+first cycle out of reset is the third cycle with ``rst_ni`` high. In reset:
+
+* ``tx_valid_o`` is low and ``tx_ctrl_o`` and ``tx_data_o`` are zero. Low
+  ``rst_ni`` clears them asynchronously, so an output frame stops in the cycle
+  the reset arrives.
+* ``PREADY`` is low, so no APB transfer completes. An access that is pending
+  when reset ends completes in the first cycle out of reset.
+* Input link words are ignored.
+* Every event in flight is dropped. The timer is unlocked, all registers
+  return to their reset values and every counter is zero.
+
+An APB access in the first cycle out of reset completes normally. A header
+word in that cycle, or in the next D cycles (D, the skew budget, is 8), is not
+used for locking (see the event timer).
+
+Input links
+-----------
+
+Each link carries one frame per event: a header, 16 stub words and a trailer,
+18 words in 36 cycles. Words are sent on every other cycle.
+
+.. list-table:: Header word (ctrl = 1)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 63:60
+     - Kind, ``0xA``
+   * - 59:53
+     - Reserved
+   * - 52:48
+     - Link ID, must equal the link's index 0 to 17
+   * - 47:16
+     - Reserved
+   * - 15:0
+     - Event ID
+
+.. list-table:: Stub word (ctrl = 0)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 63
+     - Valid. A word with valid low is a null stub that fills an unused slot.
+   * - 62:56
+     - Module ID, local to the link
+   * - 55:46
+     - Strip, unsigned
+   * - 45:41
+     - Column, unsigned
+   * - 40:36
+     - Bend, signed, in half strips
+   * - 35:0
+     - Reserved
+
+.. list-table:: Trailer word (ctrl = 1)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 63:60
+     - Kind, ``0xC``
+   * - 59:32
+     - Reserved
+   * - 31:0
+     - CRC-32 of the header and the 16 stub words
+
+Reserved bits are ignored but covered by the CRC. A control word of any other
+kind is neither a header nor a trailer.
+
+CRC
+~~~
+
+Both directions use the same CRC-32: generator polynomial ``0x04C11DB7``,
+initial value ``0xFFFFFFFF``, no reflection and no final inversion. Each 64-bit
+word enters most significant bit first. The ctrl bit is not covered. For the
+nine bytes ``"123456789"`` this CRC gives ``0x0376E6E7``.
+
+Event timer
+-----------
+
+An event timer defines the period starts. Before it locks, no event is
+processed and the output links are idle.
+
+Lock
+~~~~
+
+Let t_ready be the first cycle out of reset (or after a re-lock request) plus
+D. For every cycle c at or after t_ready in which a header arrives on an
+enabled link, let W(c) be the number of distinct enabled links whose headers
+arrive in cycles c to c + D. The timer locks to the first cycle c that meets
+all of these:
+
+1. a header of an enabled link arrives at c, and c >= t_ready,
+2. 2 W(c) is greater than the number of enabled links,
+3. W(c) > W(c') for every cycle c' in c - D to c - 1 that also arrives with a
+   header and is at or after t_ready,
+4. W(c) >= W(c') for every cycle c' in c + 1 to c + D that arrives with a
+   header.
+
+The decision is made at cycle c + 2D. The period starts are then c + 36k for
+k >= 1, so the first event processed is the one whose headers arrive from
+c + 36. The headers at c itself are not processed. The lock counter counts
+each lock.
+
+While the timer is unlocked, a configuration commit applies at once (see
+Configuration), so software can mask links that keep the timer from locking.
+A re-lock request (``CTRL.RELOCK``) unlocks the timer at once. Every event in
+flight is then dropped as in a reset, and output frames stop in the next
+cycle. Registers, tables and counters keep their values.
+
+Period, header window and read times
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each period start T0 opens one event. Its header window is T0 to T0 + D.
+Frame word k of a link (header k = 0, stub slots k = 1 to 16, trailer k = 17)
+is read at T0 + D + 2k. A word is present at its read time if it arrived at or
+before that cycle.
+
+Receive rules
+~~~~~~~~~~~~~
+
+Each enabled link is handled by these rules.
+
+1. A link is idle until a header arrives inside a header window. Words that
+   arrive while the link is idle are dropped. A header outside every window is
+   dropped too, and so is a header while the timer is unlocked.
+2. After its header, a frame's word k is the k-th valid word of the link.
+3. For k from 1 to 16, a control word is a framing fault. For k = 17, any word
+   other than a trailer is a framing fault. After a framing fault, or after
+   word 17, the link is idle again. The faulty word is never taken as a new
+   header.
+4. If word k is not present at its read time, that is a timeout at k. The link
+   becomes idle at that read time, so later words of that frame are dropped.
+5. If the header is misaligned (below), the link becomes idle at the header
+   read time and the frame is dropped.
+
+A disabled link is ignored. Its headers count neither for the lock nor for the
+event ID.
+
+Event ID
+~~~~~~~~
+
+The headers of a period are those accepted in its window. Let V be the list of
+their event IDs, counting only headers whose link ID matches their link. If one
+ID occurs in more than half of V, it is the period's event ID. Otherwise the
+event ID is the expected one, which is the previous period's ID plus one,
+modulo 2^16. For the first period after a lock with no such majority, the ID of
+the lowest-numbered link in V is used, or 0 if V is empty. When the event ID
+differs from the expected one (never for the first period after a lock), the
+event is marked resynchronized and the resynchronization counter counts it.
+
+Link status
+~~~~~~~~~~~
+
+Every link gets one status per event, which is the first that applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - Condition
+     - Stubs of that link in the event
+   * - disabled
+     - link masked off in this event's configuration
+     - none, not an error
+   * - missing
+     - no header accepted in the window
+     - none
+   * - misaligned
+     - header link ID differs from the link index, or event ID differs from
+       the period's
+     - none
+   * - timeout
+     - timeout at word k
+     - slots 1 to k - 1
+   * - framing
+     - framing fault at word k
+     - slots 1 to k - 1
+   * - CRC error
+     - trailer CRC differs from the CRC of the header and the 16 stub words
+     - slots 1 to 16
+   * - good
+     - none of the above
+     - slots 1 to 16
+
+Stubs of a link with a CRC error, a timeout or a framing fault are used for
+voting, because the fault is found after they are voted. The associator ignores
+every stub whose link status is not good, so such a frame can add votes but no
+stubs to a track. Each error status (missing, misaligned, timeout, framing, CRC
+error) is counted per link, once per event.
+
+Stub processing
+---------------
+
+This section gives the arithmetic from stub word to track, bit for bit.
+
+Stub order
+~~~~~~~~~~
+
+The 18 links form nine pairs. Link L is member m = L mod 2 of pair p = L div 2.
+Stub slot k of link L is in stub cycle u = 2 (k - 1) + m. Within an event the
+stubs are ordered by stub cycle and then by pair. This intake order decides
+truncation and which stubs the associator keeps. Null stubs, and stubs of links
+whose slot is not used (see Link status), take no place in it.
+
+Geometry lookup
+~~~~~~~~~~~~~~~
+
+Each pair has a table of 256 entries of 64 bits, indexed by ``128 m + module``.
+
+.. list-table:: Table entry
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Format
+   * - 63
+     - Enable
+     - 1 = module in use
+   * - 62:60
+     - Layer
+     - 0 to 6, 7 = not in use
+   * - 59:48
+     - Radius r
+     - unsigned, radius units
+   * - 47:34
+     - Phi origin
+     - unsigned, phi units
+   * - 33:26
+     - Phi pitch
+     - unsigned, phi units per strip with 4 fraction bits
+   * - 25:12
+     - Z origin
+     - signed, radius units
+   * - 11:6
+     - Z pitch
+     - unsigned, radius units per column
+   * - 5:0
+     - Bend scale
+     - signed
+
+A radius unit is 0.5 mm and a phi unit is 2^-14 of the phi range that the block
+covers. These units matter only for the testbench's detector description.
+
+For a stub with strip s, column w and bend b:
+
+* ``phi = (phi_origin + ((s * phi_pitch) >> 4)) mod 2^14``
+* ``z = (z_origin + w * z_pitch)``, kept to 14 bits, two's complement
+* ``e = b * bend_scale``, the q/pt estimate in column-value units with 4 fraction
+  bits
+* ``lo = e - bend_tol + 496`` and ``hi = e + bend_tol + 496``
+* ``col_lo = max((lo + 31) >>> 5, 0)`` and ``col_hi = min(hi >>> 5, 31)``
+
+Column c has the column value 2c - 31, so columns run from -31 to +31 in steps
+of 2. The stub is dropped by the bend filter, and counted, when the entry's
+enable is 0, its layer is 7, or ``col_lo > col_hi``.
+
+Sectors
+~~~~~~~
+
+There are two phi sectors p and four eta sectors e. Sector index is 2e + p. A
+stub with phi, z and r is sent to every sector of the product of these sets:
+
+* phi sector 0 when ``phi < B + Mp``, and phi sector 1 when ``phi >= B - Mp``,
+  where B is ``phi_boundary`` and Mp is ``phi_margin``
+* eta sector e when ``512 z >= (t_e - Me) r`` (always true for e = 0) and
+  ``512 z < (t_{e+1} + Me) r`` (always true for e = 3), where t_1 to t_3 are the
+  signed ``eta_boundary`` fields and Me is ``eta_margin``
+
+With margins below half the narrowest sector, a stub goes to at most four
+sectors. The copy sent to a sector carries the local phi
+``phi_local = phi - phi_origin[p]`` as a 15-bit signed value, together with z,
+r, layer, ``col_lo``, ``col_hi`` and its link number.
+
+Each sector accepts the first 72 copies of an event in intake order. Later
+copies are truncated: they are counted per sector and set the sector's
+truncation flag in the output header. Nothing else can drop a copy.
+
+Hough bins
+~~~~~~~~~~
+
+Each sector has 32 columns c and 32 rows. For a stub with local phi f, radius r
+and the event's field constant K:
+
+* ``P = (K * r) >> 12``
+* ``phi0(c) = 16 f - P (2c - 31)``, a value in 1/16 phi units
+* ``row(c) = (phi0(c) >>> 12) + 16``, valid when it lies in 0 to 31
+* ``residual(c) = (phi0(c) mod 4096) - 2048``
+
+The stub votes in every column c with ``col_lo <= c <= col_hi`` and a valid
+row. A vote ORs the stub's layer bit into the bin's 7-bit mask and adds one to
+its 3-bit count, which saturates at 7. The layer count of a bin is the
+population count of its mask. The same function defines membership in the
+associator.
+
+Peaks
+~~~~~
+
+Bins are compared in this order: rows upwards, and within a row columns from 31
+down to 0. Bin (row r, column c) is a peak when its layer count is at least the
+larger of 1 and ``peak_threshold``, is strictly greater than the layer counts
+of (r - 1, c - 1), (r - 1, c), (r - 1, c + 1) and (r, c + 1), and is at least
+those of (r, c - 1), (r + 1, c - 1), (r + 1, c) and (r + 1, c + 1). Bins outside
+the array count as zero.
+
+No two adjacent bins are both peaks, and every plateau (a connected set of
+equal-count bins above threshold with no higher neighbour) gives at least one
+peak. A plateau gives exactly one peak when each of its bins, except the first
+in comparator order, touches an earlier bin of the plateau. This holds for
+every plateau of one or two bins, for a 2 x 2 square and for the falling
+staircase that one track draws, such as (10,4), (10,5), (9,6), (9,7), whose
+only peak is (9,7). Other shapes can give two peaks. The crossing of two
+tracks, {(10,10), (10,12), (11,11)}, gives the peaks (10,12) and (10,10).
+
+The first 16 peaks in comparator order are the sector's candidates, numbered 0
+to 15. When more peaks are found, the sector's overflow flag is set for the
+event and counted.
+
+Association
+~~~~~~~~~~~
+
+A stub belongs to candidate k when its link status is good, the candidate's
+column c lies in ``col_lo`` to ``col_hi``, ``row(c)`` is valid and equals the
+candidate's row. For each candidate and layer, the first two member stubs in
+intake order are kept, each with ``residual(c)`` and z. The association mask
+holds the layers with at least one kept stub.
+
+Track parameters without the estimator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+This is the arithmetic of the build without the estimator. A candidate whose
+association mask has fewer than ``min_layers`` layers is rejected and counted
+as a fit reject. Otherwise, with candidate row r_b and column c_b in phi sector
+p:
+
+* ``qpt = 8 (2 c_b - 31)``
+* ``phi0 = phi_origin[p] + 256 (r_b - 16) + 128``, a signed 16-bit value
+* i and j are the lowest and highest layers of the association mask, and
+  z_i and z_j the z of the first kept stub of each
+* if i = j, ``tanl = 0`` and ``z0 = sat_11(z_i)``
+* otherwise ``tanl = sat_12(((z_j - z_i) * RECIP[i][j]) >>> 11)`` and
+  ``z0 = sat_11(z_i - ((R_i * tanl) >>> 9))``
+* mask is the association mask, quality is its population count, and count is
+  the bin's count
+
+R_i is the nominal radius of layer i and ``RECIP[i][j] = round(2^20 / (R_j -
+R_i))``, rounding halves up. Both are build constants:
+
+.. list-table:: Nominal layer radii
+   :header-rows: 1
+
+   * - Layer
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+   * - Radius (radius units)
+     - 400
+     - 600
+     - 840
+     - 1120
+     - 1440
+     - 1800
+     - 2160
+
+Track estimator
+~~~~~~~~~~~~~~~
+
+In the default build, each candidate is fitted instead. The inputs are its
+kept stubs, each with residual y and z.
+
+1. First estimate. U is the set of layers with exactly one kept stub and n_U
+   its size. ``m = (sum of y over U) * RC[n_U] >>> 16`` with ``RC[n] =
+   round(65536 / n)`` and ``RC[0] = 0``.
+2. Selection. In each layer the stub with the smaller ``|y - m|`` is kept, the
+   first on a tie. The layer is dropped when that value exceeds
+   ``residual_cut``. F is the set of layers left and n its size.
+3. A candidate with n < 2 or n < ``min_layers`` is rejected and counted as a
+   fit reject.
+4. Over F, with the nominal radii R: ``S1 = sum R``, ``S2 = sum R^2``,
+   ``Sy = sum y``, ``Sry = sum R y``, ``Sz = sum z``, ``Srz = sum R z``,
+   and ``DR[F] = round(2^40 / (n S2 - S1^2))``, a constant table indexed by F.
+5. ``a = ((S2 Sy - S1 Sry) * DR[F]) >>> 40`` and
+   ``b = ((n Sry - S1 Sy) * DR[F]) >>> 30``.
+6. ``z0 = sat_11(((S2 Sz - S1 Srz) * DR[F]) >>> 40)`` and
+   ``tanl = sat_12(((n Srz - S1 Sz) * DR[F]) >>> 31)``.
+7. ``chi2 = min(4095, (sum over F of (y - a - ((b R) >>> 10))^2) >> 8)``.
+   A candidate with ``chi2 > chi2_cut`` is rejected and counted as a fit
+   reject.
+8. ``qpt = sat_9(8 (2 c_b - 31) + ((b * qpt_gain) >>> 19))`` and
+   ``phi0 = phi_origin[p] + 256 (r_b - 16) + ((2048 + a) >>> 4)``.
+9. quality is n less one when ``chi2 > chi2_cut >> 2`` and less one more when
+   ``chi2 > chi2_cut >> 1``, but never below 0. mask is F and count is the
+   bin's count.
+
+``qpt_gain`` should be set to ``round(2^24 / K)``.
+
+Ownership
+~~~~~~~~~
+
+A track from sector 2e + p is kept when its phi0 (signed, before wrapping)
+lies in its own phi sector, ``phi0 < phi_boundary`` for p = 0 and
+``phi0 >= phi_boundary`` for p = 1, and its tanl lies in its own eta sector,
+``tanl < t_1`` for e = 0, ``t_e <= tanl < t_{e+1}`` for e = 1 and 2, and
+``tanl >= t_3`` for e = 3. Other tracks are dropped and counted as ownership
+drops. The outer phi edges of the block are not checked.
+
+Ranking
+~~~~~~~
+
+Each kept track has the address 16 s + k, from its sector s and candidate k.
+Its rank is the number of kept tracks of higher quality plus the number of kept
+tracks of equal quality at a lower address. Rank r is sent on output link
+``r mod 4`` in track slot ``r div 4``.
+
+Vertex
+~~~~~~
+
+In builds with the vertex histogrammer, every kept track adds the weight
+``vertex_weight[min(31, |qpt| >> 3)]`` to bin ``(z0 + 1024) >> 3`` of a
+256-bin histogram. Each bin saturates at 65535. The window sum of bin b is the
+sum of bins b - 1, b and b + 1, with bins outside the range counting as zero.
+The vertex bin is the b with the largest window sum, the lowest b on a tie.
+The event is tagged when at least one track is kept. A track is primary when
+its own bin lies within ``vertex_window`` bins of the vertex bin. Without the
+histogrammer the event is untagged and every vertex flag is 0.
+
+Output links
+------------
+
+Each output link sends one frame per event: a header, 32 track slots and a
+trailer on 34 consecutive cycles, then two idle cycles. All four links send in
+the same cycles. An event with no tracks still sends its frames. The frames of
+event T0 end with the trailer at cycle T0 + L.
+
+.. list-table:: Output header word (ctrl = 1)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 63:60
+     - Kind, ``0xA``
+   * - 59:44
+     - Event ID
+   * - 43
+     - Vertex tagged
+   * - 42:35
+     - Vertex bin, 0 when untagged
+   * - 34:27
+     - Overflow flag per sector
+   * - 26:19
+     - Truncation flag per sector
+   * - 18
+     - Resynchronized
+   * - 17:0
+     - Link error per link, set when the status is neither good nor disabled
+
+.. list-table:: Track word (ctrl = 0)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Format
+   * - 63
+     - Valid
+     - 0 in an empty slot, whose word is all zero
+   * - 62:54
+     - q/pt
+     - signed, 1/8 column-value units
+   * - 53:40
+     - phi0
+     - phi units, ``phi0 mod 2^14``
+   * - 39:28
+     - tan lambda
+     - signed, 9 fraction bits
+   * - 27:17
+     - z0
+     - signed, radius units
+   * - 16:10
+     - Layer mask
+     -
+   * - 9:7
+     - Quality
+     -
+   * - 6
+     - Vertex flag
+     - 1 = primary
+   * - 5:3
+     - Sector
+     -
+   * - 2:0
+     - Bin count
+     - the peak bin's stub count
+
+.. list-table:: Output trailer word (ctrl = 1)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 63:60
+     - Kind, ``0xC``
+   * - 59:48
+     - Reserved, 0
+   * - 47:40
+     - Tracks in the event, all links
+   * - 39:38
+     - Reserved, 0
+   * - 37:32
+     - Tracks on this link
+   * - 31:0
+     - CRC-32 of the header and the 32 track slots
+
+Latency
+~~~~~~~
+
+The latency L runs from the period start T0 to the cycle of the trailer. It is
+the same for every event of a build, whatever its occupancy, truncation or link
+errors.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - L (cycles)
+   * - with the estimator
+     - 311
+   * - without the estimator
+     - 295
+
+Both are within the required 320 cycles. The budget, stage by stage, is in the
+architecture document.
+
+Registers
+---------
+
+All registers are 32 bits wide. Reserved bits read as zero and ignore writes.
+
+Access rules
+~~~~~~~~~~~~
+
+* An access to a register completes in its first access cycle.
+* A table access waits, with ``PREADY`` low, for a free table cycle (below),
+  at most one period.
+* ``PSLVERR`` is set, and the access has no effect, for an unmapped address,
+  a write to a read-only register, and a write whose ``PSTRB`` is not
+  ``0b1111``. A failed read returns zero.
+* ``PPROT`` is ignored.
+
+Register map
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Fields
+   * - 0x0000
+     - ID
+     - RO
+     - ``0x42485401``
+   * - 0x0004
+     - BUILD
+     - RO
+     - 0: estimator present, 1: vertex histogrammer present, 15:8: D,
+       31:16: L
+   * - 0x0008
+     - CTRL
+     - WO, reads 0
+     - 0: COMMIT, 1: RELOCK, 2: CLEAR_COUNTERS. Writing 1 starts the action.
+   * - 0x000C
+     - STATUS
+     - RO
+     - 0: LOCKED, 1: COMMIT_PENDING, 31:16: event ID of the last event
+   * - 0x0100 to 0x013C
+     - staging set
+     - RW
+     - see Configuration
+   * - 0x0200 to 0x023C
+     - active set
+     - RO
+     - the committed values, same layout
+   * - 0x0400 + 32 L + 4 k
+     - link error counters
+     - RO
+     - link L, k = 0 missing, 1 misaligned, 2 timeout, 3 framing, 4 CRC error
+   * - 0x0800 + 4 s
+     - truncation counters
+     - RO
+     - truncated copies of sector s
+   * - 0x0820 + 4 s
+     - overflow counters
+     - RO
+     - events with a peak overflow in sector s
+   * - 0x0840
+     - bend-filter drops
+     - RO
+     - stubs
+   * - 0x0844
+     - fit rejects
+     - RO
+     - candidates
+   * - 0x0848
+     - ownership drops
+     - RO
+     - tracks
+   * - 0x084C
+     - events
+     - RO
+     - events processed
+   * - 0x0850
+     - resynchronizations
+     - RO
+     - events
+   * - 0x0854
+     - locks
+     - RO
+     - locks of the event timer
+   * - 0x4000 + 0x800 p + 8 i
+     - geometry table, low word
+     - RW
+     - bits 31:0 of entry i of pair p, p = 0 to 8
+   * - 0x4004 + 0x800 p + 8 i
+     - geometry table, high word
+     - RW
+     - bits 63:32 of entry i of pair p
+
+Counters are 16 bits wide, saturate at 65535 and read in bits 15:0.
+
+Configuration
+~~~~~~~~~~~~~
+
+.. list-table:: Staging set
+   :header-rows: 1
+
+   * - Offset
+     - Fields
+     - Reset
+   * - 0x00
+     - 17:0 ``link_enable``
+     - all ones
+   * - 0x04
+     - 15:0 ``K``, 23:16 ``bend_tol``, 26:24 ``peak_threshold``,
+       30:28 ``min_layers``
+     - 7000, 32, 5, 4
+   * - 0x08
+     - 13:0 ``phi_boundary``, 27:16 ``phi_margin``
+     - 8192, 512
+   * - 0x0C
+     - 13:0 ``phi_origin[0]``, 29:16 ``phi_origin[1]``
+     - 4096, 12288
+   * - 0x10
+     - 11:0 ``eta_boundary`` t_1, 27:16 t_2 (signed, 9 fraction bits)
+     - -512, 0
+   * - 0x14
+     - 11:0 t_3, 27:16 ``eta_margin`` (unsigned, 9 fraction bits)
+     - 512, 64
+   * - 0x18
+     - 11:0 ``residual_cut``, 27:16 ``chi2_cut``
+     - 1024, 4095
+   * - 0x1C
+     - 15:0 ``qpt_gain``, 23:16 ``vertex_window``
+     - 2397, 4
+   * - 0x20 to 0x3C
+     - ``vertex_weight[4j + n]`` in bits 8n + 7:8n of word j
+     - 32 - index
+
+Software writes the staging set and then writes ``CTRL.COMMIT``. While the
+timer is locked, the commit is pending until the next period start and the
+event of that period, and every later one, is processed with the staging values
+as they are at that period start. A commit whose access completes at cycle c
+therefore applies to the events with T0 > c, and a staging write completing at
+cycle c is included when c < T0. Every event is processed with one set from
+start to end, however often commits arrive, even in consecutive periods.
+While the timer is unlocked, a commit copies the staging set to the active set
+at once.
+
+Geometry table access
+~~~~~~~~~~~~~~~~~~~~~
+
+A pair's table is busy in the 32 stub cycles of each event and free in the
+four cycles between events and whenever the timer is unlocked. A low-word
+write only stores the word in a holding register and completes at once. A
+high-word write writes the whole entry, the held low word and the new high
+word, in one free cycle, so a lookup sees the old entry or the new one and
+never a mix. A read takes the whole entry in one free cycle and returns the
+addressed half.
+
+A table write whose access completes at cycle c is used by every event with
+``T0 >= c - D - 8`` and by no earlier event.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Table write and a lookup of the same entry
+     - cannot meet, writes use free cycles only
+   * - Commit and a period start in the same cycle
+     - the commit applies from the following period
+   * - Two commits in consecutive periods
+     - each event uses the staging values at its own period start
+   * - Counter clear and an increment in the same cycle
+     - the clear wins and the increment is lost
+   * - Re-lock request during an event
+     - the event and all others in flight are dropped
+   * - Staging write and a commit taking effect in the same cycle
+     - the write is not included, it applies with the next commit
+
+Build options
+-------------
+
+``EstimatorEnable`` and ``VertexEnable`` leave out the track estimator and the
+vertex histogrammer. The BUILD register reports both. The builds differ only as
+described in Track parameters without the estimator, Vertex and Latency.
