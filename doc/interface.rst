@@ -196,9 +196,12 @@ each lock.
 
 While the timer is unlocked, a configuration commit applies at once (see
 Configuration), so software can mask links that keep the timer from locking.
-A re-lock request (``CTRL.RELOCK``) unlocks the timer at once. Every event in
-flight is then dropped as in a reset, and output frames stop in the next
-cycle. Registers, tables and counters keep their values.
+A re-lock request is a write of ``CTRL.RELOCK``. When its access completes at
+cycle c, the timer is unlocked from cycle c + 3, t_ready is c + 3 + D, and
+every event in flight is dropped as in a reset. Output words up to cycle c + 2
+are sent as they would have been, and the output links are idle from cycle
+c + 3, so a frame in progress is cut there. Registers, tables and counters keep
+their values.
 
 Period, header window and read times
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
