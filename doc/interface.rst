@@ -295,8 +295,9 @@ Stub order
 The 18 links form nine pairs. Link L is member m = L mod 2 of pair p = L div 2.
 Stub slot k of link L is in stub cycle u = 2 (k - 1) + m. Within an event the
 stubs are ordered by stub cycle and then by pair. This intake order decides
-truncation and which stubs the associator keeps. Null stubs, and stubs of links
-whose slot is not used (see Link status), take no place in it.
+truncation and which stubs the associator keeps. Null stubs, stubs of links
+whose slot is not used (see Link status) and stubs dropped by the bend filter
+take no place in it.
 
 Geometry lookup
 ~~~~~~~~~~~~~~~
