@@ -1,0 +1,22 @@
+rtl/bht_pkg.sv
+rtl/bht_reset_sync.sv
+rtl/bht_ram_1p.sv
+rtl/bht_ram_1r1w.sv
+rtl/bht_link_rx.sv
+rtl/bht_link_align.sv
+rtl/bht_ingress.sv
+rtl/bht_schedule.sv
+rtl/bht_geom.sv
+rtl/bht_sector_fifo.sv
+rtl/bht_distributor.sv
+rtl/bht_bin_rows.sv
+rtl/bht_stub_store.sv
+rtl/bht_accumulator.sv
+rtl/bht_peak_finder.sv
+rtl/bht_associator.sv
+rtl/bht_sector.sv
+rtl/bht_track_line.sv
+rtl/bht_merger.sv
+rtl/bht_egress.sv
+rtl/bht_regfile.sv
+rtl/bht_top.sv

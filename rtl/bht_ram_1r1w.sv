@@ -1,0 +1,212 @@
+module bht_ram_1r1w #(
+    parameter  int unsigned Depth     = 256,
+    parameter  int unsigned Width     = 32,
+    localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic                 clk_i,
+    input  logic                 we_i,
+    input  logic [AddrWidth-1:0] waddr_i,
+    input  logic [    Width-1:0] wdata_i,
+    input  logic                 re_i,
+    input  logic [AddrWidth-1:0] raddr_i,
+    output logic [    Width-1:0] rdata_o
+);
+
+  // arrays past this size cannot stay in flops
+  localparam int unsigned FlopMaxBits = 4096;
+
+`ifdef BHT_SRAM_MACROS
+  localparam bit MacrosEnabled = 1'b1;
+`else
+  localparam bit MacrosEnabled = 1'b0;
+`endif
+  localparam bit UseMacros = MacrosEnabled && (Depth * Width > FlopMaxBits);
+
+  if (UseMacros) begin : g_macro
+`ifdef BHT_SRAM_MACROS
+    localparam int unsigned TileDepth = (Depth <= 256) ? 256 : (Depth <= 512) ? 512 : 1024;
+    localparam int unsigned TileWidth = 32;
+    localparam int unsigned TileAddrWidth = $clog2(TileDepth);
+    localparam int unsigned NumRows = (Depth + TileDepth - 1) / TileDepth;
+    localparam int unsigned NumCols = (Width + TileWidth - 1) / TileWidth;
+    localparam int unsigned RowWidth = (NumRows > 1) ? $clog2(NumRows) : 1;
+    localparam int unsigned ExtAddrWidth = TileAddrWidth + RowWidth;
+    localparam int unsigned ExtWidth = NumCols * TileWidth;
+
+    logic [ExtAddrWidth-1:0] waddr_ext;
+    logic [ExtAddrWidth-1:0] raddr_ext;
+    logic [TileAddrWidth-1:0] tile_waddr;
+    logic [TileAddrWidth-1:0] tile_raddr;
+    logic [RowWidth-1:0] write_row;
+    logic [RowWidth-1:0] read_row;
+    logic [RowWidth-1:0] read_row_q;
+    logic [ExtWidth-1:0] wdata_ext;
+    logic [NumRows-1:0][ExtWidth-1:0] rdata_ext;
+    logic [ExtWidth-1:0] rdata_sel;
+
+    assign waddr_ext  = ExtAddrWidth'(waddr_i);
+    assign raddr_ext  = ExtAddrWidth'(raddr_i);
+    assign tile_waddr = waddr_ext[TileAddrWidth-1:0];
+    assign tile_raddr = raddr_ext[TileAddrWidth-1:0];
+    assign write_row  = waddr_ext[ExtAddrWidth-1:TileAddrWidth];
+    assign read_row   = raddr_ext[ExtAddrWidth-1:TileAddrWidth];
+    assign wdata_ext  = ExtWidth'(wdata_i);
+
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        read_row_q <= read_row;
+      end
+    end
+
+    // port a writes, port b reads
+    for (genvar r = 0; r < NumRows; r++) begin : g_row
+      logic tile_we;
+      logic tile_re;
+      assign tile_we = we_i && (write_row == RowWidth'(r));
+      assign tile_re = re_i && (read_row == RowWidth'(r));
+
+      for (genvar c = 0; c < NumCols; c++) begin : g_col
+        logic [TileWidth-1:0] tile_wdata;
+        logic [TileWidth-1:0] tile_rdata;
+        assign tile_wdata = wdata_ext[c*TileWidth+:TileWidth];
+        assign rdata_ext[r][c*TileWidth+:TileWidth] = tile_rdata;
+
+        if (TileDepth == 256) begin : g_256
+          RM_IHPSG13_2P_256x32_c2_bm_bist u_sram (
+              .A_CLK      (clk_i),
+              .A_MEN      (tile_we),
+              .A_WEN      (1'b1),
+              .A_REN      (1'b0),
+              .A_ADDR     (tile_waddr),
+              .A_DIN      (tile_wdata),
+              .A_DLY      (1'b1),
+              .A_DOUT     (),
+              .A_BM       ({TileWidth{1'b1}}),
+              .A_BIST_CLK (1'b0),
+              .A_BIST_EN  (1'b0),
+              .A_BIST_MEN (1'b0),
+              .A_BIST_WEN (1'b0),
+              .A_BIST_REN (1'b0),
+              .A_BIST_ADDR('0),
+              .A_BIST_DIN ('0),
+              .A_BIST_BM  ('0),
+              .B_CLK      (clk_i),
+              .B_MEN      (tile_re),
+              .B_WEN      (1'b0),
+              .B_REN      (1'b1),
+              .B_ADDR     (tile_raddr),
+              .B_DIN      ('0),
+              .B_DLY      (1'b1),
+              .B_DOUT     (tile_rdata),
+              .B_BM       ('0),
+              .B_BIST_CLK (1'b0),
+              .B_BIST_EN  (1'b0),
+              .B_BIST_MEN (1'b0),
+              .B_BIST_WEN (1'b0),
+              .B_BIST_REN (1'b0),
+              .B_BIST_ADDR('0),
+              .B_BIST_DIN ('0),
+              .B_BIST_BM  ('0)
+          );
+        end else if (TileDepth == 512) begin : g_512
+          RM_IHPSG13_2P_512x32_c2_bm_bist u_sram (
+              .A_CLK      (clk_i),
+              .A_MEN      (tile_we),
+              .A_WEN      (1'b1),
+              .A_REN      (1'b0),
+              .A_ADDR     (tile_waddr),
+              .A_DIN      (tile_wdata),
+              .A_DLY      (1'b1),
+              .A_DOUT     (),
+              .A_BM       ({TileWidth{1'b1}}),
+              .A_BIST_CLK (1'b0),
+              .A_BIST_EN  (1'b0),
+              .A_BIST_MEN (1'b0),
+              .A_BIST_WEN (1'b0),
+              .A_BIST_REN (1'b0),
+              .A_BIST_ADDR('0),
+              .A_BIST_DIN ('0),
+              .A_BIST_BM  ('0),
+              .B_CLK      (clk_i),
+              .B_MEN      (tile_re),
+              .B_WEN      (1'b0),
+              .B_REN      (1'b1),
+              .B_ADDR     (tile_raddr),
+              .B_DIN      ('0),
+              .B_DLY      (1'b1),
+              .B_DOUT     (tile_rdata),
+              .B_BM       ('0),
+              .B_BIST_CLK (1'b0),
+              .B_BIST_EN  (1'b0),
+              .B_BIST_MEN (1'b0),
+              .B_BIST_WEN (1'b0),
+              .B_BIST_REN (1'b0),
+              .B_BIST_ADDR('0),
+              .B_BIST_DIN ('0),
+              .B_BIST_BM  ('0)
+          );
+        end else begin : g_1024
+          RM_IHPSG13_2P_1024x32_c2_bm_bist u_sram (
+              .A_CLK      (clk_i),
+              .A_MEN      (tile_we),
+              .A_WEN      (1'b1),
+              .A_REN      (1'b0),
+              .A_ADDR     (tile_waddr),
+              .A_DIN      (tile_wdata),
+              .A_DLY      (1'b1),
+              .A_DOUT     (),
+              .A_BM       ({TileWidth{1'b1}}),
+              .A_BIST_CLK (1'b0),
+              .A_BIST_EN  (1'b0),
+              .A_BIST_MEN (1'b0),
+              .A_BIST_WEN (1'b0),
+              .A_BIST_REN (1'b0),
+              .A_BIST_ADDR('0),
+              .A_BIST_DIN ('0),
+              .A_BIST_BM  ('0),
+              .B_CLK      (clk_i),
+              .B_MEN      (tile_re),
+              .B_WEN      (1'b0),
+              .B_REN      (1'b1),
+              .B_ADDR     (tile_raddr),
+              .B_DIN      ('0),
+              .B_DLY      (1'b1),
+              .B_DOUT     (tile_rdata),
+              .B_BM       ('0),
+              .B_BIST_CLK (1'b0),
+              .B_BIST_EN  (1'b0),
+              .B_BIST_MEN (1'b0),
+              .B_BIST_WEN (1'b0),
+              .B_BIST_REN (1'b0),
+              .B_BIST_ADDR('0),
+              .B_BIST_DIN ('0),
+              .B_BIST_BM  ('0)
+          );
+        end
+      end
+    end
+
+    assign rdata_sel = rdata_ext[read_row_q];
+    assign rdata_o   = rdata_sel[Width-1:0];
+`endif
+  end else begin : g_flop
+    // also the simulation model of the macros
+    logic [Width-1:0] mem_q[Depth];
+    logic [Width-1:0] rdata_q;
+
+    always_ff @(posedge clk_i) begin
+      if (we_i) begin
+        mem_q[waddr_i] <= wdata_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        rdata_q <= mem_q[raddr_i];
+      end
+    end
+
+    assign rdata_o = rdata_q;
+  end
+
+endmodule
