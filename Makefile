@@ -148,4 +148,4 @@ test: tools
 # mutants
 
 mutants: tools
-	dv/mutants/run.sh
+	@dv/mutants/run.sh
