@@ -1,0 +1,632 @@
+// model arithmetic mixes int and longint on purpose, and class members defeat the usage check
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
+// verilator lint_off UNUSEDSIGNAL
+// verilator lint_off UNDRIVEN
+// verilator lint_off DECLFILENAME
+class bht_out_frame;
+  int link;
+  longint start_cycle;
+  int words;
+  bit [63:0] data[34];
+  longint t0;
+  bit [15:0] event_id;
+endclass
+
+`include "model/bht_model_crc.svh"
+`include "model/bht_model_cfg.svh"
+`include "model/bht_model_lut.svh"
+`include "model/bht_model_event.svh"
+`include "model/bht_model_engine.svh"
+
+typedef struct {
+  longint cycle;
+  int pair;
+  int index;
+  bit [63:0] value;
+} bht_model_lut_write_t;
+
+typedef struct {
+  longint cycle;
+  int link;
+} bht_model_header_t;
+
+typedef enum int {
+  BhtModelRegNone,
+  BhtModelRegId,
+  BhtModelRegBuild,
+  BhtModelRegCtrl,
+  BhtModelRegStatus,
+  BhtModelRegStage,
+  BhtModelRegActive,
+  BhtModelRegCounter,
+  BhtModelRegLutLow,
+  BhtModelRegLutHigh
+} bht_model_reg_e;
+
+class bht_model;
+  localparam int Skew = int'(bht_pkg::SkewBudget);
+  localparam int Period = int'(bht_pkg::Period);
+  localparam int NumCounters = 112;
+  localparam int CounterMax = 65535;
+
+  bit estimator_en;
+  bit vertex_en;
+  bht_model_engine engine;
+
+  // time and reset
+  longint now;
+  bit started;
+  bit in_reset;
+  longint reset_end;
+
+  // event timer
+  bit locked;
+  longint t_ready;
+  longint next_t0;
+  bit first_after_lock;
+  longint lock_change;
+  longint unlock_at[$];
+  bht_model_header_t headers[$];
+
+  // registers
+  bit [31:0] staging[16];
+  bit [31:0] active[16];
+  bit commit_pending;
+  longint commit_cycle;
+  bit [31:0] holding;
+  bit [15:0] prev_id;
+  bit [15:0] last_id;
+  bit last_id_known;
+
+  // geometry tables
+  bht_model_lut lut_now;
+  bht_model_lut lut_event;
+  bit lut_written[9][256];
+  bht_model_lut_write_t lut_queue[$];
+
+  // counters, low and high bound
+  int count_low[NumCounters];
+  int count_high[NumCounters];
+
+  // link receivers
+  longint last_valid[18];
+  bit in_frame[18];
+  bht_model_event frame_event[18];
+  int next_word[18];
+
+  // events and output frames
+  bht_model_event open_events[$];
+  bht_model_event sent_events[$];
+  bht_out_frame frames[$];
+  bht_out_frame on_air[$];
+
+  function new(bit estimator, bit vertex);
+    estimator_en = estimator;
+    vertex_en = vertex;
+    engine = new(estimator_en, vertex_en);
+    lut_now = new();
+    lut_event = new();
+    started = 1'b0;
+    now = 0;
+    lock_change = 0;
+    reset_state();
+    in_reset  = 1'b1;
+    reset_end = 0;
+  endfunction
+
+  function int latency();
+    return estimator_en ? 311 : 295;
+  endfunction
+
+  static function bit [31:0] stage_reset(int index);
+    case (index)
+      0: return 32'h0003_FFFF;
+      1: return 32'h4520_1B58;
+      2: return 32'h0200_2000;
+      3: return 32'h3000_1000;
+      4: return 32'h0000_0E00;
+      5: return 32'h0040_0200;
+      6: return 32'h0FFF_0400;
+      7: return 32'h0004_095D;
+      default: begin
+        bit [31:0] word;
+        for (int n = 0; n < 4; n++) word[8*n+:8] = 8'(32 - 4 * (index - 8) - n);
+        return word;
+      end
+    endcase
+  endfunction
+
+  static function bit [31:0] stage_mask(int index);
+    case (index)
+      0: return 32'h0003_FFFF;
+      1: return 32'h77FF_FFFF;
+      2: return 32'h0FFF_3FFF;
+      3: return 32'h3FFF_3FFF;
+      4, 5, 6: return 32'h0FFF_0FFF;
+      7: return 32'h00FF_FFFF;
+      default: return 32'hFFFF_FFFF;
+    endcase
+  endfunction
+
+  function void reset_state();
+    locked = 1'b0;
+    unlock_at.delete();
+    headers.delete();
+    for (int i = 0; i < 16; i++) begin
+      staging[i] = stage_reset(i);
+      active[i]  = stage_reset(i);
+    end
+    commit_pending = 1'b0;
+    commit_cycle = -1;
+    holding = '0;
+    prev_id = '0;
+    last_id = '0;
+    last_id_known = 1'b1;
+    flush_lut();
+    for (int i = 0; i < NumCounters; i++) begin
+      count_low[i]  = 0;
+      count_high[i] = 0;
+    end
+    for (int link = 0; link < 18; link++) begin
+      last_valid[link] = -10;
+      in_frame[link] = 1'b0;
+      frame_event[link] = null;
+    end
+    open_events.delete();
+    sent_events.delete();
+  endfunction
+
+  // cycle bookkeeping
+  function void advance(longint cycle);
+    if (!started) begin
+      started = 1'b1;
+      now = cycle - 1;
+    end
+    while (now < cycle) begin
+      now++;
+      begin_cycle(now);
+    end
+  endfunction
+
+  function void begin_cycle(longint cycle);
+    while (unlock_at.size() > 0 && unlock_at[0] <= cycle) begin
+      void'(unlock_at.pop_front());
+      unlock(cycle);
+    end
+    if (in_reset) return;
+    foreach (open_events[i]) begin
+      if (!open_events[i].id_decided && open_events[i].t0 + Skew < cycle) decide_id(open_events[i]);
+    end
+    if (locked && cycle == next_t0) period_start(cycle);
+  endfunction
+
+  function void period_start(longint cycle);
+    bht_model_cfg   cfg;
+    bht_model_event event_new;
+    if (commit_pending) begin
+      active = staging;
+      commit_pending = 1'b0;
+      commit_cycle = cycle;
+    end
+    cfg = new(active);
+    event_new = new(cycle, cfg, first_after_lock);
+    first_after_lock = 1'b0;
+    open_events.push_back(event_new);
+    next_t0 = cycle + Period;
+  endfunction
+
+  function void unlock(longint cycle);
+    if (open_events.size() > 0) begin
+      for (int i = 0; i < NumCounters; i++) count_high[i] = CounterMax;
+    end
+    foreach (sent_events[i]) add_counts(sent_events[i], 1'b0);
+    if (open_events.size() > 0 || sent_events.size() > 0) last_id_known = 1'b0;
+    open_events.delete();
+    sent_events.delete();
+    locked = 1'b0;
+    t_ready = cycle + Skew;
+    lock_change = cycle;
+    headers.delete();
+    for (int link = 0; link < 18; link++) begin
+      in_frame[link] = 1'b0;
+      frame_event[link] = null;
+    end
+    flush_lut();
+  endfunction
+
+  // event id by majority of the accepted headers
+  function void decide_id(bht_model_event ev);
+    bit [15:0] ids[$];
+    bit [15:0] id;
+    bit found;
+    int votes;
+    for (int link = 0; link < 18; link++) begin
+      if (ev.hdr_seen[link] && ev.hdr[link][52:48] == 5'(link)) ids.push_back(ev.hdr[link][15:0]);
+    end
+    found = 1'b0;
+    id = '0;
+    foreach (ids[i]) begin
+      votes = 0;
+      foreach (ids[j]) if (ids[j] == ids[i]) votes++;
+      if (2 * votes > ids.size()) begin
+        id = ids[i];
+        found = 1'b1;
+        break;
+      end
+    end
+    if (!found) begin
+      if (ev.first) id = ids.size() > 0 ? ids[0] : '0;
+      else id = prev_id + 16'd1;
+    end
+    ev.resync = !ev.first && id != prev_id + 16'd1;
+    ev.event_id = id;
+    ev.id_decided = 1'b1;
+    prev_id = id;
+    last_id = id;
+    last_id_known = 1'b1;
+  endfunction
+
+  // timeouts and misaligned headers that have taken effect before this cycle
+  function void catch_up(int link, longint cycle);
+    bht_model_event ev;
+    if (!in_frame[link]) return;
+    ev = frame_event[link];
+    if (cycle > ev.t0 + Skew && !ev.header_matches(link)) begin
+      in_frame[link] = 1'b0;
+      return;
+    end
+    if (ev.t0 + Skew + 2 * next_word[link] < cycle) begin
+      ev.fault[link]   = BhtModelTimeoutFault;
+      ev.fault_k[link] = next_word[link];
+      in_frame[link]   = 1'b0;
+    end
+  endfunction
+
+  function void check_lock(longint cycle);
+    longint candidate;
+    int offset;
+    int window;
+    int enabled;
+    bit [17:0] seen[];
+    candidate = cycle - 2 * Skew;
+    while (headers.size() > 0 && headers[0].cycle < candidate - Skew) void'(headers.pop_front());
+    if (candidate < t_ready || headers.size() == 0) return;
+    seen = new[3 * Skew + 1];
+    foreach (seen[i]) seen[i] = '0;
+    foreach (headers[i]) begin
+      offset = int'(headers[i].cycle - (candidate - Skew));
+      if (offset >= 0 && offset <= 3 * Skew) seen[offset][headers[i].link] = 1'b1;
+    end
+    if (seen[Skew] == '0) return;
+    window  = links_in_window(seen, Skew);
+    enabled = $countones(active[0][17:0]);
+    if (2 * window <= enabled) return;
+    for (int i = 0; i < Skew; i++) begin
+      if (seen[i] != '0 && candidate - Skew + i >= t_ready && links_in_window(seen, i) >= window)
+        return;
+    end
+    for (int i = Skew + 1; i <= 2 * Skew; i++) begin
+      if (seen[i] != '0 && links_in_window(seen, i) > window) return;
+    end
+
+    locked = 1'b1;
+    next_t0 = candidate + Period;
+    first_after_lock = 1'b1;
+    lock_change = cycle;
+    headers.delete();
+    bump(111, 1, 1'b1);
+  endfunction
+
+  static function int links_in_window(bit [17:0] seen[], int offset);
+    bit [17:0] links;
+    links = '0;
+    for (int i = offset; i <= offset + Skew; i++) links |= seen[i];
+    return $countones(links);
+  endfunction
+
+  function void finalize(bht_model_event ev);
+    bht_out_frame frame;
+    for (int link = 0; link < 18; link++) begin
+      if (in_frame[link] && frame_event[link] == ev) catch_up(link, ev.t0 + Skew + 35);
+    end
+    while (lut_queue.size() > 0 && lut_queue[0].cycle <= ev.t0 + Skew + 8)
+    apply_lut(lut_queue.pop_front());
+    engine.run(ev, lut_event);
+    ev.done_cycle = ev.t0 + latency();
+
+    // a re-lock is under way, so the event is dropped
+    if (unlock_at.size() > 0) begin
+      add_counts(ev, 1'b0);
+      return;
+    end
+
+    for (int out = 0; out < 4; out++) begin
+      frame = new();
+      frame.link = out;
+      frame.start_cycle = ev.t0 + latency() - 33;
+      frame.words = 34;
+      frame.data = ev.out_data[out];
+      frame.t0 = ev.t0;
+      frame.event_id = ev.event_id;
+      frames.push_back(frame);
+    end
+    sent_events.push_back(ev);
+  endfunction
+
+  // counters
+  function void bump(int index, int amount, bit certain);
+    if (certain)
+      count_low[index] = count_low[index] + amount > CounterMax ? CounterMax :
+                                                                             count_low[index] + amount;
+    count_high[index] = count_high[index] + amount > CounterMax ? CounterMax :
+                                                                  count_high[index] + amount;
+  endfunction
+
+  function void add_counts(bht_model_event ev, bit certain);
+    for (int i = 0; i < NumCounters; i++) begin
+      if (ev.increment[i] != 0) bump(i, ev.increment[i], certain && ev.certain);
+    end
+  endfunction
+
+  function void clear_counters();
+    for (int i = 0; i < NumCounters; i++) begin
+      count_low[i]  = 0;
+      count_high[i] = 0;
+    end
+    foreach (open_events[i]) open_events[i].certain = 1'b0;
+    foreach (sent_events[i]) sent_events[i].certain = 1'b0;
+  endfunction
+
+  // output frames cut from this cycle on
+  function void cut_frames(longint cycle);
+    bht_out_frame kept[$];
+    foreach (frames[i]) begin
+      if (frames[i].start_cycle >= cycle) continue;
+      if (frames[i].start_cycle + 34 > cycle) frames[i].words = int'(cycle - frames[i].start_cycle);
+      kept.push_back(frames[i]);
+    end
+    frames = kept;
+    foreach (on_air[i]) begin
+      if (on_air[i].start_cycle + 34 > cycle)
+        on_air[i].words = on_air[i].start_cycle >= cycle ? 0 : int'(cycle - on_air[i].start_cycle);
+    end
+  endfunction
+
+  // geometry tables
+  function void apply_lut(bht_model_lut_write_t write);
+    lut_event.entry[write.pair][write.index] = write.value;
+  endfunction
+
+  function void flush_lut();
+    while (lut_queue.size() > 0) apply_lut(lut_queue.pop_front());
+  endfunction
+
+  function bit in_flight();
+    return open_events.size() > 0 || sent_events.size() > 0 || unlock_at.size() > 0;
+  endfunction
+
+  // inputs
+  function void reset_assert(longint cycle);
+    advance(cycle);
+    if (in_reset) return;
+    cut_frames(cycle);
+    reset_state();
+    in_reset = 1'b1;
+    lock_change = cycle;
+  endfunction
+
+  function void reset_release(longint cycle);
+    advance(cycle);
+    in_reset = 1'b0;
+    reset_end = cycle + 2;
+    t_ready = reset_end + Skew;
+    lock_change = cycle;
+  endfunction
+
+  function void link_word(int link, longint cycle, bit ctrl, bit [63:0] data);
+    bht_model_event ev;
+    bit is_header;
+    int k;
+    advance(cycle);
+    if (in_reset || cycle < reset_end) return;
+
+    // one word every other cycle
+    if (last_valid[link] == cycle - 1) begin
+      last_valid[link] = cycle;
+      return;
+    end
+    last_valid[link] = cycle;
+
+    is_header = ctrl && data[63:60] == 4'hA;
+    if (!locked && is_header && cycle >= t_ready && active[0][link])
+      headers.push_back('{cycle: cycle, link: link});
+
+    catch_up(link, cycle);
+    if (!in_frame[link]) begin
+      if (is_header && locked && open_events.size() > 0) begin
+        ev = open_events[open_events.size()-1];
+        if (cycle <= ev.t0 + Skew && ev.cfg.link_enable[link]) begin
+          ev.start_frame(link, data);
+          in_frame[link] = 1'b1;
+          frame_event[link] = ev;
+          next_word[link] = 1;
+        end
+      end
+      return;
+    end
+
+    ev = frame_event[link];
+    k  = next_word[link];
+    if (k <= 16) begin
+      if (ctrl) begin
+        ev.fault[link]   = BhtModelFramingFault;
+        ev.fault_k[link] = k;
+        in_frame[link]   = 1'b0;
+      end else begin
+        ev.slot[link][k-1] = data;
+        next_word[link] = k + 1;
+      end
+    end else begin
+      if (ctrl && data[63:60] == 4'hC) begin
+        ev.trailer_seen[link] = 1'b1;
+        ev.trailer_crc[link]  = data[31:0];
+      end else begin
+        ev.fault[link]   = BhtModelFramingFault;
+        ev.fault_k[link] = 17;
+      end
+      in_frame[link] = 1'b0;
+    end
+  endfunction
+
+  static function int counter_index(bit [15:0] addr);
+    int offset;
+    if (addr >= 16'h0400 && addr < 16'h0400 + 18 * 32) begin
+      offset = int'(addr - 16'h0400);
+      if ((offset % 32) / 4 < 5) return 5 * (offset / 32) + (offset % 32) / 4;
+      return -1;
+    end
+    if (addr >= 16'h0800 && addr <= 16'h0854) return 90 + int'(addr - 16'h0800) / 4;
+    return -1;
+  endfunction
+
+  function bht_model_reg_e decode(bit [15:0] addr, output int index);
+    index = 0;
+    if (addr == 16'h0000) return BhtModelRegId;
+    if (addr == 16'h0004) return BhtModelRegBuild;
+    if (addr == 16'h0008) return BhtModelRegCtrl;
+    if (addr == 16'h000C) return BhtModelRegStatus;
+    if (addr >= 16'h0100 && addr <= 16'h013C) begin
+      index = int'(addr - 16'h0100) / 4;
+      return BhtModelRegStage;
+    end
+    if (addr >= 16'h0200 && addr <= 16'h023C) begin
+      index = int'(addr - 16'h0200) / 4;
+      return BhtModelRegActive;
+    end
+    index = counter_index(addr);
+    if (index >= 0) return BhtModelRegCounter;
+    if (addr >= 16'h4000 && addr < 16'h4000 + 9 * 16'h0800) begin
+      index = int'(addr - 16'h4000) / 8;
+      return addr[2] ? BhtModelRegLutHigh : BhtModelRegLutLow;
+    end
+    return BhtModelRegNone;
+  endfunction
+
+  function void apb_access(longint cycle, bit write, bit [15:0] addr, bit [31:0] wdata,
+                           bit [3:0] strb, output bit [31:0] rdata, output bit slverr,
+                           output bit exact);
+    bht_model_reg_e kind;
+    bit [15:0] word_addr;
+    int index;
+    int pair;
+    int entry;
+    bit counters_settled;
+    advance(cycle);
+    rdata = '0;
+    slverr = 1'b0;
+    exact = 1'b1;
+    word_addr = {addr[15:2], 2'b00};
+    kind = decode(word_addr, index);
+    pair = index / 256;
+    entry = index % 256;
+    if (kind == BhtModelRegNone) begin
+      slverr = 1'b1;
+      return;
+    end
+
+    if (write) begin
+      if (strb != 4'hF || !(kind inside {BhtModelRegCtrl, BhtModelRegStage, BhtModelRegLutLow,
+                                         BhtModelRegLutHigh})) begin
+        slverr = 1'b1;
+        return;
+      end
+      case (kind)
+        BhtModelRegCtrl: begin
+          if (wdata[0]) begin
+            if (locked) commit_pending = 1'b1;
+            else active = staging;
+          end
+          if (wdata[1]) begin
+            cut_frames(cycle + 3);
+            unlock_at.push_back(cycle + 3);
+          end
+          if (wdata[2]) clear_counters();
+        end
+        BhtModelRegStage: staging[index] = wdata & stage_mask(index);
+        BhtModelRegLutLow: holding = wdata;
+        BhtModelRegLutHigh: begin
+          lut_now.entry[pair][entry] = {wdata, holding};
+          lut_written[pair][entry]   = 1'b1;
+          if (locked)
+            lut_queue.push_back('{cycle: cycle, pair: pair, index: entry,
+                                value: {wdata, holding}});
+          else lut_event.entry[pair][entry] = {wdata, holding};
+        end
+        default: ;
+      endcase
+      return;
+    end
+
+    counters_settled = !in_flight() && cycle - lock_change >= 3 * Period;
+    case (kind)
+      BhtModelRegId: rdata = 32'h4248_5401;
+      BhtModelRegBuild: rdata = {16'(latency()), 8'(Skew), 6'b0, vertex_en, estimator_en};
+      BhtModelRegCtrl: rdata = '0;
+      BhtModelRegStatus: begin
+        rdata = {last_id, 14'b0, commit_pending, locked};
+        exact = counters_settled && !locked && last_id_known && commit_cycle != cycle;
+      end
+      BhtModelRegStage: rdata = staging[index];
+      BhtModelRegActive: begin
+        rdata = active[index];
+        exact = commit_cycle != cycle;
+      end
+      BhtModelRegCounter: begin
+        rdata = 32'(count_low[index]);
+        exact = counters_settled && count_low[index] == count_high[index];
+      end
+      BhtModelRegLutLow, BhtModelRegLutHigh: begin
+        rdata = kind == BhtModelRegLutHigh ? lut_now.entry[pair][entry][63:32] :
+                                             lut_now.entry[pair][entry][31:0];
+        exact = lut_written[pair][entry];
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function void end_cycle(longint cycle);
+    advance(cycle);
+    if (in_reset) return;
+    if (!locked) check_lock(cycle);
+    while (open_events.size() > 0 && open_events[0].t0 + Skew + 34 <= cycle)
+    finalize(open_events.pop_front());
+    while (sent_events.size() > 0 && sent_events[0].done_cycle <= cycle)
+    add_counts(sent_events.pop_front(), 1'b1);
+    while (on_air.size() > 0 && on_air[0].start_cycle + 34 <= cycle) void'(on_air.pop_front());
+    if (!locked) flush_lut();
+  endfunction
+
+  // outputs
+  function bit pop_frame(output bht_out_frame f);
+    if (frames.size() == 0) begin
+      f = null;
+      return 1'b0;
+    end
+    f = frames.pop_front();
+    on_air.push_back(f);
+    return 1'b1;
+  endfunction
+
+  function int unsigned counter(bit [15:0] addr);
+    int index;
+    index = counter_index({addr[15:2], 2'b00});
+    return index < 0 ? 0 : count_low[index];
+  endfunction
+
+endclass
+// verilator lint_on WIDTHEXPAND
+// verilator lint_on WIDTHTRUNC
+// verilator lint_on UNUSEDSIGNAL
+// verilator lint_on UNDRIVEN
+// verilator lint_on DECLFILENAME

@@ -1,0 +1,604 @@
+// model arithmetic mixes int and longint on purpose, and class members defeat the usage check
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
+// verilator lint_off UNUSEDSIGNAL
+// verilator lint_off UNDRIVEN
+typedef struct {
+  int phi;
+  int radius;
+  int z;
+  int layer;
+  int col_lo;
+  int col_hi;
+  int link;
+} bht_model_copy_t;
+
+typedef struct {
+  int qpt;
+  int phi0;
+  int tanl;
+  int z0;
+  int mask;
+  int quality;
+  int count;
+  int sector;
+  int cand;
+  bit primary;
+} bht_model_track_t;
+
+class bht_model_engine;
+  bit estimator_en;
+  bit vertex_en;
+
+  int radius[7];
+  longint pair_recip[7][7];
+  longint det_recip[128];
+  longint count_recip[8];
+
+  // hough bins of the sector in work
+  int bin_mask[1024];
+  int bin_count[1024];
+  int touched[$];
+  int peaks[$];
+  bit overflow;
+
+  // kept stubs per candidate and layer
+  int kept_n[16][7];
+  int kept_y[16][7][2];
+  int kept_z[16][7][2];
+
+  // tracks of the event in address order
+  bht_model_track_t kept[$];
+  int rank_of[$];
+  int vertex_bin;
+  bit vertex_tagged;
+
+  function new(bit estimator, bit vertex);
+    int count;
+    longint sum_r;
+    longint sum_r2;
+    estimator_en = estimator;
+    vertex_en = vertex;
+    radius = '{400, 600, 840, 1120, 1440, 1800, 2160};
+
+    for (int i = 0; i < 7; i++) begin
+      for (int j = 0; j < 7; j++) begin
+        pair_recip[i][j] = j > i ? round_div(longint'(1) << 20, radius[j] - radius[i]) : 0;
+      end
+    end
+
+    count_recip[0] = 0;
+    for (int n = 1; n < 8; n++) count_recip[n] = round_div(65536, n);
+
+    for (int set = 0; set < 128; set++) begin
+      count  = 0;
+      sum_r  = 0;
+      sum_r2 = 0;
+      for (int layer = 0; layer < 7; layer++) begin
+        if (set[layer]) begin
+          count++;
+          sum_r += radius[layer];
+          sum_r2 += longint'(radius[layer]) * radius[layer];
+        end
+      end
+      det_recip[set] = count >= 2 ? round_div(longint'(1) << 40, count * sum_r2 - sum_r * sum_r) :
+          0;
+    end
+
+    for (int i = 0; i < 1024; i++) begin
+      bin_mask[i]  = 0;
+      bin_count[i] = 0;
+    end
+  endfunction
+
+  // nearest integer of num / den, halves up, for positive operands
+  static function longint round_div(longint num, longint den);
+    return (2 * num + den) / (2 * den);
+  endfunction
+
+  static function longint sat(longint value, int width);
+    longint high;
+    high = (longint'(1) << (width - 1)) - 1;
+    if (value > high) return high;
+    if (value < -high - 1) return -high - 1;
+    return value;
+  endfunction
+
+  static function int popcount(int mask);
+    int sum;
+    sum = 0;
+    for (int i = 0; i < 7; i++) sum += (mask >> i) & 1;
+    return sum;
+  endfunction
+
+  static function int abs_value(int value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  // bin of a stub in one column
+  static function bit bin_at(int phi, int stub_radius, int k_field, int col, output int row,
+                             output int residual);
+    int product;
+    int phi0;
+    product = (k_field * stub_radius) >>> 12;
+    phi0 = 16 * phi - product * (2 * col - 31);
+    row = (phi0 >>> 12) + 16;
+    residual = (phi0 & 4095) - 2048;
+    return row >= 0 && row < 32;
+  endfunction
+
+  // geometry lookup and bend filter, returns 0 for a dropped stub
+  static function bit geometry(bit [63:0] entry, bit [63:0] word, int bend_tol, output int phi,
+                               output int z, output int stub_radius, output int layer,
+                               output int col_lo, output int col_hi);
+    int strip;
+    int column;
+    int bend;
+    int estimate;
+    int low;
+    int high;
+    strip = int'(word[55:46]);
+    column = int'(word[45:41]);
+    bend = bht_model_cfg::sext(longint'(word[40:36]), 5);
+    layer = int'(entry[62:60]);
+    stub_radius = int'(entry[59:48]);
+    phi = (int'(entry[47:34]) + ((strip * int'(entry[33:26])) >> 4)) & 16383;
+    z = bht_model_cfg::sext(
+        longint'(bht_model_cfg::sext(longint'(entry[25:12]), 14) + column * int'(entry[11:6])), 14);
+    estimate = bend * bht_model_cfg::sext(longint'(entry[5:0]), 6);
+    low = estimate - bend_tol + 496;
+    high = estimate + bend_tol + 496;
+    col_lo = (low + 31) >>> 5;
+    if (col_lo < 0) col_lo = 0;
+    col_hi = high >>> 5;
+    if (col_hi > 31) col_hi = 31;
+    return entry[63] && layer != 7 && col_lo <= col_hi;
+  endfunction
+
+  function void clear_bins();
+    foreach (touched[i]) begin
+      bin_mask[touched[i]]  = 0;
+      bin_count[touched[i]] = 0;
+    end
+    touched.delete();
+  endfunction
+
+  function void vote(bht_model_copy_t copy, int k_field);
+    int row;
+    int residual;
+    int index;
+    for (int col = copy.col_lo; col <= copy.col_hi; col++) begin
+      if (bin_at(copy.phi, copy.radius, k_field, col, row, residual)) begin
+        index = 32 * row + col;
+        if (bin_count[index] == 0) touched.push_back(index);
+        bin_mask[index] |= 1 << copy.layer;
+        if (bin_count[index] < 7) bin_count[index]++;
+      end
+    end
+  endfunction
+
+  function int layer_count(int row, int col);
+    if (row < 0 || row > 31 || col < 0 || col > 31) return 0;
+    return popcount(bin_mask[32*row+col]);
+  endfunction
+
+  // peaks in comparator order, at most 16 kept
+  function void find_peaks(int peak_threshold);
+    int threshold;
+    int row;
+    int col;
+    int count;
+    int order[$];
+    threshold = peak_threshold > 1 ? peak_threshold : 1;
+    foreach (touched[i]) begin
+      row   = touched[i] / 32;
+      col   = touched[i] % 32;
+      count = layer_count(row, col);
+      if (count >= threshold && count > layer_count(
+              row - 1, col - 1
+          ) && count > layer_count(
+              row - 1, col
+          ) && count > layer_count(
+              row - 1, col + 1
+          ) && count > layer_count(
+              row, col + 1
+          ) && count >= layer_count(
+              row, col - 1
+          ) && count >= layer_count(
+              row + 1, col - 1
+          ) && count >= layer_count(
+              row + 1, col
+          ) && count >= layer_count(
+              row + 1, col + 1
+          ))
+        order.push_back(32 * row + 31 - col);
+    end
+    order.sort();
+    overflow = order.size() > 16;
+    peaks.delete();
+    foreach (order[i]) begin
+      if (i < 16) peaks.push_back(32 * (order[i] / 32) + 31 - order[i] % 32);
+    end
+  endfunction
+
+  function void associate(bht_model_copy_t copies[$], bht_model_event ev);
+    int row;
+    int col;
+    int bin_row;
+    int residual;
+    int layer;
+    for (int cand = 0; cand < 16; cand++) begin
+      for (int l = 0; l < 7; l++) kept_n[cand][l] = 0;
+    end
+    foreach (copies[i]) begin
+      if (ev.status[copies[i].link] != BhtModelGood) continue;
+      layer = copies[i].layer;
+      foreach (peaks[cand]) begin
+        row = peaks[cand] / 32;
+        col = peaks[cand] % 32;
+        if (col < copies[i].col_lo || col > copies[i].col_hi) continue;
+        if (!bin_at(copies[i].phi, copies[i].radius, ev.cfg.k_field, col, bin_row, residual))
+          continue;
+        if (bin_row != row || kept_n[cand][layer] >= 2) continue;
+        kept_y[cand][layer][kept_n[cand][layer]] = residual;
+        kept_z[cand][layer][kept_n[cand][layer]] = copies[i].z;
+        kept_n[cand][layer]++;
+      end
+    end
+  endfunction
+
+  // track from the bin centre and the line through the outer layers
+  function bit line_track(bht_model_cfg cfg, int sector, int cand, inout bht_model_track_t track);
+    int mask;
+    int inner;
+    int outer;
+    longint z_inner;
+    longint z_outer;
+    longint tanl;
+    mask = 0;
+    for (int l = 0; l < 7; l++) if (kept_n[cand][l] > 0) mask |= 1 << l;
+    if (mask == 0 || popcount(mask) < cfg.min_layers) return 1'b0;
+    inner = -1;
+    outer = 0;
+    for (int l = 0; l < 7; l++) begin
+      if (mask[l]) begin
+        if (inner < 0) inner = l;
+        outer = l;
+      end
+    end
+    z_inner = kept_z[cand][inner][0];
+    z_outer = kept_z[cand][outer][0];
+    if (inner == outer) begin
+      tanl = 0;
+      track.z0 = int'(sat(z_inner, 11));
+    end else begin
+      tanl = sat(((z_outer - z_inner) * pair_recip[inner][outer]) >>> 11, 12);
+      track.z0 = int'(sat(z_inner - ((radius[inner] * tanl) >>> 9), 11));
+    end
+    track.tanl = int'(tanl);
+    track.qpt = 8 * (2 * (peaks[cand] % 32) - 31);
+    track.phi0 = cfg.phi_origin[sector%2] + 256 * (peaks[cand] / 32 - 16) + 128;
+    track.mask = mask;
+    track.quality = popcount(mask);
+    return 1'b1;
+  endfunction
+
+  // regression fit of the estimator
+  function bit fit_track(bht_model_cfg cfg, int sector, int cand, inout bht_model_track_t track);
+    int single_count;
+    longint single_sum;
+    longint first;
+    int set;
+    int count;
+    int best;
+    int distance;
+    longint y[7];
+    longint z[7];
+    longint s1, s2, sy, sry, sz, srz, recip;
+    longint a, b, chi, chi2, fitted;
+    int quality;
+
+    // first estimate from single-stub layers
+    single_count = 0;
+    single_sum   = 0;
+    for (int l = 0; l < 7; l++) begin
+      if (kept_n[cand][l] == 1) begin
+        single_count++;
+        single_sum += kept_y[cand][l][0];
+      end
+    end
+    first = (single_sum * count_recip[single_count]) >>> 16;
+
+    // stub selection and residual cut
+    set   = 0;
+    for (int l = 0; l < 7; l++) begin
+      if (kept_n[cand][l] == 0) continue;
+      best = 0;
+      distance = abs_value(kept_y[cand][l][0] - int'(first));
+      if (kept_n[cand][l] == 2 && abs_value(kept_y[cand][l][1] - int'(first)) < distance) begin
+        best = 1;
+        distance = abs_value(kept_y[cand][l][1] - int'(first));
+      end
+      if (distance > cfg.residual_cut) continue;
+      set |= 1 << l;
+      y[l] = kept_y[cand][l][best];
+      z[l] = kept_z[cand][l][best];
+    end
+    count = popcount(set);
+    if (count < 2 || count < cfg.min_layers) return 1'b0;
+
+    // sums over the selected layers
+    s1  = 0;
+    s2  = 0;
+    sy  = 0;
+    sry = 0;
+    sz  = 0;
+    srz = 0;
+    for (int l = 0; l < 7; l++) begin
+      if (!set[l]) continue;
+      s1 += radius[l];
+      s2 += longint'(radius[l]) * radius[l];
+      sy += y[l];
+      sry += radius[l] * y[l];
+      sz += z[l];
+      srz += radius[l] * z[l];
+    end
+    recip = det_recip[set];
+    a = ((s2 * sy - s1 * sry) * recip) >>> 40;
+    b = ((count * sry - s1 * sy) * recip) >>> 30;
+    track.z0 = int'(sat(((s2 * sz - s1 * srz) * recip) >>> 40, 11));
+    track.tanl = int'(sat(((count * srz - s1 * sz) * recip) >>> 31, 12));
+
+    // chi-square and cut
+    chi = 0;
+    for (int l = 0; l < 7; l++) begin
+      if (!set[l]) continue;
+      fitted = y[l] - a - ((b * radius[l]) >>> 10);
+      chi += fitted * fitted;
+    end
+    chi2 = chi >> 8;
+    if (chi2 > 4095) chi2 = 4095;
+    if (chi2 > cfg.chi2_cut) return 1'b0;
+
+    track.qpt = int'(sat(8 * (2 * (peaks[cand] % 32) - 31) + ((b * cfg.qpt_gain) >>> 19), 9));
+    track.phi0 = cfg.phi_origin[sector%2] + 256 * (peaks[cand] / 32 - 16) + int'((2048 + a) >>> 4);
+    quality = count;
+    if (chi2 > (cfg.chi2_cut >> 2)) quality--;
+    if (chi2 > (cfg.chi2_cut >> 1)) quality--;
+    track.quality = quality < 0 ? 0 : quality;
+    track.mask = set;
+    return 1'b1;
+  endfunction
+
+  static function bit owned(bht_model_cfg cfg, bht_model_track_t track);
+    int eta;
+    bit phi_ok;
+    bit eta_ok;
+    eta = track.sector / 2;
+    phi_ok = track.sector % 2 == 0 ? track.phi0 < cfg.phi_boundary : track.phi0 >= cfg.phi_boundary;
+    eta_ok = (eta == 0 || track.tanl >= cfg.eta_boundary[eta]) &&
+             (eta == 3 || track.tanl < cfg.eta_boundary[eta+1]);
+    return phi_ok && eta_ok;
+  endfunction
+
+  function void rank_kept();
+    int rank;
+    rank_of.delete();
+    foreach (kept[i]) begin
+      rank = 0;
+      foreach (kept[j]) begin
+        if (kept[j].quality > kept[i].quality || (kept[j].quality == kept[i].quality && j < i))
+          rank++;
+      end
+      rank_of.push_back(rank);
+    end
+  endfunction
+
+  static function int vertex_bin_of(int z0);
+    return (z0 + 1024) >> 3;
+  endfunction
+
+  function void find_vertex(bht_model_cfg cfg);
+    int histogram [256];
+    int index;
+    int best;
+    int window;
+    int magnitude;
+    vertex_tagged = 1'b0;
+    vertex_bin = 0;
+    for (int bin = 0; bin < 256; bin++) histogram[bin] = 0;
+    if (!vertex_en || kept.size() == 0) return;
+    vertex_tagged = 1'b1;
+    foreach (kept[i]) begin
+      magnitude = abs_value(kept[i].qpt) >> 3;
+      index = vertex_bin_of(kept[i].z0);
+      histogram[index] += cfg.vertex_weight[magnitude>31?31 : magnitude];
+      if (histogram[index] > 65535) histogram[index] = 65535;
+    end
+    best = -1;
+    for (int bin = 0; bin < 256; bin++) begin
+      window = histogram[bin] + (bin > 0 ? histogram[bin-1] : 0) + (bin < 255 ? histogram[bin+1] : 0);
+      if (window > best) begin
+        best = window;
+        vertex_bin = bin;
+      end
+    end
+    foreach (kept[i])
+    kept[i].primary = abs_value(vertex_bin_of(kept[i].z0) - vertex_bin) <= cfg.vertex_window;
+  endfunction
+
+  static function bit [63:0] track_word(bht_model_track_t track);
+    return {
+      1'b1,
+      9'(track.qpt),
+      14'(track.phi0),
+      12'(track.tanl),
+      11'(track.z0),
+      7'(track.mask),
+      3'(track.quality),
+      track.primary,
+      3'(track.sector),
+      3'(track.count)
+    };
+  endfunction
+
+  function void build_frames(bht_model_event ev);
+    bit [63:0] header;
+    bit [17:0] link_error;
+    bit [31:0] crc;
+    int on_link;
+    for (int link = 0; link < 18; link++)
+    link_error[link] = ev.status[link] != BhtModelGood && ev.status[link] != BhtModelDisabled;
+    header = {
+      4'hA,
+      ev.event_id,
+      vertex_tagged,
+      8'(vertex_bin),
+      ev.overflow_flag,
+      ev.truncated_flag,
+      ev.resync,
+      link_error
+    };
+    for (int out = 0; out < 4; out++) begin
+      ev.out_data[out][0] = header;
+      for (int slot = 0; slot < 32; slot++) ev.out_data[out][slot+1] = '0;
+      on_link = 0;
+      foreach (kept[i]) begin
+        if (rank_of[i] % 4 == out) begin
+          ev.out_data[out][rank_of[i]/4+1] = track_word(kept[i]);
+          on_link++;
+        end
+      end
+      crc = 32'hFFFF_FFFF;
+      for (int w = 0; w < 33; w++) crc = bht_model_crc::add_word(crc, ev.out_data[out][w]);
+      ev.out_data[out][33] = {4'hC, 12'h000, 8'(kept.size()), 2'b00, 6'(on_link), crc};
+    end
+  endfunction
+
+  function void run(bht_model_event ev, bht_model_lut lut);
+    bht_model_cfg cfg;
+    bht_model_copy_t copies[8][$];
+    bht_model_copy_t copy;
+    bht_model_track_t track;
+    bit [63:0] word;
+    int link;
+    int phi;
+    int z;
+    int radius_value;
+    int layer;
+    int col_lo;
+    int col_hi;
+    int sector;
+    bit in_phi[2];
+    bit in_eta;
+    longint scaled_z;
+
+    cfg = ev.cfg;
+    ev.decide_status();
+    for (int i = 0; i < 112; i++) ev.increment[i] = 0;
+    for (int l = 0; l < 18; l++) begin
+      if (ev.status[l] != BhtModelGood && ev.status[l] != BhtModelDisabled)
+        ev.increment[5*l+int'(ev.status[l])-1]++;
+    end
+    ev.truncated_flag = '0;
+    ev.overflow_flag  = '0;
+    for (int s = 0; s < 8; s++) ev.truncated[s] = 0;
+
+    // intake by stub cycle, then pair
+    for (int k = 1; k <= 16; k++) begin
+      for (int member = 0; member < 2; member++) begin
+        for (int pair = 0; pair < 9; pair++) begin
+          link = 2 * pair + member;
+          if (!ev.slot_used(link, k)) continue;
+          word = ev.slot[link][k-1];
+          if (!word[63]) continue;
+          if (!geometry(
+                  lut.entry[pair][128*member+int'(word[62:56])],
+                  word,
+                  cfg.bend_tol,
+                  phi,
+                  z,
+                  radius_value,
+                  layer,
+                  col_lo,
+                  col_hi
+              )) begin
+            ev.increment[106]++;
+            continue;
+          end
+
+          // sector copies
+          in_phi[0] = phi < cfg.phi_boundary + cfg.phi_margin;
+          in_phi[1] = phi >= cfg.phi_boundary - cfg.phi_margin;
+          scaled_z  = 512 * longint'(z);
+          for (int eta = 0; eta < 4; eta++) begin
+            in_eta = (eta == 0 ||
+                      scaled_z >= longint'(cfg.eta_boundary[eta] - cfg.eta_margin) * radius_value) &&
+                     (eta == 3 ||
+                      scaled_z < longint'(cfg.eta_boundary[eta+1] + cfg.eta_margin) * radius_value);
+            if (!in_eta) continue;
+            for (int phi_sector = 0; phi_sector < 2; phi_sector++) begin
+              if (!in_phi[phi_sector]) continue;
+              sector = 2 * eta + phi_sector;
+              if (copies[sector].size() < 72) begin
+                copy.phi = phi - cfg.phi_origin[phi_sector];
+                copy.radius = radius_value;
+                copy.z = z;
+                copy.layer = layer;
+                copy.col_lo = col_lo;
+                copy.col_hi = col_hi;
+                copy.link = link;
+                copies[sector].push_back(copy);
+              end else begin
+                ev.truncated[sector]++;
+                ev.truncated_flag[sector] = 1'b1;
+              end
+            end
+          end
+        end
+      end
+    end
+
+    // sectors
+    kept.delete();
+    for (int s = 0; s < 8; s++) begin
+      ev.increment[90+s] = ev.truncated[s];
+      foreach (copies[s][i]) vote(copies[s][i], cfg.k_field);
+      find_peaks(cfg.peak_threshold);
+      if (overflow) begin
+        ev.overflow_flag[s] = 1'b1;
+        ev.increment[98+s]++;
+      end
+      associate(copies[s], ev);
+      foreach (peaks[cand]) begin
+        track.sector = s;
+        track.cand = cand;
+        track.count = bin_count[peaks[cand]];
+        track.primary = 1'b0;
+        if (estimator_en ? !fit_track(cfg, s, cand, track) : !line_track(cfg, s, cand, track)) begin
+          ev.increment[107]++;
+          continue;
+        end
+        if (!owned(cfg, track)) begin
+          ev.increment[108]++;
+          continue;
+        end
+        kept.push_back(track);
+      end
+      clear_bins();
+    end
+
+    // ranking, vertex and frames
+    rank_kept();
+    find_vertex(cfg);
+    ev.track_count = kept.size();
+    ev.increment[109] = 1;
+    ev.increment[110] = ev.resync;
+    build_frames(ev);
+  endfunction
+
+endclass
+// verilator lint_on WIDTHEXPAND
+// verilator lint_on WIDTHTRUNC
+// verilator lint_on UNUSEDSIGNAL
+// verilator lint_on UNDRIVEN

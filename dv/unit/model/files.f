@@ -1,0 +1,3 @@
++incdir+dv/tb
+rtl/bht_pkg.sv
+dv/unit/model/tb_model.sv

@@ -1,0 +1,452 @@
+// model arithmetic mixes int and longint on purpose, and class members defeat the usage check
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
+// verilator lint_off UNUSEDSIGNAL
+// verilator lint_off UNDRIVEN
+// verilator lint_off DECLFILENAME
+package tb_model_pkg;
+  `include "model/bht_model.svh"
+endpackage
+
+module tb_model;
+  import tb_model_pkg::*;
+
+  localparam int Watchdog = 100000;
+  localparam int Skew = 8;
+
+  class model_test;
+    bht_model model;
+    longint cycle;
+    bht_out_frame seen[$];
+    int checks;
+
+    function void expect_equal(longint got, longint want, string what);
+      checks++;
+      if (got != want) $fatal(1, "%s: got %0h, expected %0h", what, got, want);
+    endfunction
+
+    // crc check value and word-wise update
+    function void test_crc();
+      string text;
+      bit [31:0] crc;
+      bit [31:0] by_bytes;
+      bit [63:0] words[3];
+      text = "123456789";
+      crc  = 32'hFFFF_FFFF;
+      for (int i = 0; i < text.len(); i++) crc = bht_model_crc::add_byte(crc, text[i]);
+      expect_equal(crc, 32'h0376_E6E7, "crc of 123456789");
+
+      words = '{64'h3132_3334_3536_3738, 64'h39A5_5AC3_0F00_FF11, 64'hDEAD_BEEF_0123_4567};
+      crc = 32'hFFFF_FFFF;
+      by_bytes = 32'hFFFF_FFFF;
+      foreach (words[i]) begin
+        crc = bht_model_crc::add_word(crc, words[i]);
+        for (int b = 7; b >= 0; b--) by_bytes = bht_model_crc::add_byte(by_bytes, words[i][8*b+:8]);
+      end
+      expect_equal(crc, by_bytes, "crc of words against bytes");
+
+      // the crc appended to its message leaves a zero remainder
+      expect_equal(bht_model_crc::add_bits(crc, {32'b0, crc}, 32), 0, "crc residue");
+
+      crc = 32'hFFFF_FFFF;
+      crc = bht_model_crc::add_word(crc, 64'h3132_3334_3536_3738);
+      crc = bht_model_crc::add_bits(crc, 64'h39, 8);
+      expect_equal(crc, 32'h0376_E6E7, "crc of 123456789 as a word and a byte");
+    endfunction
+
+    // bins of one stub, worked by hand
+    function void test_bins();
+      int row;
+      int residual;
+      int phi;
+      int z;
+      int radius;
+      int layer;
+      int col_lo;
+      int col_hi;
+      bit valid;
+      int cols[4] = '{15, 16, 0, 31};
+      int rows[4] = '{16, 15, 29, 3};
+      int residuals[4] = '{1260, 1940, -748, -148};
+      foreach (cols[i]) begin
+        valid = bht_model_engine::bin_at(100, 1000, 7000, cols[i], row, residual);
+        expect_equal(valid, 1, "bin valid");
+        expect_equal(row, rows[i], "bin row");
+        expect_equal(residual, residuals[i], "bin residual");
+      end
+      valid = bht_model_engine::bin_at(-3000, 2000, 7000, 31, row, residual);
+      expect_equal(valid, 0, "bin below the array");
+
+      // bend range: b = 3, scale 10, tolerance 32 gives columns 16 to 17
+      valid = bht_model_engine::geometry(
+          geom_entry(
+              1, 2, 840, 100, 16, 0, 0, 10
+          ),
+          stub_word(
+              0, 20, 0, 3
+          ),
+          32,
+          phi,
+          z,
+          radius,
+          layer,
+          col_lo,
+          col_hi
+      );
+      expect_equal(valid, 1, "stub kept");
+      expect_equal(col_lo, 16, "col_lo");
+      expect_equal(col_hi, 17, "col_hi");
+      expect_equal(phi, 120, "phi");
+      expect_equal(layer, 2, "layer");
+
+      // b = -16, scale -32 gives columns 31 to 31
+      valid = bht_model_engine::geometry(
+          geom_entry(
+              1, 0, 400, 16383, 255, -5, 3, -32
+          ),
+          stub_word(
+              0, 1023, 31, -16
+          ),
+          32,
+          phi,
+          z,
+          radius,
+          layer,
+          col_lo,
+          col_hi
+      );
+      expect_equal(valid, 1, "steep stub kept");
+      expect_equal(col_lo, 31, "steep col_lo");
+      expect_equal(col_hi, 31, "steep col_hi");
+      expect_equal(phi, (16383 + (1023 * 255 >> 4)) % 16384, "phi wraps");
+      expect_equal(z, 88, "z");
+
+      // tolerance 0 and an estimate between columns leaves the range empty
+      valid = bht_model_engine::geometry(
+          geom_entry(
+              1, 0, 400, 0, 0, 0, 0, 1
+          ),
+          stub_word(
+              0, 0, 0, 1
+          ),
+          0,
+          phi,
+          z,
+          radius,
+          layer,
+          col_lo,
+          col_hi
+      );
+      expect_equal(valid, 0, "bend filter");
+      valid = bht_model_engine::geometry(
+          geom_entry(
+              1, 7, 400, 0, 0, 0, 0, 0
+          ),
+          stub_word(
+              0, 0, 0, 0
+          ),
+          32,
+          phi,
+          z,
+          radius,
+          layer,
+          col_lo,
+          col_hi
+      );
+      expect_equal(valid, 0, "layer 7");
+    endfunction
+
+    function void set_plateau(bht_model_engine engine, int rows[], int cols[]);
+      bht_model_copy_t unused;
+      engine.clear_bins();
+      foreach (rows[i]) begin
+        engine.bin_mask[32*rows[i]+cols[i]]  = 7'h1F;
+        engine.bin_count[32*rows[i]+cols[i]] = 5;
+        engine.touched.push_back(32 * rows[i] + cols[i]);
+      end
+    endfunction
+
+    function void test_peaks();
+      bht_model_engine engine;
+      engine = new(1'b0, 1'b0);
+
+      set_plateau(engine, '{10, 10, 9, 9}, '{4, 5, 6, 7});
+      engine.find_peaks(5);
+      expect_equal(engine.peaks.size(), 1, "staircase peak count");
+      expect_equal(engine.peaks[0], 32 * 9 + 7, "staircase peak");
+
+      set_plateau(engine, '{10, 10, 11}, '{10, 12, 11});
+      engine.find_peaks(5);
+      expect_equal(engine.peaks.size(), 2, "crossing peak count");
+      expect_equal(engine.peaks[0], 32 * 10 + 12, "crossing first peak");
+      expect_equal(engine.peaks[1], 32 * 10 + 10, "crossing second peak");
+
+      set_plateau(engine, '{4, 4, 5, 5}, '{20, 21, 20, 21});
+      engine.find_peaks(5);
+      expect_equal(engine.peaks.size(), 1, "square peak count");
+      expect_equal(engine.peaks[0], 32 * 4 + 21, "square peak");
+
+      set_plateau(engine, '{4}, '{20});
+      engine.find_peaks(6);
+      expect_equal(engine.peaks.size(), 0, "below threshold");
+
+      // 17 isolated peaks keep the first 16 in comparator order
+      begin
+        int rows[17];
+        int cols[17];
+        foreach (rows[i]) begin
+          rows[i] = 2 * (i / 8);
+          cols[i] = 2 * (i % 8);
+        end
+        set_plateau(engine, rows, cols);
+      end
+      engine.find_peaks(5);
+      expect_equal(engine.overflow, 1, "overflow");
+      expect_equal(engine.peaks.size(), 16, "kept peaks");
+      expect_equal(engine.peaks[0], 32 * 0 + 14, "first peak of overflow");
+      expect_equal(engine.peaks[15], 32 * 2 + 0, "last kept peak");
+      engine.clear_bins();
+    endfunction
+
+    function void test_ranking();
+      bht_model_engine engine;
+      bht_model_track_t track;
+      int qualities[5] = '{3, 5, 3, 5, 4};
+      int ranks[5] = '{3, 0, 4, 1, 2};
+      engine = new(1'b0, 1'b0);
+      track  = '{default: 0};
+      foreach (qualities[i]) begin
+        track.quality = qualities[i];
+        track.cand = i;
+        engine.kept.push_back(track);
+      end
+      engine.rank_kept();
+      foreach (ranks[i]) expect_equal(engine.rank_of[i], ranks[i], "rank");
+    endfunction
+
+    // table entry and stub word builders
+    static function bit [63:0] geom_entry(bit enable, int layer, int radius, int phi_origin,
+                                          int phi_pitch, int z_origin, int z_pitch, int scale);
+      return {
+        enable,
+        3'(layer),
+        12'(radius),
+        14'(phi_origin),
+        8'(phi_pitch),
+        14'(z_origin),
+        6'(z_pitch),
+        6'(scale)
+      };
+    endfunction
+
+    static function bit [63:0] stub_word(int module_id, int strip, int column, int bend);
+      return {1'b1, 7'(module_id), 10'(strip), 5'(column), 5'(bend), 36'b0};
+    endfunction
+
+    // cycle driver
+    function void step();
+      bht_out_frame frame;
+      model.end_cycle(cycle);
+      while (model.pop_frame(frame)) seen.push_back(frame);
+      cycle++;
+    endfunction
+
+    function void start(bit estimator, bit vertex);
+      model = new(estimator, vertex);
+      seen.delete();
+      cycle = 0;
+      model.reset_assert(cycle);
+      step();
+      model.reset_release(cycle);
+      step();
+    endfunction
+
+    function void write(bit [15:0] addr, bit [31:0] data);
+      bit [31:0] rdata;
+      bit slverr;
+      bit exact;
+      model.apb_access(cycle, 1'b1, addr, data, 4'hF, rdata, slverr, exact);
+      expect_equal(slverr, 0, "write accepted");
+      step();
+      step();
+    endfunction
+
+    function bit [31:0] read(bit [15:0] addr, output bit slverr, output bit exact);
+      bit [31:0] rdata;
+      model.apb_access(cycle, 1'b0, addr, 32'h0, 4'h0, rdata, slverr, exact);
+      step();
+      step();
+      return rdata;
+    endfunction
+
+    // lock with one out-of-phase link
+    function void test_lock();
+      longint base;
+      start(1'b0, 1'b0);
+      while (cycle < 100) step();
+      base = cycle;
+      while (cycle < base + 60) begin
+        if (cycle == base + 30) model.link_word(0, cycle, 1'b1, header(0, 1));
+        if (cycle == base + 36)
+          for (int l = 1; l <= 8; l++) model.link_word(l, cycle, 1'b1, header(l, 1));
+        if (cycle == base + 40)
+          for (int l = 9; l < 18; l++) model.link_word(l, cycle, 1'b1, header(l, 1));
+        if (cycle == base + 36 + 2 * Skew)
+          expect_equal(model.locked, 0, "no lock before the decision");
+        step();
+        if (cycle == base + 36 + 2 * Skew + 1) begin
+          expect_equal(model.locked, 1, "lock decided");
+          expect_equal(model.next_t0, base + 72, "first period start");
+        end
+      end
+      expect_equal(model.count_low[111], 1, "lock counted");
+    endfunction
+
+    static function bit [63:0] header(int link, int event_id);
+      return {4'hA, 7'b0, 5'(link), 32'b0, 16'(event_id)};
+    endfunction
+
+    // one frame on every link, with stub words per link and slot
+    function void send_event(int event_id, bit [63:0] stubs[18][16]);
+      bit [31:0] crc[18];
+      for (int word = 0; word < 18; word++) begin
+        for (int l = 0; l < 18; l++) begin
+          if (word == 0) begin
+            model.link_word(l, cycle, 1'b1, header(l, event_id));
+            crc[l] = bht_model_crc::add_word(32'hFFFF_FFFF, header(l, event_id));
+          end else if (word < 17) begin
+            model.link_word(l, cycle, 1'b0, stubs[l][word-1]);
+            crc[l] = bht_model_crc::add_word(crc[l], stubs[l][word-1]);
+          end else begin
+            model.link_word(l, cycle, 1'b1, {4'hC, 28'b0, crc[l]});
+          end
+        end
+        step();
+        step();
+      end
+    endfunction
+
+    // the 73rd copy of a sector is truncated in intake order
+    function void test_truncation();
+      bit [63:0] none[18][16];
+      bit [63:0] stubs[18][16];
+      int radius[7] = '{400, 600, 840, 1120, 1440, 1800, 2160};
+      longint t0;
+      bit [63:0] want;
+      bit [63:0] header_word;
+
+      start(1'b0, 1'b0);
+      for (int pair = 0; pair < 9; pair++) begin
+        for (int member = 0; member < 2; member++) begin
+          for (int module_id = 0; module_id < 6; module_id++) begin
+            write(16'h4000 + 16'(pair * 'h800 + 8 * (128 * member + module_id)), geom_entry(
+                  1, module_id, radius[module_id], 4096, 0, -radius[module_id] / 4, 0, 0
+                  ) & 64'hFFFF_FFFF);
+            write(16'h4004 + 16'(pair * 'h800 + 8 * (128 * member + module_id)), geom_entry(
+                  1, module_id, radius[module_id], 4096, 0, -radius[module_id] / 4, 0, 0) >> 32);
+          end
+        end
+      end
+      foreach (none[l, k]) none[l][k] = '0;
+      stubs = none;
+      for (int l = 0; l < 18; l++) begin
+        for (int k = 0; k < 4; k++) stubs[l][k] = stub_word(l % 5, 0, 0, 0);
+      end
+      stubs[0][4] = stub_word(5, 0, 0, 0);
+
+      while (cycle % 36 != 0) step();
+      send_event(0, none);
+      t0 = cycle;
+      send_event(1, stubs);
+      while (cycle < t0 + model.latency()) step();
+
+      expect_equal(model.locked, 1, "locked");
+      seen = seen.find(f) with (f.t0 == t0);
+      expect_equal(seen.size(), 4, "frames of one event");
+      expect_equal(seen[0].t0, t0, "period start");
+      expect_equal(seen[0].start_cycle, t0 + model.latency() - 33, "frame start");
+      header_word = {4'hA, 16'd1, 1'b0, 8'd0, 8'h00, 8'h04, 1'b0, 18'h0};
+      foreach (seen[i]) expect_equal(seen[i].data[0], header_word, "output header");
+      want = {1'b1, 9'(8), 14'(3968), 12'(-128), 11'(0), 7'h1F, 3'(5), 1'b0, 3'(2), 3'(7)};
+      expect_equal(seen[0].data[1], want, "track word");
+      expect_equal(seen[1].data[1], 0, "empty slot");
+      expect_equal(seen[0].data[33][47:32], {8'd1, 2'b0, 6'd1}, "trailer counts link 0");
+      expect_equal(seen[1].data[33][47:32], {8'd1, 2'b0, 6'd0}, "trailer counts link 1");
+      while (cycle < t0 + model.latency() + 2) step();
+      expect_equal(model.counter(16'h0808), 1, "truncation counter");
+      expect_equal(model.counter(16'h084C), 1, "event counter");
+      expect_equal(model.counter(16'h0400), 0, "no link errors");
+    endfunction
+
+    function void test_registers();
+      bit slverr;
+      bit exact;
+      bit [31:0] value;
+      start(1'b1, 1'b1);
+      expect_equal(read(16'h0000, slverr, exact), 32'h4248_5401, "ID");
+      expect_equal(read(16'h0004, slverr, exact), {16'd311, 8'd8, 8'd3}, "BUILD");
+      expect_equal(read(16'h0104, slverr, exact), 32'h4520_1B58, "staging reset");
+      expect_equal(read(16'h0110, slverr, exact), 32'h0000_0E00, "eta boundary reset");
+      expect_equal(read(16'h0120, slverr, exact), 32'h1D1E_1F20, "weights reset");
+      value = read(16'h0414, slverr, exact);
+      expect_equal(slverr, 1, "unmapped counter slot");
+      model.apb_access(cycle, 1'b1, 16'h0000, 32'h1, 4'hF, value, slverr, exact);
+      expect_equal(slverr, 1, "write to ID");
+      model.apb_access(cycle, 1'b1, 16'h0100, 32'h1, 4'h7, value, slverr, exact);
+      expect_equal(slverr, 1, "partial strobe");
+      write(16'h0100, 32'hFFFF_FFFF);
+      expect_equal(read(16'h0100, slverr, exact), 32'h0003_FFFF, "reserved bits");
+      expect_equal(read(16'h0200, slverr, exact), 32'h0003_FFFF, "active before commit");
+      write(16'h0100, 32'h0000_0001);
+      write(16'h0008, 32'h1);
+      expect_equal(read(16'h0200, slverr, exact), 32'h0000_0001, "commit while unlocked");
+      write(16'h4000, 32'h1234_5678);
+      write(16'h4804, 32'h9ABC_DEF0);
+      expect_equal(read(16'h4800, slverr, exact), 32'h1234_5678, "table low word");
+      expect_equal(read(16'h4804, slverr, exact), 32'h9ABC_DEF0, "table high word");
+      expect_equal(model.lut_event.entry[1][0], 64'h9ABC_DEF0_1234_5678, "table entry");
+      value = read(16'h8800, slverr, exact);
+      expect_equal(slverr, 1, "past the tables");
+    endfunction
+
+    function void run();
+      test_crc();
+      test_bins();
+      test_peaks();
+      test_ranking();
+      test_lock();
+      test_truncation();
+      test_registers();
+      $display("model self-test: %0d checks", checks);
+    endfunction
+  endclass
+
+  logic clk;
+  int   cycles;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > Watchdog) $fatal(1, "watchdog");
+  end
+
+  initial begin
+    model_test test;
+    cycles = 0;
+    test   = new();
+    @(posedge clk);
+    test.run();
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
+// verilator lint_on WIDTHEXPAND
+// verilator lint_on WIDTHTRUNC
+// verilator lint_on UNUSEDSIGNAL
+// verilator lint_on UNDRIVEN
+// verilator lint_on DECLFILENAME
