@@ -81,8 +81,9 @@ Ports
      - APB4 response
 
 The input and output links have no backpressure. An input link delivers at most
-one word every other cycle. A valid word on the cycle right after another valid
-word of the same link is ignored.
+one word every other cycle. A valid word on the cycle right after a cycle with
+``rx_valid_i`` high on the same link is ignored, whether or not that earlier
+word was itself ignored. Cycles in reset do not count as such a cycle.
 
 Reset
 ~~~~~
@@ -179,8 +180,10 @@ Lock
 Let t_ready be the first cycle out of reset (or after a re-lock request) plus
 D. For every cycle c at or after t_ready in which a header arrives on an
 enabled link, let W(c) be the number of distinct enabled links whose headers
-arrive in cycles c to c + D. The timer locks to the first cycle c that meets
-all of these:
+arrive in cycles c to c + D. A header counts for its link whatever its link ID
+field holds, and a link counts as enabled when it is enabled in the active set
+in the cycle its header arrives. The number of enabled links is taken in the
+decision cycle. The timer locks to the first cycle c that meets all of these:
 
 1. a header of an enabled link arrives at c, and c >= t_ready,
 2. 2 W(c) is greater than the number of enabled links,
@@ -218,7 +221,9 @@ Each enabled link is handled by these rules.
 
 1. A link is idle until a header arrives inside a header window. Words that
    arrive while the link is idle are dropped. A header outside every window is
-   dropped too, and so is a header while the timer is unlocked.
+   dropped too, and so is a header while the timer is unlocked. A link starts
+   at most one frame per window, so a further header in the same window is
+   dropped even when the first frame has already ended in a fault.
 2. After its header, a frame's word k is the k-th valid word of the link.
 3. For k from 1 to 16, a control word is a framing fault. For k = 17, any word
    other than a trailer is a framing fault. After a framing fault, or after
@@ -426,7 +431,8 @@ Track parameters without the estimator
 
 This is the arithmetic of the build without the estimator. A candidate whose
 association mask has fewer than ``min_layers`` layers is rejected and counted
-as a fit reject. Otherwise, with candidate row r_b and column c_b in phi sector
+as a fit reject. A candidate with an empty association mask is always rejected
+in this way. Otherwise, with candidate row r_b and column c_b in phi sector
 p:
 
 * ``qpt = 8 (2 c_b - 31)``
@@ -668,6 +674,8 @@ Register map
      - CTRL
      - WO, reads 0
      - 0: COMMIT, 1: RELOCK, 2: CLEAR_COUNTERS. Writing 1 starts the action.
+       With several bits set, the commit is taken first, then the re-lock,
+       then the clear.
    * - 0x000C
      - STATUS
      - RO
@@ -773,14 +781,16 @@ therefore applies to the events with T0 > c, and a staging write completing at
 cycle c is included when c < T0. Every event is processed with one set from
 start to end, however often commits arrive, even in consecutive periods.
 While the timer is unlocked, a commit copies the staging set to the active set
-at once.
+at once. A commit still pending when a re-lock unlocks the timer stays pending
+and applies at the first period start after the next lock.
 
 Geometry table access
 ~~~~~~~~~~~~~~~~~~~~~
 
 A pair's table is busy in the 32 stub cycles of each event and free in the
 four cycles between events and whenever the timer is unlocked. A low-word
-write only stores the word in a holding register and completes at once. A
+write only stores the word in a holding register, one for the whole block and
+cleared by reset, and completes at once. A
 high-word write writes the whole entry, the held low word and the new high
 word, in one free cycle, so a lookup sees the old entry or the new one and
 never a mix. A read takes the whole entry in one free cycle and returns the
@@ -809,6 +819,12 @@ Requests that meet
      - the event and all others in flight are dropped
    * - Staging write and a commit taking effect in the same cycle
      - the write is not included, it applies with the next commit
+   * - Register read in the cycle a commit takes effect
+     - the order is free, old or new value of the active set and of
+       COMMIT_PENDING
+   * - Counter read while events are in flight
+     - the value is exact only for events whose increments are complete.
+       An event's increments are complete L cycles after its period start.
 
 Build options
 -------------
