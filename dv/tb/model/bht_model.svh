@@ -66,6 +66,7 @@ class bht_model;
   longint next_t0;
   bit first_after_lock;
   longint lock_change;
+  longint last_clear;
   longint unlock_at[$];
   bht_model_header_t headers[$];
 
@@ -110,6 +111,7 @@ class bht_model;
     started = 1'b0;
     now = 0;
     lock_change = 0;
+    last_clear = -1000;
     reset_state();
     in_reset  = 1'b1;
     reset_end = 0;
@@ -217,8 +219,11 @@ class bht_model;
   endfunction
 
   function void unlock(longint cycle);
-    if (open_events.size() > 0) begin
-      for (int i = 0; i < NumCounters; i++) count_high[i] = CounterMax;
+    foreach (open_events[i]) begin
+      bit maybe[NumCounters];
+      foreach (maybe[j]) maybe[j] = 1'b0;
+      mark_open(open_events[i], maybe);
+      foreach (maybe[j]) if (maybe[j]) count_high[j] = CounterMax;
     end
     foreach (sent_events[i]) add_counts(sent_events[i], 1'b0);
     if (open_events.size() > 0 || sent_events.size() > 0) last_id_known = 1'b0;
@@ -315,7 +320,7 @@ class bht_model;
     first_after_lock = 1'b1;
     lock_change = cycle;
     headers.delete();
-    bump(111, 1, 1'b1);
+    bump(111, 1, now - last_clear >= 3 * Period);
   endfunction
 
   static function int links_in_window(bit [17:0] seen[], int offset);
@@ -369,7 +374,27 @@ class bht_model;
     end
   endfunction
 
+  // counters that an event not yet computed may still change
+  static function void mark_open(bht_model_event ev, ref bit maybe[NumCounters]);
+    maybe[109] = 1'b1;
+    if (ev.cfg.link_enable == '0) return;
+    for (int link = 0; link < 18; link++) begin
+      if (ev.cfg.link_enable[link]) for (int k = 0; k < 5; k++) maybe[5*link+k] = 1'b1;
+    end
+    for (int i = 90; i <= 110; i++) maybe[i] = 1'b1;
+  endfunction
+
+  function bit counter_pending(int index);
+    bit maybe[NumCounters];
+    foreach (maybe[i]) maybe[i] = 1'b0;
+    foreach (open_events[i]) mark_open(open_events[i], maybe);
+    foreach (sent_events[i]) if (sent_events[i].increment[index] != 0) maybe[index] = 1'b1;
+    return maybe[index] || unlock_at.size() > 0;
+  endfunction
+
   function void clear_counters();
+    last_clear = now;
+    if (now - lock_change < 3 * Period && locked) count_high[111] = 1;
     for (int i = 0; i < NumCounters; i++) begin
       count_low[i]  = 0;
       count_high[i] = 0;
@@ -446,7 +471,7 @@ class bht_model;
     if (!in_frame[link]) begin
       if (is_header && locked && open_events.size() > 0) begin
         ev = open_events[open_events.size()-1];
-        if (cycle <= ev.t0 + Skew && ev.cfg.link_enable[link]) begin
+        if (cycle <= ev.t0 + Skew && ev.cfg.link_enable[link] && !ev.hdr_seen[link]) begin
           ev.start_frame(link, data);
           in_frame[link] = 1'b1;
           frame_event[link] = ev;
@@ -584,7 +609,8 @@ class bht_model;
       end
       BhtModelRegCounter: begin
         rdata = 32'(count_low[index]);
-        exact = counters_settled && count_low[index] == count_high[index];
+        exact = !counter_pending(index) && cycle - lock_change >= 3 * Period &&
+            count_low[index] == count_high[index];
       end
       BhtModelRegLutLow, BhtModelRegLutHigh: begin
         rdata = kind == BhtModelRegLutHigh ? lut_now.entry[pair][entry][63:32] :

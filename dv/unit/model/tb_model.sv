@@ -378,6 +378,104 @@ module tb_model;
       expect_equal(model.counter(16'h0400), 0, "no link errors");
     endfunction
 
+    // scheduled link words
+    typedef struct {
+      longint cycle;
+      int link;
+      bit ctrl;
+      bit [63:0] data;
+    } word_item_t;
+    word_item_t items[$];
+
+    function void add_word(int link, longint at, bit ctrl, bit [63:0] data);
+      items.push_back('{cycle: at, link: link, ctrl: ctrl, data: data});
+    endfunction
+
+    // one frame of null stubs, with an optional gap before word gap_k and a control word at ctrl_k
+    function void add_frame(int link, longint first, int event_id, int link_id = -1, int gap_k = 0,
+                            int gap = 0, int ctrl_k = 0, bit bad_crc = 0);
+      bit [63:0] word;
+      bit [31:0] crc;
+      longint at;
+      word = header(link_id < 0 ? link : link_id, event_id);
+      crc  = bht_model_crc::add_word(32'hFFFF_FFFF, word);
+      add_word(link, first, 1'b1, word);
+      for (int k = 1; k <= 17; k++) begin
+        at = first + 2 * k + (gap_k > 0 && k >= gap_k ? gap : 0);
+        if (k == 17) add_word(link, at, 1'b1, {4'hC, 28'b0, bad_crc ? ~crc : crc});
+        else begin
+          word = k == ctrl_k ? 64'hC000_0000_0000_0000 : 64'h0;
+          crc  = bht_model_crc::add_word(crc, word);
+          add_word(link, at, k == ctrl_k, word);
+        end
+      end
+    endfunction
+
+    function void run_until(longint last);
+      while (cycle <= last) begin
+        foreach (items[i]) begin
+          if (items[i].cycle == cycle)
+            model.link_word(items[i].link, cycle, items[i].ctrl, items[i].data);
+        end
+        step();
+      end
+      items = items.find(item) with (item.cycle >= cycle);
+    endfunction
+
+    // link status of every kind in one event
+    function void test_link_status();
+      longint lock_at;
+      longint t0;
+      bit [17:0] errors;
+      bht_out_frame frames[$];
+      start(1'b1, 1'b1);
+      write(16'h0100, 32'h0003_FDFF);
+      write(16'h0008, 32'h1);
+      while (cycle % 36 != 0) step();
+      lock_at = cycle;
+      for (int l = 0; l < 18; l++) add_frame(l, lock_at, 0);
+      run_until(lock_at + 35);
+      t0 = lock_at + 36;
+      add_frame(0, t0, 1);
+      add_frame(1, t0, 1, .bad_crc(1));
+      add_frame(2, t0, 1, .gap_k(5), .gap(10));
+      add_frame(3, t0, 1, .ctrl_k(3));
+      add_frame(5, t0, 1, .link_id(6));
+      add_frame(6, t0, 7);
+      add_frame(7, t0 + Skew, 1);
+      add_frame(8, t0 + Skew + 1, 1);
+      add_frame(9, t0, 1);
+      add_word(10, t0, 1'b1, header(10, 1));
+      add_frame(10, t0 + 2, 1);
+      add_frame(11, t0, 1, .gap_k(5), .gap(3));
+      add_word(11, t0 + 9, 1'b1, header(11, 1));
+      for (int l = 12; l < 18; l++) add_frame(l, t0 + 1, 1);
+      run_until(t0 + 35);
+      for (int l = 0; l < 18; l++) if (!(l inside {2, 7, 8, 11})) add_frame(l, t0 + 36, 5);
+      run_until(t0 + 36 + model.latency());
+
+      expect_equal(model.locked, 1, "locked");
+      frames = seen.find(f) with (f.t0 == t0 && f.link == 0);
+      expect_equal(frames.size(), 1, "frame of the status event");
+      errors = 18'b00_0000_0101_0111_1110;
+      expect_equal(frames[0].data[0], {4'hA, 16'd1, 1'b0, 8'd0, 8'h00, 8'h00, 1'b0, errors},
+                   "status header");
+      frames = seen.find(f) with (f.t0 == t0 + 36 && f.link == 0);
+      expect_equal(frames[0].data[0][59:44], 5, "resynchronized event id");
+      expect_equal(frames[0].data[0][18], 1, "resynchronized flag");
+      expect_equal(model.counter(16'h0400 + 32 * 1 + 4 * 4), 1, "crc error counted");
+      expect_equal(model.counter(16'h0400 + 32 * 2 + 4 * 2), 1, "timeout counted");
+      expect_equal(model.counter(16'h0400 + 32 * 3 + 4 * 3), 1, "framing counted");
+      expect_equal(model.counter(16'h0400 + 32 * 4 + 4 * 0), 1, "missing counted");
+      expect_equal(model.counter(16'h0400 + 32 * 5 + 4 * 1), 1, "link id misaligned");
+      expect_equal(model.counter(16'h0400 + 32 * 6 + 4 * 1), 1, "event id misaligned");
+      expect_equal(model.counter(16'h0400 + 32 * 8 + 4 * 0), 2, "late header missing");
+      expect_equal(model.counter(16'h0400 + 32 * 9 + 4 * 0), 0, "disabled link not counted");
+      expect_equal(model.counter(16'h0400 + 32 * 10 + 4 * 3), 1, "second header dropped");
+      expect_equal(model.counter(16'h0400 + 32 * 11 + 4 * 3), 0, "back-to-back word ignored");
+      expect_equal(model.counter(16'h0850), 1, "resynchronization counted");
+    endfunction
+
     function void test_registers();
       bit slverr;
       bit exact;
@@ -416,6 +514,7 @@ module tb_model;
       test_ranking();
       test_lock();
       test_truncation();
+      test_link_status();
       test_registers();
       $display("model self-test: %0d checks", checks);
     endfunction
