@@ -224,6 +224,62 @@ module tb_model;
       foreach (ranks[i]) expect_equal(engine.rank_of[i], ranks[i], "rank");
     endfunction
 
+    // regression on two layers and the vertex histogram, worked by hand
+    function void test_fit_and_vertex();
+      bht_model_engine engine;
+      bht_model_cfg cfg;
+      bht_model_track_t track;
+      bit [31:0] words[16];
+      bit fitted;
+      for (int i = 0; i < 16; i++) words[i] = bht_model::stage_reset(i);
+      cfg = new(words);
+      engine = new(1'b1, 1'b1);
+      engine.peaks.delete();
+      engine.peaks.push_back(32 * 20 + 16);
+      for (int l = 0; l < 7; l++) engine.kept_n[0][l] = 0;
+      engine.kept_n[0][0] = 1;
+      engine.kept_y[0][0][0] = 100;
+      engine.kept_z[0][0][0] = 200;
+      engine.kept_n[0][6] = 2;
+      engine.kept_y[0][6][0] = 1500;
+      engine.kept_z[0][6][0] = -7;
+      engine.kept_y[0][6][1] = 100;
+      engine.kept_z[0][6][1] = 1080;
+      track = '{default: 0};
+      cfg.min_layers = 2;
+      fitted = engine.fit_track(cfg, 1, 0, track);
+      expect_equal(fitted, 1, "two-layer fit");
+      expect_equal(track.z0, 0, "fit z0");
+      expect_equal(track.tanl, 256, "fit tan lambda");
+      expect_equal(track.qpt, 8, "fit q/pt");
+      expect_equal(track.phi0, 12288 + 256 * 4 + 134, "fit phi0");
+      expect_equal(track.mask, 7'h41, "fit mask");
+      expect_equal(track.quality, 2, "fit quality");
+      cfg.min_layers = 3;
+      expect_equal(engine.fit_track(cfg, 1, 0, track), 0, "fit below min_layers");
+      cfg.min_layers = 2;
+      cfg.residual_cut = 10;
+      engine.kept_y[0][6][1] = 111;
+      expect_equal(engine.fit_track(cfg, 1, 0, track), 0, "residual cut");
+
+      engine.kept.delete();
+      track = '{default: 0};
+      track.z0 = 0;
+      track.qpt = 8;
+      engine.kept.push_back(track);
+      track.z0  = 8;
+      track.qpt = -256;
+      engine.kept.push_back(track);
+      track.z0  = -1024;
+      track.qpt = 0;
+      engine.kept.push_back(track);
+      engine.find_vertex(cfg);
+      expect_equal(engine.vertex_tagged, 1, "vertex tagged");
+      expect_equal(engine.vertex_bin, 0, "vertex tie to the lowest bin");
+      expect_equal(engine.kept[0].primary, 0, "far track pile-up");
+      expect_equal(engine.kept[2].primary, 1, "vertex track primary");
+    endfunction
+
     // table entry and stub word builders
     static function bit [63:0] geom_entry(bit enable, int layer, int radius, int phi_origin,
                                           int phi_pitch, int z_origin, int z_pitch, int scale);
@@ -476,6 +532,86 @@ module tb_model;
       expect_equal(model.counter(16'h0850), 1, "resynchronization counted");
     endfunction
 
+    function void access (bit [15:0] addr, bit [31:0] data);
+      bit [31:0] rdata;
+      bit slverr;
+      bit exact;
+      model.apb_access(cycle, 1'b1, addr, data, 4'hF, rdata, slverr, exact);
+      expect_equal(slverr, 0, "access accepted");
+    endfunction
+
+    // commit and table write timing against the period start
+    function void test_config_timing();
+      longint t0;
+      bit [63:0] entry;
+      bit [63:0] stubs[18][16];
+      bht_out_frame frames[$];
+      start(1'b0, 1'b0);
+      while (cycle % 36 != 0) step();
+      for (int l = 0; l < 18; l++) add_frame(l, cycle, 0);
+      t0 = cycle + 36;
+      for (int n = 1; n <= 3; n++) begin
+        for (int l = 0; l < 17; l++) add_frame(l, t0 + 36 * (n - 1), n);
+      end
+      foreach (items[i]) begin
+        if (items[i].link == 0 && items[i].cycle == t0 + 2) items[i].data = stub_word(9, 0, 0, 0);
+        if (items[i].link == 0 && items[i].cycle == t0 + 38) items[i].data = stub_word(10, 0, 0, 0);
+      end
+      entry = geom_entry(1, 0, 400, 0, 0, 0, 0, 0);
+      run_until(t0 + 10);
+      access (16'h4000 + 8 * 9, entry[31:0]);
+      run_until(t0 + 15);
+      access (16'h4004 + 8 * 9, entry[63:32]);
+      run_until(t0 + 36 + 12);
+      access (16'h4000 + 8 * 10, entry[31:0]);
+      run_until(t0 + 36 + 16);
+      access (16'h4004 + 8 * 10, entry[63:32]);
+      run_until(t0 + 60);
+      access (16'h0100, 32'h0001_FFFF);
+      run_until(t0 + 70);
+      access (16'h0008, 32'h1);
+      run_until(t0 + 72 + model.latency());
+      expect_equal(model.counter(16'h0840), 1, "table write timing");
+      frames = seen.find(f) with (f.t0 == t0 + 36 && f.link == 0);
+      expect_equal(frames[0].data[0][17], 1, "link 17 missing before the commit");
+      frames = seen.find(f) with (f.t0 == t0 + 72 && f.link == 0);
+      expect_equal(frames[0].data[0][17], 0, "link 17 disabled from the commit");
+      expect_equal(model.active[0], 32'h0001_FFFF, "active set");
+    endfunction
+
+    // re-lock and reset cut the frames on the links
+    function void test_cuts();
+      longint base;
+      longint relock_at;
+      bht_out_frame frames[$];
+      start(1'b1, 1'b0);
+      while (cycle % 36 != 0) step();
+      base = cycle;
+      for (int n = 0; n < 16; n++) for (int l = 0; l < 18; l++) add_frame(l, base + 36 * n, n);
+      relock_at = base + 36 + model.latency() - 33 + 10;
+      run_until(relock_at - 1);
+      access (16'h0008, 32'h2);
+      run_until(relock_at + 3);
+      expect_equal(model.locked, 0, "unlocked after the re-lock");
+      frames = seen.find(f) with (f.t0 == base + 36);
+      expect_equal(frames.size(), 4, "frames of the cut event");
+      foreach (frames[i]) expect_equal(frames[i].words, 13, "frame cut by the re-lock");
+      frames = seen.find(f) with (f.t0 > base + 36 && f.words > 0);
+      expect_equal(frames.size(), 0, "later frames dropped");
+      run_until(base + 36 * 13);
+      expect_equal(model.locked, 1, "locked again");
+      expect_equal(model.count_low[111], 2, "two locks");
+      frames = seen.find(f) with (f.t0 > base + 36 && f.words > 0);
+      expect_equal(frames.size() > 0, 1, "frames after the new lock");
+      expect_equal(frames[0].t0 % 36, base % 36, "new lock in phase");
+      expect_equal(frames[0].words, 34, "whole frame");
+      while (cycle < frames[0].start_cycle + 5) step();
+      model.reset_assert(cycle);
+      expect_equal(frames[0].words, 5, "frame cut by reset");
+      expect_equal(model.counter(16'h0854), 0, "counters cleared by reset");
+      items.delete();
+    endfunction
+
     function void test_registers();
       bit slverr;
       bit exact;
@@ -512,9 +648,12 @@ module tb_model;
       test_bins();
       test_peaks();
       test_ranking();
+      test_fit_and_vertex();
       test_lock();
       test_truncation();
       test_link_status();
+      test_config_timing();
+      test_cuts();
       test_registers();
       $display("model self-test: %0d checks", checks);
     endfunction
