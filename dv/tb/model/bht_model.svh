@@ -67,6 +67,7 @@ class bht_model;
   bit first_after_lock;
   longint lock_change;
   longint last_clear;
+  longint last_end;
   longint unlock_at[$];
   bht_model_header_t headers[$];
 
@@ -112,6 +113,7 @@ class bht_model;
     now = 0;
     lock_change = 0;
     last_clear = -1000;
+    last_end = 0;
     reset_state();
     in_reset  = 1'b1;
     reset_end = 0;
@@ -184,6 +186,7 @@ class bht_model;
     if (!started) begin
       started = 1'b1;
       now = cycle - 1;
+      last_end = cycle - 1;
     end
     while (now < cycle) begin
       now++;
@@ -623,8 +626,16 @@ class bht_model;
 
   function void end_cycle(longint cycle);
     advance(cycle);
-    if (in_reset) return;
-    if (!locked) check_lock(cycle);
+    if (in_reset) begin
+      last_end = cycle;
+      return;
+    end
+
+    // lock decisions of cycles without an end_cycle call are taken late
+    for (longint missed = last_end + 1; missed <= cycle; missed++) begin
+      if (!locked && missed >= reset_end) check_lock(missed);
+    end
+    last_end = cycle;
     while (open_events.size() > 0 && open_events[0].t0 + Skew + 34 <= cycle)
     finalize(open_events.pop_front());
     while (sent_events.size() > 0 && sent_events[0].done_cycle <= cycle)
