@@ -491,6 +491,7 @@ class bht_model_engine;
     int sector;
     bit in_phi[2];
     bit in_eta;
+    bit fitted;
     longint scaled_z;
 
     cfg = ev.cfg;
@@ -575,7 +576,9 @@ class bht_model_engine;
         track.cand = cand;
         track.count = bin_count[peaks[cand]];
         track.primary = 1'b0;
-        if (estimator_en ? !fit_track(cfg, s, cand, track) : !line_track(cfg, s, cand, track)) begin
+        if (estimator_en) fitted = fit_track(cfg, s, cand, track);
+        else fitted = line_track(cfg, s, cand, track);
+        if (!fitted) begin
           ev.increment[107]++;
           continue;
         end
