@@ -1,0 +1,362 @@
+class bht_env;
+  virtual bht_tb_if vif;
+  bit estimator_en;
+  bit vertex_en;
+  bht_model model;
+  bht_scoreboard scoreboard;
+  bht_out_monitor monitor;
+  bht_link_phy phy;
+  bht_apb_master apb;
+  bht_detector detector;
+  bht_event_gen gen;
+  bht_config active;
+
+  longint cycle;
+  event cycle_done;
+  longint watchdog_limit = 400000;
+  int latency;
+  int errors;
+  string error_log[$];
+  bit loopback;
+
+  // reset intervals, rst_ni low from the first cycle to before the second
+  longint reset_from[$];
+  longint reset_to[$];
+  bit reset_now;
+  bit reset_before;
+  longint reset_release_cycle = -100;
+
+  // own latency check
+  longint t0_of_id[int];
+  int checked_events;
+  int latency_min = 1 << 30;
+  int latency_max;
+  int monitor_seen;
+
+  function new(virtual bht_tb_if vif, bit estimator_en, bit vertex_en);
+    this.vif = vif;
+    this.estimator_en = estimator_en;
+    this.vertex_en = vertex_en;
+    model = new(estimator_en, vertex_en);
+    scoreboard = new(model);
+    monitor = new();
+    phy = new();
+    apb = new();
+    detector = new();
+    gen = new(detector);
+    active = new();
+    latency = estimator_en ? LatencyEstimator : LatencyLine;
+    loopback = $test$plusargs("LOOPBACK");
+    reset_from.push_back(1);
+    reset_to.push_back(5);
+  endfunction
+
+  function void fail(string message);
+    errors++;
+    if (error_log.size() < 40) error_log.push_back(message);
+    if (errors <= 10) $display("error: cycle %0d: %s", cycle, message);
+  endfunction
+
+  task run();
+    fork
+      clock_loop();
+    join_none
+  endtask
+
+  function bit reset_low(longint c);
+    foreach (reset_from[i]) if (c >= reset_from[i] && c < reset_to[i]) return 1;
+    return 0;
+  endfunction
+
+  task clock_loop();
+    bit [NumLinks-1:0] rx_valid, rx_ctrl;
+    word_t rx_data[NumLinks];
+    bit [NumOutLinks-1:0] tx_valid, tx_ctrl;
+    word_t tx_data[NumOutLinks];
+    bht_apb_item item;
+    forever begin
+      @(negedge vif.clk);
+      cycle++;
+
+      // inputs of the cycle
+      reset_before = reset_now;
+      reset_now = reset_low(cycle);
+      vif.rst_ni <= !reset_now;
+      phy.drive(cycle, rx_valid, rx_ctrl, rx_data);
+      vif.rx_valid <= rx_valid;
+      vif.rx_ctrl  <= rx_ctrl;
+      for (int l = 0; l < NumLinks; l++) vif.rx_data[l] <= rx_data[l];
+      apb.step(cycle);
+      vif.psel <= apb.psel;
+      vif.penable <= apb.penable;
+      vif.pwrite <= apb.pwrite;
+      vif.paddr <= apb.paddr;
+      vif.pwdata <= apb.pwdata;
+      vif.pstrb <= apb.pstrb;
+      vif.pprot <= apb.pprot;
+
+      #4;
+
+      // outputs of the cycle
+      if ($isunknown(vif.tx_valid) || $isunknown(vif.tx_ctrl) || $isunknown(vif.tx_data))
+        fail("unknown value on an output link");
+      if ($isunknown(
+              vif.pready
+          ) || (vif.psel && vif.penable && vif.pready && ($isunknown(
+              vif.prdata
+          ) || $isunknown(
+              vif.pslverr
+          ))))
+        fail("unknown value on the apb response");
+      tx_valid = vif.tx_valid;
+      tx_ctrl  = vif.tx_ctrl;
+      for (int l = 0; l < NumOutLinks; l++) tx_data[l] = vif.tx_data[l];
+
+      if (reset_now && !reset_before) begin
+        model.reset_assert(cycle);
+        monitor.reset_links();
+      end
+      if (!reset_now && reset_before) begin
+        model.reset_release(cycle);
+        reset_release_cycle = cycle;
+      end
+      if (reset_now || cycle < reset_release_cycle + 2) begin
+        if (!loopback && (tx_valid != 0 || tx_ctrl != 0 || vif.tx_data != '0))
+          fail("output link active in reset");
+        if (!loopback && vif.pready) fail("PREADY high in reset");
+      end
+
+      for (int l = 0; l < NumLinks; l++)
+      if (rx_valid[l]) model.link_word(l, cycle, rx_ctrl[l], rx_data[l]);
+
+      item = apb.sample(cycle, vif.pready, vif.prdata, vif.pslverr);
+      if (item != null) apb_complete(item);
+
+      model.end_cycle(cycle);
+      scoreboard.collect(cycle);
+      if (loopback) scoreboard.expected(cycle, tx_valid, tx_ctrl, tx_data);
+      scoreboard.compare(cycle, tx_valid, tx_ctrl, tx_data);
+      monitor.sample(cycle, tx_valid, tx_ctrl, tx_data);
+      while (monitor_seen < monitor.events.size()) begin
+        check_latency(monitor.events[monitor_seen]);
+        monitor_seen++;
+      end
+
+      if (cycle > watchdog_limit) begin
+        report_errors();
+        $fatal(1, "watchdog: test still running at cycle %0d", cycle);
+      end
+      ->cycle_done;
+    end
+  endtask
+
+  function void apb_complete(bht_apb_item item);
+    bit [31:0] rdata;
+    bit slverr;
+    bit exact;
+    model.apb_access(cycle, item.write, item.addr, item.wdata, item.strb, rdata, slverr, exact);
+    item.predicted = 1;
+    item.expected_rdata = rdata;
+    item.expected_slverr = slverr;
+    item.exact = exact;
+    if (loopback) begin
+      item.rdata  = rdata;
+      item.slverr = slverr;
+    end
+    if (exact && (slverr != item.slverr || (!item.write && rdata != item.rdata)))
+      fail($sformatf(
+           "apb %s %h: seen %h slverr %0d, model %h slverr %0d",
+           item.write ? "write" : "read",
+           item.addr,
+           item.rdata,
+           item.slverr,
+           rdata,
+           slverr
+           ));
+    item.done = 1;
+  endfunction
+
+  function void check_latency(bht_out_event ev);
+    int value;
+    longint trailer = ev.start_cycle + OutFrameWords - 1;
+    if (!t0_of_id.exists(int'(ev.id))) return;
+    value = int'(trailer - t0_of_id[int'(ev.id)]);
+    checked_events++;
+    if (value < latency_min) latency_min = value;
+    if (value > latency_max) latency_max = value;
+    if (value != latency || value > MaxLatency)
+      fail($sformatf(
+           "event %0d trailer at cycle %0d, %0d cycles after its period start, expected %0d",
+           ev.id,
+           trailer,
+           value,
+           latency
+           ));
+  endfunction
+
+  task wait_cycles(int n);
+    repeat (n) @(cycle_done);
+  endtask
+
+  task wait_until(longint c);
+    while (cycle < c) @(cycle_done);
+  endtask
+
+  // apb helpers
+  task apb_do(bht_apb_item item);
+    apb.post(item);
+    while (!item.done) @(cycle_done);
+  endtask
+
+  task write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF, int gap = 0,
+             bit expect_error = 0);
+    bht_apb_item item = new();
+    item.write = 1;
+    item.addr  = addr;
+    item.wdata = data;
+    item.strb  = strb;
+    item.prot  = 3'($urandom);
+    item.gap   = gap;
+    apb_do(item);
+    if (item.slverr != expect_error)
+      fail($sformatf("apb write %h: PSLVERR %0d, expected %0d", addr, item.slverr, expect_error));
+  endtask
+
+  task read(bit [15:0] addr, output bit [31:0] data, input int gap = 0, input bit expect_error = 0);
+    bht_apb_item item = new();
+    item.write = 0;
+    item.addr  = addr;
+    item.prot  = 3'($urandom);
+    item.gap   = gap;
+    apb_do(item);
+    data = item.rdata;
+    if (item.slverr != expect_error)
+      fail($sformatf("apb read %h: PSLVERR %0d, expected %0d", addr, item.slverr, expect_error));
+  endtask
+
+  task read_check(bit [15:0] addr, bit [31:0] expected, string what);
+    bit [31:0] data;
+    read(addr, data);
+    if (data != expected)
+      fail($sformatf("%s (%h) reads %h, expected %h", what, addr, data, expected));
+  endtask
+
+  // posted writes, back to back or spaced at random
+  function void post_write(bit [15:0] addr, bit [31:0] data, int gap = 0);
+    bht_apb_item item = new();
+    item.write = 1;
+    item.addr  = addr;
+    item.wdata = data;
+    item.gap   = gap;
+    item.prot  = 3'($urandom);
+    apb.post(item);
+  endfunction
+
+  task apb_drain();
+    while (apb.requests.size() > 0 || apb.state != bht_apb_master::ApbIdle) @(cycle_done);
+  endtask
+
+  // configuration
+  task write_staging(bht_config c);
+    for (int i = 0; i < NumStageWords; i++)
+      post_write(16'(AddrStageBase + 4 * i), c.word(i), $urandom % 2);
+    apb_drain();
+  endtask
+
+  task commit(bht_config c);
+    write_staging(c);
+    write(AddrCtrl, 32'h1);
+    active = c.copy();
+  endtask
+
+  task program_table();
+    for (int p = 0; p < NumPairs; p++) begin
+      for (int i = 0; i < 256; i++) begin
+        word_t entry = detector.table_entry(p, i);
+        bit [15:0] addr = 16'(AddrLutBase + AddrLutPairStride * p + 8 * i);
+        post_write(addr, entry[31:0]);
+        post_write(addr + 4, entry[63:32]);
+      end
+      apb_drain();
+    end
+  endtask
+
+  task write_entry(int pair, int index, word_t entry);
+    bit [15:0] addr = 16'(AddrLutBase + AddrLutPairStride * pair + 8 * index);
+    write(addr, entry[31:0]);
+    write(addr + 4, entry[63:32]);
+  endtask
+
+  // reset for a number of cycles, starting in the next cycle
+  task reset(int cycles = 4);
+    reset_from.push_back(cycle + 1);
+    reset_to.push_back(cycle + 1 + cycles);
+    wait_until(cycle + cycles + 3);
+  endtask
+
+  function void schedule_reset(longint from, longint to);
+    reset_from.push_back(from);
+    reset_to.push_back(to);
+  endfunction
+
+  // standard start: reset, table, configuration
+  task bring_up(bht_config c = null);
+    wait_until(reset_to[0] + 3);
+    program_table();
+    if (c == null) c = detector.cfg;
+    commit(c);
+  endtask
+
+  function void send_faults(longint start, bht_event ev, bht_fault faults[$],
+                            bit expect_output = 1);
+    phy.send_event(start, ev, faults);
+    if (expect_output) t0_of_id[int'(ev.id)] = start;
+  endfunction
+
+  function void send(longint start, bht_event ev, bit expect_output = 1);
+    bht_fault none[$];
+    send_faults(start, ev, none, expect_output);
+  endfunction
+
+  // lock event at start, the events that follow go at start + 36 k
+  function longint lock_at(longint start);
+    bht_event ev = gen.empty_event();
+    send(start, ev, 0);
+    return start;
+  endfunction
+
+  function longint next_start(int margin = 40);
+    longint start = phy.last_cycle + 2;
+    if (start < cycle + margin) start = cycle + margin;
+    return start;
+  endfunction
+
+  // wait for the links to drain and the last event to leave
+  task drain(int extra = 0);
+    while (!phy.idle() || apb.requests.size() > 0) @(cycle_done);
+    wait_cycles(latency + PeriodCycles + 20 + extra);
+  endtask
+
+  function void report_errors();
+    foreach (error_log[i]) $display("env: %s", error_log[i]);
+    foreach (scoreboard.error_log[i]) $display("scoreboard: %s", scoreboard.error_log[i]);
+    foreach (monitor.error_log[i]) $display("monitor: %s", monitor.error_log[i]);
+  endfunction
+
+  function int total_errors();
+    return errors + scoreboard.errors + monitor.errors;
+  endfunction
+
+  task finish();
+    $display(
+        "summary: %0d cycles, %0d output frames checked against the model, %0d words, %0d events latency-checked (%0d to %0d cycles)",
+        cycle, scoreboard.frames_checked, scoreboard.words_checked, checked_events,
+        checked_events ? latency_min : 0, latency_max);
+    if (total_errors() != 0) begin
+      report_errors();
+      $fatal(1, "%0d errors", total_errors());
+    end
+    $display("TEST PASSED");
+    $finish;
+  endtask
+endclass

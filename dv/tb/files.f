@@ -1,0 +1,17 @@
+-f rtl/bht.f
+dv/sva/bht_accumulator_chk.sv
+dv/sva/bht_associator_chk.sv
+dv/sva/bht_distributor_chk.sv
+dv/sva/bht_event_timer_chk.sv
+dv/sva/bht_geom_chk.sv
+dv/sva/bht_link_align_chk.sv
+dv/sva/bht_link_rx_chk.sv
+dv/sva/bht_peak_finder_chk.sv
+dv/sva/bht_ram_1p_chk.sv
+dv/sva/bht_ram_1r1w_chk.sv
+dv/sva/bht_sector_fifo_chk.sv
+dv/sva/bht_stub_store_chk.sv
+dv/sva/bht_track_line_chk.sv
++incdir+dv/tb
+dv/tb/bht_tb_pkg.sv
+dv/tb/tb_top.sv
