@@ -1,0 +1,8 @@
+rtl/bht_pkg.sv
+rtl/bht_merger.sv
+rtl/bht_egress.sv
+rtl/bht_regfile.sv
+dv/sva/bht_merger_chk.sv
+dv/sva/bht_egress_chk.sv
+dv/sva/bht_regfile_chk.sv
+dv/unit/backend/tb_backend.sv

@@ -1,0 +1,1012 @@
+// link CRC, one bit at a time
+class crc_model;
+  static function logic [31:0] update(logic [31:0] state, logic [63:0] word);
+    logic feedback;
+    for (int bit_index = 63; bit_index >= 0; bit_index--) begin
+      feedback = state[31] ^ word[bit_index];
+      state = state << 1;
+      if (feedback) state ^= 32'h04C1_1DB7;
+    end
+    return state;
+  endfunction
+
+  // check value over the nine bytes "123456789"
+  static function logic [31:0] check_value();
+    logic [31:0] state;
+    logic feedback;
+    byte text[9] = '{"1", "2", "3", "4", "5", "6", "7", "8", "9"};
+    state = 32'hFFFF_FFFF;
+    foreach (text[i]) begin
+      for (int bit_index = 7; bit_index >= 0; bit_index--) begin
+        feedback = state[31] ^ text[i][bit_index];
+        state = state << 1;
+        if (feedback) state ^= 32'h04C1_1DB7;
+      end
+    end
+    return state;
+  endfunction
+endclass
+
+// one fitted track as the merger sees it
+class track_item;
+  bit valid;
+  int qpt;
+  int phi0;
+  int tanl;
+  int z0;
+  int mask;
+  int quality;
+  int count;
+  int sector;
+  int cand;
+  bit kept;
+  int rank;
+
+  function void draw(int phi_boundary, int t1, int t2, int t3, int fill_percent,
+                     int quality_levels);
+    valid = $urandom_range(99) < fill_percent;
+    qpt   = $urandom_range(511) - 256;
+    case ($urandom_range(
+        3
+    ))
+      0: phi0 = $urandom_range(65535) - 32768;
+      1: phi0 = phi_boundary + $urandom_range(400) - 200;
+      default: phi0 = $urandom_range(16383);
+    endcase
+    case ($urandom_range(
+        3
+    ))
+      0: tanl = $urandom_range(4095) - 2048;
+      1: tanl = t1 + $urandom_range(8) - 4;
+      2: tanl = t2 + $urandom_range(8) - 4;
+      default: tanl = t3 + $urandom_range(8) - 4;
+    endcase
+    if (tanl > 2047) tanl = 2047;
+    if (tanl < -2048) tanl = -2048;
+    z0 = $urandom_range(2047) - 1024;
+    mask = $urandom_range(127);
+    quality = $urandom_range(quality_levels - 1);
+    count = $urandom_range(7);
+  endfunction
+
+  function logic [63:0] word();
+    logic [63:0] w;
+    w = '0;
+    w[63] = 1'b1;
+    w[62:54] = 9'(qpt);
+    w[53:40] = 14'(phi0);
+    w[39:28] = 12'(tanl);
+    w[27:17] = 11'(z0);
+    w[16:10] = 7'(mask);
+    w[9:7] = 3'(quality);
+    w[6] = 1'b0;
+    w[5:3] = 3'(sector);
+    w[2:0] = 3'(count);
+    return w;
+  endfunction
+endclass
+
+// one event through merger and egress
+class event_item;
+  int number;
+  int intake_start;
+  int phi_boundary;
+  int eta[3];
+  track_item tracks[8][16];
+  bit truncated[8];
+  bit overflow[8];
+  int event_id;
+  bit resync;
+  int link_status[18];
+  int kept_count;
+  int drops_by_step[32];
+  logic [63:0] frame[4][34];
+
+  function new(int event_number, int start);
+    number = event_number;
+    intake_start = start;
+  endfunction
+
+  function void draw();
+    int fill_percent;
+    int quality_levels;
+    phi_boundary = 8192 + $urandom_range(2000) - 1000;
+    eta[1] = $urandom_range(400) - 200;
+    eta[0] = eta[1] - 1 - $urandom_range(600);
+    eta[2] = eta[1] + 1 + $urandom_range(600);
+    case ($urandom_range(
+        3
+    ))
+      0: fill_percent = 0;
+      1: fill_percent = 100;
+      default: fill_percent = $urandom_range(100);
+    endcase
+    quality_levels = ($urandom_range(1) == 1) ? 2 : 8;
+    for (int s = 0; s < 8; s++) begin
+      for (int k = 0; k < 16; k++) begin
+        tracks[s][k] = new();
+        tracks[s][k].draw(phi_boundary, eta[0], eta[1], eta[2], fill_percent, quality_levels);
+        tracks[s][k].sector = s;
+        tracks[s][k].cand   = k;
+      end
+      truncated[s] = $urandom_range(3) == 0;
+      overflow[s]  = $urandom_range(3) == 0;
+    end
+    event_id = $urandom_range(65535);
+    resync   = 1'($urandom_range(1));
+    foreach (link_status[l]) link_status[l] = ($urandom_range(3) == 0) ? $urandom_range(6) : 0;
+  endfunction
+
+  function bit owned(track_item t);
+    int p;
+    int e;
+    bit phi_ok;
+    bit eta_ok;
+    p = t.sector % 2;
+    e = t.sector / 2;
+    phi_ok = (p == 0) ? (t.phi0 < phi_boundary) : (t.phi0 >= phi_boundary);
+    case (e)
+      0: eta_ok = t.tanl < eta[0];
+      1: eta_ok = (t.tanl >= eta[0]) && (t.tanl < eta[1]);
+      2: eta_ok = (t.tanl >= eta[1]) && (t.tanl < eta[2]);
+      default: eta_ok = t.tanl >= eta[2];
+    endcase
+    return phi_ok && eta_ok;
+  endfunction
+
+  // ownership, ranking and the four frames
+  function void predict();
+    track_item ordered[$];
+    logic [63:0] header;
+    logic [31:0] crc;
+    int on_link;
+    foreach (drops_by_step[i]) drops_by_step[i] = 0;
+    kept_count = 0;
+    for (int s = 0; s < 8; s++) begin
+      for (int k = 0; k < 16; k++) begin
+        track_item t = tracks[s][k];
+        t.kept = t.valid && owned(t);
+        if (t.valid && !t.kept) drops_by_step[2*k+(s%2)]++;
+        if (t.kept) begin
+          ordered.push_back(t);
+          kept_count++;
+        end
+      end
+    end
+    foreach (ordered[i]) begin
+      ordered[i].rank = 0;
+      foreach (ordered[j]) begin
+        if (ordered[j].quality > ordered[i].quality ||
+            (ordered[j].quality == ordered[i].quality &&
+             16 * ordered[j].sector + ordered[j].cand < 16 * ordered[i].sector + ordered[i].cand)) begin
+          ordered[i].rank++;
+        end
+      end
+    end
+    header = '0;
+    header[63:60] = 4'hA;
+    header[59:44] = 16'(event_id);
+    for (int s = 0; s < 8; s++) begin
+      header[27+s] = overflow[s];
+      header[19+s] = truncated[s];
+    end
+    header[18] = resync;
+    for (int l = 0; l < 18; l++) header[l] = !(link_status[l] == 0 || link_status[l] == 6);
+    for (int link = 0; link < 4; link++) begin
+      frame[link][0] = header;
+      for (int slot = 0; slot < 32; slot++) frame[link][1+slot] = '0;
+      on_link = 0;
+      foreach (ordered[i]) begin
+        if (ordered[i].rank % 4 == link) begin
+          frame[link][1+ordered[i].rank/4] = ordered[i].word();
+          on_link++;
+        end
+      end
+      crc = 32'hFFFF_FFFF;
+      for (int w = 0; w < 33; w++) crc = crc_model::update(crc, frame[link][w]);
+      frame[link][33] = {4'hC, 12'h0, 8'(kept_count), 2'b0, 6'(on_link), crc};
+    end
+  endfunction
+endclass
+
+// register file reference, register view of the specification
+class regfile_model;
+  static
+  int unsigned
+  StageMask[16] = '{
+      32'h0003_FFFF,
+      32'h77FF_FFFF,
+      32'h0FFF_3FFF,
+      32'h3FFF_3FFF,
+      32'h0FFF_0FFF,
+      32'h0FFF_0FFF,
+      32'h0FFF_0FFF,
+      32'h00FF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF
+  };
+  logic [31:0] staging[16];
+  logic [31:0] active[16];
+  bit pending;
+  int link_count[18][5];
+  int trunc_count[8];
+  int overflow_count[8];
+  int bend_count;
+  int reject_count;
+  int owner_count;
+  int event_count;
+  int resync_count;
+  int lock_count;
+  int last_event_id;
+  logic [31:0] hold;
+
+  function void reset();
+    staging[0] = 32'h0003_FFFF;
+    staging[1] = 7000 | (32 << 16) | (5 << 24) | (4 << 28);
+    staging[2] = 8192 | (512 << 16);
+    staging[3] = 4096 | (12288 << 16);
+    staging[4] = 32'h0000_0E00;
+    staging[5] = 512 | (64 << 16);
+    staging[6] = 1024 | (4095 << 16);
+    staging[7] = 2397 | (4 << 16);
+    for (int j = 0; j < 8; j++) begin
+      staging[8+j] = '0;
+      for (int n = 0; n < 4; n++) staging[8+j][8*n+:8] = 8'(32 - (4 * j + n));
+    end
+    active  = staging;
+    pending = 0;
+    foreach (link_count[l, k]) link_count[l][k] = 0;
+    clear_counters();
+    lock_count = 0;
+    last_event_id = 0;
+    hold = '0;
+  endfunction
+
+  function void clear_counters();
+    foreach (link_count[l, k]) link_count[l][k] = 0;
+    foreach (trunc_count[s]) begin
+      trunc_count[s] = 0;
+      overflow_count[s] = 0;
+    end
+    bend_count   = 0;
+    reject_count = 0;
+    owner_count  = 0;
+    event_count  = 0;
+    resync_count = 0;
+    lock_count   = 0;
+  endfunction
+
+  static function int saturate(int value);
+    return (value > 65535) ? 65535 : value;
+  endfunction
+
+  // kind of address: 0 unmapped, 1 read-only, 2 writable register, 3 table low, 4 table high
+  static function int kind(int addr);
+    int a;
+    a = addr & 'hFFFC;
+    if (a == 'h0 || a == 'h4 || a == 'hC) return 1;
+    if (a == 'h8) return 2;
+    if (a >= 'h100 && a < 'h140) return 2;
+    if (a >= 'h200 && a < 'h240) return 1;
+    if (a >= 'h400 && a < 'h400 + 32 * 18 && ((a - 'h400) % 32) < 20) return 1;
+    if (a >= 'h800 && a < 'h858) return 1;
+    if (a >= 'h4000 && a < 'h4000 + 9 * 'h800) return ((a % 8) == 0) ? 3 : 4;
+    return 0;
+  endfunction
+
+  function logic [31:0] read(int addr, bit locked);
+    int a;
+    a = addr & 'hFFFC;
+    case (a)
+      'h0: return 32'h4248_5401;
+      'h4: return {16'(bht_pkg::latency(1'b0)), 8'd8, 8'd0};
+      'h8: return '0;
+      'hC: return {16'(last_event_id), 14'b0, pending, locked};
+      'h840: return 32'(bend_count);
+      'h844: return 32'(reject_count);
+      'h848: return 32'(owner_count);
+      'h84C: return 32'(event_count);
+      'h850: return 32'(resync_count);
+      'h854: return 32'(lock_count);
+      default: ;
+    endcase
+    if (a >= 'h100 && a < 'h140) return staging[(a-'h100)/4];
+    if (a >= 'h200 && a < 'h240) return active[(a-'h200)/4];
+    if (a >= 'h400 && a < 'h800) return 32'(link_count[(a-'h400)/32][((a-'h400)%32)/4]);
+    if (a >= 'h800 && a < 'h820) return 32'(trunc_count[(a-'h800)/4]);
+    if (a >= 'h820 && a < 'h840) return 32'(overflow_count[(a-'h820)/4]);
+    return 'x;
+  endfunction
+
+  // configuration as the units see it, packed from the staging layout
+  static function bht_pkg::cfg_t to_cfg(logic [31:0] words[16]);
+    bht_pkg::cfg_t cfg;
+    cfg.link_enable = words[0][17:0];
+    cfg.k_field = words[1][15:0];
+    cfg.bend_tol = words[1][23:16];
+    cfg.peak_threshold = words[1][26:24];
+    cfg.min_layers = words[1][30:28];
+    cfg.phi_boundary = words[2][13:0];
+    cfg.phi_margin = words[2][27:16];
+    cfg.phi_origin[0] = words[3][13:0];
+    cfg.phi_origin[1] = words[3][29:16];
+    cfg.eta_boundary[0] = words[4][11:0];
+    cfg.eta_boundary[1] = words[4][27:16];
+    cfg.eta_boundary[2] = words[5][11:0];
+    cfg.eta_margin = words[5][27:16];
+    cfg.residual_cut = words[6][11:0];
+    cfg.chi2_cut = words[6][27:16];
+    cfg.qpt_gain = words[7][15:0];
+    cfg.vertex_window = words[7][23:16];
+    for (int i = 0; i < 32; i++) cfg.vertex_weight[i] = words[8+i/4][8*(i%4)+:8];
+    return cfg;
+  endfunction
+endclass
+
+module tb_backend;
+  import bht_pkg::*;
+
+  localparam int unsigned NumEvents = 20;
+  localparam int unsigned FlushEvent = 17;
+  localparam int unsigned RestartEvents = 8;
+  localparam int unsigned WatchdogCycles = 200000;
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  int cycle;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  initial begin
+    cycle = 0;
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "watchdog expired at cycle %0d", cycle);
+  end
+
+  // merger and egress
+  logic flush;
+  sched_t sched_merge;
+  cfg_t sched_merge_cfg;
+  sched_t sched_rank;
+  sched_t sched_egress;
+  event_desc_t sched_egress_desc;
+  track_lane_t [NumPipes-1:0] line_merge_track;
+  sector_flags_t [NumSectors-1:0][1:0] sector_merge_flags;
+  logic egress_merge_rd_parity;
+  logic [4:0] egress_merge_rd_slot;
+  track_lane_t [NumOutLinks-1:0] merge_egress_track;
+  merge_summary_t [1:0] merge_egress_summary;
+  logic [2:0] merge_reg_owner_drop;
+  logic [NumOutLinks-1:0] tx_valid;
+  logic [NumOutLinks-1:0] tx_ctrl;
+  logic [NumOutLinks-1:0][WordWidth-1:0] tx_data;
+
+  bht_merger u_merger (
+      .clk_i                   (clk),
+      .rst_ni                  (rst_n),
+      .flush_i                 (flush),
+      .sched_merge_i           (sched_merge),
+      .sched_merge_cfg_i       (sched_merge_cfg),
+      .sched_rank_i            (sched_rank),
+      .line_merge_track_i      (line_merge_track),
+      .sector_merge_flags_i    (sector_merge_flags),
+      .egress_merge_rd_parity_i(egress_merge_rd_parity),
+      .egress_merge_rd_slot_i  (egress_merge_rd_slot),
+      .merge_egress_track_o    (merge_egress_track),
+      .merge_egress_summary_o  (merge_egress_summary),
+      .merge_reg_owner_drop_o  (merge_reg_owner_drop)
+  );
+
+  bht_egress u_egress (
+      .clk_i                   (clk),
+      .rst_ni                  (rst_n),
+      .flush_i                 (flush),
+      .sched_egress_i          (sched_egress),
+      .sched_egress_desc_i     (sched_egress_desc),
+      .egress_merge_rd_parity_o(egress_merge_rd_parity),
+      .egress_merge_rd_slot_o  (egress_merge_rd_slot),
+      .merge_egress_track_i    (merge_egress_track),
+      .merge_egress_summary_i  (merge_egress_summary),
+      .tx_valid_o              (tx_valid),
+      .tx_ctrl_o               (tx_ctrl),
+      .tx_data_o               (tx_data)
+  );
+
+  // register file
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [15:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic pready;
+  logic [31:0] prdata;
+  logic pslverr;
+  logic period_start;
+  logic locked;
+  logic desc_valid;
+  event_desc_t desc;
+  align_count_t align_count;
+  logic [NumPairs-1:0] bend_drop;
+  logic [NumSectors-1:0][3:0] trunc_inc;
+  logic [NumSectors-1:0] overflow_inc;
+  logic [NumPipes-1:0] reject;
+  logic [2:0] owner_drop;
+  cfg_t reg_cfg;
+  logic relock;
+  lut_req_t lut_req;
+  logic [NumPairs-1:0] lut_ack;
+  logic [NumPairs-1:0][WordWidth-1:0] lut_rdata;
+
+  bht_regfile u_regfile (
+      .clk_i                   (clk),
+      .rst_ni                  (rst_n),
+      .psel_i                  (psel),
+      .penable_i               (penable),
+      .pwrite_i                (pwrite),
+      .paddr_i                 (paddr),
+      .pwdata_i                (pwdata),
+      .pstrb_i                 (pstrb),
+      .pprot_i                 (3'b000),
+      .pready_o                (pready),
+      .prdata_o                (prdata),
+      .pslverr_o               (pslverr),
+      .align_reg_period_start_i(period_start),
+      .align_reg_locked_i      (locked),
+      .align_reg_desc_valid_i  (desc_valid),
+      .align_reg_desc_i        (desc),
+      .align_reg_count_i       (align_count),
+      .geom_reg_bend_drop_i    (bend_drop),
+      .dist_reg_trunc_i        (trunc_inc),
+      .sector_reg_overflow_i   (overflow_inc),
+      .line_reg_reject_i       (reject),
+      .merge_reg_owner_drop_i  (owner_drop),
+      .reg_cfg_o               (reg_cfg),
+      .reg_align_relock_o      (relock),
+      .reg_geom_lut_o          (lut_req),
+      .geom_reg_lut_ack_i      (lut_ack),
+      .geom_reg_lut_rdata_i    (lut_rdata)
+  );
+
+  // merger and egress stimulus and checks
+  event_item events[$];
+  int flush_cycle;
+  bit pipe_done;
+
+  // an event's pulse is issued when it comes before the flush or the event starts after it
+  function automatic bit issued(event_item ev, int pulse);
+    return pulse < flush_cycle || flush_cycle < 0 || ev.intake_start > flush_cycle;
+  endfunction
+
+  task automatic drive_pipeline(int at);
+    int step;
+    event_item ev;
+    sched_merge = '0;
+    sched_rank = '0;
+    sched_egress = '0;
+    line_merge_track = '0;
+    flush = (at == flush_cycle);
+    foreach (events[i]) begin
+      ev = events[i];
+      if (at == ev.intake_start && issued(ev, at) && !flush) begin
+        sched_merge = '{start: 1'b1, index: 2'(ev.number)};
+        sched_merge_cfg = '0;
+        sched_merge_cfg.phi_boundary = 14'(ev.phi_boundary);
+        for (int e = 0; e < 3; e++) sched_merge_cfg.eta_boundary[e] = 12'(ev.eta[e]);
+        for (int s = 0; s < 8; s++) begin
+          sector_merge_flags[s][ev.number%2] = '{
+              truncated: ev.truncated[s],
+              overflow: ev.overflow[s]
+          };
+          sector_merge_flags[s][1-ev.number%2] = sector_flags_t'($urandom_range(3));
+        end
+      end
+      if (at == ev.intake_start + 36 && issued(ev, at) && !flush) begin
+        sched_rank = '{start: 1'b1, index: 2'(ev.number)};
+      end
+      if (at == ev.intake_start + 72 && issued(ev, at) && !flush) begin
+        sched_egress = '{start: 1'b1, index: 2'(ev.number)};
+        sched_egress_desc.event_id = 16'(ev.event_id);
+        sched_egress_desc.resync = ev.resync;
+        for (int l = 0; l < 18; l++)
+        sched_egress_desc.link_status[l] = link_status_e'(ev.link_status[l]);
+      end
+      if (at >= ev.intake_start && at < ev.intake_start + 32 && issued(ev, at) && !flush) begin
+        step = at - ev.intake_start;
+        for (int q = 0; q < 4; q++) begin
+          track_item t = ev.tracks[2*q+step%2][step/2];
+          if (t.valid) begin
+            line_merge_track[q].track.valid = 1'b1;
+            line_merge_track[q].track.qpt = 9'(t.qpt);
+            line_merge_track[q].track.phi0 = 16'(t.phi0);
+            line_merge_track[q].track.tanl = 12'(t.tanl);
+            line_merge_track[q].track.z0 = 11'(t.z0);
+            line_merge_track[q].track.mask = 7'(t.mask);
+            line_merge_track[q].track.quality = 3'(t.quality);
+            line_merge_track[q].track.count = 3'(t.count);
+            line_merge_track[q].sector = 3'(t.sector);
+            line_merge_track[q].cand = 4'(t.cand);
+          end else begin
+            line_merge_track[q].track.qpt = 9'($urandom);
+          end
+        end
+      end
+    end
+  endtask
+
+  // expected link words and owner drops by cycle
+  logic [3:0][63:0] expected_word[int];
+  bit [3:0] expected_ctrl[int];
+  int expected_drop[int];
+
+  task automatic check_pipeline(int at);
+    if (expected_word.exists(at)) begin
+      if (tx_valid !== 4'hF || tx_ctrl !== expected_ctrl[at] || tx_data !== expected_word[at]) begin
+        for (int l = 0; l < 4; l++) begin
+          $display("link %0d: got valid %b ctrl %b data %h, want ctrl %b data %h", l, tx_valid[l],
+                   tx_ctrl[l], tx_data[l], expected_ctrl[at][l], expected_word[at][l]);
+        end
+        $fatal(1, "output word mismatch at cycle %0d", at);
+      end
+    end else if (tx_valid !== '0 || tx_ctrl !== '0 || tx_data !== '0) begin
+      $fatal(1, "output link not idle at cycle %0d", at);
+    end
+    if (merge_reg_owner_drop !== 3'(expected_drop.exists(at) ? expected_drop[at] : 0)) begin
+      foreach (events[i]) begin
+        if (at - 1 >= events[i].intake_start && at - 1 < events[i].intake_start + 32) begin
+          automatic int step = at - 1 - events[i].intake_start;
+          $display("event %0d step %0d boundary %0d eta %0d %0d %0d", events[i].number, step,
+                   events[i].phi_boundary, events[i].eta[0], events[i].eta[1], events[i].eta[2]);
+          for (int q = 0; q < 4; q++) begin
+            automatic track_item t = events[i].tracks[2*q+step%2][step/2];
+            $display("  sector %0d valid %0d phi0 %0d tanl %0d owned %0d", t.sector, t.valid,
+                     t.phi0, t.tanl, events[i].owned(t));
+          end
+        end
+      end
+      $fatal(1, "owner drop %0d at cycle %0d, want %0d", merge_reg_owner_drop, at,
+             expected_drop.exists(at) ? expected_drop[at] : 0);
+    end
+  endtask
+
+  function automatic void expect_event(event_item ev);
+    int egress_start;
+    int at;
+    egress_start = ev.intake_start + 72;
+    for (int step = 0; step < 32; step++) begin
+      at = ev.intake_start + step + 1;
+      if (issued(ev, at - 1)) expected_drop[at] = ev.drops_by_step[step];
+    end
+    for (int w = 0; w < 34; w++) begin
+      at = egress_start + LatEgress + w;
+      if (!issued(ev, egress_start) || !issued(ev, at - 1)) continue;
+      for (int l = 0; l < 4; l++) expected_word[at][l] = ev.frame[l][w];
+      expected_ctrl[at] = (w == 0 || w == 33) ? 4'hF : 4'h0;
+    end
+  endfunction
+
+  initial begin : pipeline
+    int first_start;
+    int restart;
+    int last_cycle;
+    pipe_done = 0;
+    flush = 0;
+    flush_cycle = -1;
+    sched_merge = '0;
+    sched_rank = '0;
+    sched_egress = '0;
+    sched_merge_cfg = '0;
+    sched_egress_desc = '0;
+    line_merge_track = '0;
+    sector_merge_flags = '0;
+
+    if (crc_model::check_value() !== 32'h0376_E6E7) $fatal(1, "crc model check value");
+
+    first_start = 20;
+    for (int n = 0; n < NumEvents; n++) begin
+      automatic event_item ev = new(n, first_start + 36 * n);
+      ev.draw();
+      ev.predict();
+      events.push_back(ev);
+    end
+
+    // cut event FlushEvent mid-frame and restart later
+    flush_cycle = events[FlushEvent].intake_start + 72 + LatEgress + 10;
+    restart = flush_cycle + 45;
+    for (int n = 0; n < RestartEvents; n++) begin
+      automatic event_item ev = new(NumEvents + n, restart + 36 * n);
+      ev.draw();
+      ev.predict();
+      events.push_back(ev);
+    end
+    foreach (events[i]) expect_event(events[i]);
+    last_cycle = events[$].intake_start + 72 + LatEgress + 40;
+
+    wait (rst_n === 1'b1);
+    while (cycle < last_cycle) begin
+      @(posedge clk);
+      #1;
+      drive_pipeline(cycle);
+      @(negedge clk);
+      check_pipeline(cycle);
+    end
+    pipe_done = 1;
+  end
+
+  // register file stimulus and checks
+  regfile_model model;
+  logic [63:0] lut_table[9][256];
+  bit lut_busy;
+  bit reg_done;
+  int lut_delay;
+  bit increments_on;
+  bit saturate_run;
+
+  // geometry table stand-in: acknowledges after a random wait, never while busy
+  always @(posedge clk) begin
+    #1;
+    lut_ack   = '0;
+    lut_rdata = {NumPairs{64'hDEAD_BEEF_0BAD_F00D}};
+    if (lut_req.req && !lut_busy) begin
+      if (lut_delay == 0) begin
+        lut_ack[lut_req.pair] = 1'b1;
+        lut_rdata[lut_req.pair] = lut_table[lut_req.pair][lut_req.index];
+        lut_delay = $urandom_range(3);
+      end else begin
+        lut_delay--;
+      end
+    end
+  end
+
+  // timer and counter increments
+  int period_phase;
+  always @(posedge clk) begin
+    #1;
+    period_start = 1'b0;
+    desc_valid = 1'b0;
+    align_count = '0;
+    bend_drop = '0;
+    trunc_inc = '0;
+    overflow_inc = '0;
+    reject = '0;
+    owner_drop = '0;
+    if (locked) begin
+      period_phase = (period_phase + 1) % 36;
+      period_start = (period_phase == 0);
+      lut_busy = period_phase >= 2 && period_phase < 34;
+    end else begin
+      period_phase = 35;
+      lut_busy = 1'b0;
+    end
+    if (period_phase == 5 && locked) begin
+      desc_valid = 1'b1;
+      desc.event_id = 16'($urandom);
+    end
+    if (increments_on) begin
+      align_count.link_error = 90'({$urandom, $urandom, $urandom} & {$urandom, $urandom, $urandom});
+      align_count.event_done = 1'($urandom_range(1));
+      align_count.resync = 1'($urandom_range(1));
+      align_count.lock = 1'($urandom_range(1));
+      bend_drop = 9'($urandom);
+      for (int s = 0; s < 8; s++) begin
+        trunc_inc[s] = 4'($urandom_range(9));
+      end
+      overflow_inc = 8'($urandom);
+      reject = 4'($urandom);
+      owner_drop = 3'($urandom_range(4));
+    end
+    if (saturate_run) begin
+      bend_drop = '1;
+      for (int s = 0; s < 8; s++) trunc_inc[s] = 4'd9;
+      reject = '1;
+      owner_drop = 3'd4;
+    end
+  end
+
+  // model update and response check, mid-cycle
+  always @(negedge clk) begin
+    int kind;
+    int a;
+    bit access;
+    bit error;
+    bit table_op;
+    bit expect_ready;
+    logic [31:0] expect_data;
+    bit clear;
+    if (rst_n === 1'b1) begin
+      access = psel && penable;
+      a = int'(paddr);
+      kind = regfile_model::kind(a);
+      error = (kind == 0) || (pwrite && (kind == 1 || pstrb != 4'hF));
+      table_op = !error && (kind == 4 || (kind == 3 && !pwrite));
+      expect_ready = access && (!table_op || lut_ack[(((a&'hFFFC)-'h4000)/'h800)%16]);
+      clear = 0;
+
+      if (pready !== expect_ready)
+        $fatal(1, "pready %b at cycle %0d, want %b", pready, cycle, expect_ready);
+      if (pslverr !== (expect_ready && error)) $fatal(1, "pslverr at cycle %0d", cycle);
+
+      // configuration for an event starting now
+      if (period_start) begin
+        bht_pkg::cfg_t want;
+        if (model.pending) want = regfile_model::to_cfg(model.staging);
+        else want = regfile_model::to_cfg(model.active);
+        if (reg_cfg !== want) begin
+          $display("model pending %0d", model.pending);
+          $display("got  %h", reg_cfg);
+          $display("want %h", want);
+          $fatal(1, "event configuration at cycle %0d", cycle);
+        end
+      end
+      if (!locked && reg_cfg !== regfile_model::to_cfg(model.active)) begin
+        $fatal(1, "unlocked configuration at cycle %0d", cycle);
+      end
+
+      if (expect_ready) begin
+        if (!pwrite || error) begin
+          if (error) expect_data = '0;
+          else if (kind >= 3) begin
+            automatic int pair = ((a & 'hFFFC) - 'h4000) / 'h800;
+            automatic int entry = (((a & 'hFFFC) - 'h4000) % 'h800) / 8;
+            expect_data = (kind == 4) ? lut_table[pair][entry][63:32] :
+                lut_table[pair][entry][31:0];
+          end else expect_data = model.read(a, locked);
+          if (pwrite) expect_data = '0;
+          if (prdata !== expect_data) begin
+            $fatal(1, "read %h at cycle %0d got %h want %h", paddr, cycle, prdata, expect_data);
+          end
+        end
+      end
+
+      // a commit taking effect uses the staging values from before this cycle's write
+      if (!locked && model.pending) begin
+        model.active  = model.staging;
+        model.pending = 0;
+      end
+      if (period_start && locked && model.pending) begin
+        model.active  = model.staging;
+        model.pending = 0;
+      end
+
+      if (expect_ready) begin
+        if (pwrite && !error) begin
+          if (kind == 3) model.hold = pwdata;
+          if (kind == 4) begin
+            automatic int pair = ((a & 'hFFFC) - 'h4000) / 'h800;
+            automatic int entry = (((a & 'hFFFC) - 'h4000) % 'h800) / 8;
+            if (!lut_req.write || lut_req.pair != 4'(pair) || lut_req.index != 8'(entry) ||
+                lut_req.wdata != {pwdata, model.hold}) begin
+              $fatal(1, "table write request at cycle %0d: %p pair %0d entry %0d hold %h", cycle,
+                     lut_req, pair, entry, model.hold);
+            end
+            lut_table[pair][entry] = {pwdata, model.hold};
+          end
+          if (a >= 'h100 && a < 'h140) begin
+            model.staging[(a-'h100)/4] = pwdata & regfile_model::StageMask[(a-'h100)/4];
+          end
+          if ((a & 'hFFFC) == 'h8) begin
+            if (pwdata[2]) clear = 1;
+          end
+        end
+      end
+
+      // commit, applied at a period start while locked and at once while unlocked
+      if (expect_ready && pwrite && !error && (a & 'hFFFC) == 'h8 && pwdata[0]) begin
+        if (locked) model.pending = 1;
+        else model.active = model.staging;
+      end
+
+      // counters, the clear wins
+      if (clear) begin
+        model.clear_counters();
+      end else begin
+        for (int l = 0; l < 18; l++) begin
+          for (int k = 0; k < 5; k++) begin
+            model.link_count[l][k] =
+                regfile_model::saturate(model.link_count[l][k] + align_count.link_error[l][k]);
+          end
+        end
+        for (int s = 0; s < 8; s++) begin
+          model.trunc_count[s] = regfile_model::saturate(model.trunc_count[s] + trunc_inc[s]);
+          model.overflow_count[s] =
+              regfile_model::saturate(model.overflow_count[s] + overflow_inc[s]);
+        end
+        model.bend_count   = regfile_model::saturate(model.bend_count + $countones(bend_drop));
+        model.reject_count = regfile_model::saturate(model.reject_count + $countones(reject));
+        model.owner_count  = regfile_model::saturate(model.owner_count + owner_drop);
+        model.event_count  = regfile_model::saturate(model.event_count + align_count.event_done);
+        model.resync_count = regfile_model::saturate(model.resync_count + align_count.resync);
+        model.lock_count   = regfile_model::saturate(model.lock_count + align_count.lock);
+      end
+      if (desc_valid) model.last_event_id = desc.event_id;
+    end
+  end
+
+
+
+  // re-lock pulse one cycle after its access
+  bit relock_due;
+  always @(negedge clk) begin
+    if (rst_n === 1'b1) begin
+      if (relock !== relock_due) $fatal(1, "relock pulse at cycle %0d", cycle);
+      relock_due = psel && penable && pready && pwrite && !pslverr && paddr == 16'h0008 &&
+          pwdata[1];
+    end else begin
+      relock_due = 0;
+    end
+  end
+
+  task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb = 4'hF);
+    int waited;
+    @(posedge clk);
+    #2;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = write ? data : 32'($urandom);
+    pstrb = strb;
+    @(posedge clk);
+    #2;
+    penable = 1'b1;
+    waited  = 0;
+    @(negedge clk);
+    while (pready !== 1'b1) begin
+      waited++;
+      if (waited > 40) $fatal(1, "access to %h took over a period", addr);
+      @(negedge clk);
+    end
+    @(posedge clk);
+    #2;
+    psel = 1'b0;
+    penable = 1'b0;
+    paddr = 16'($urandom);
+    pwdata = $urandom;
+  endtask
+
+  function automatic logic [15:0] random_addr();
+    case ($urandom_range(
+        9
+    ))
+      0: return 16'h0100 + 16'(4 * $urandom_range(15));
+      1: return 16'h0200 + 16'(4 * $urandom_range(15));
+      2: return 16'h0400 + 16'(32 * $urandom_range(18) + 4 * $urandom_range(7));
+      3: return 16'h0800 + 16'(4 * $urandom_range(23));
+      4: return 16'h4000 + 16'('h800 * $urandom_range(9) + 4 * $urandom_range(511));
+      5: return 16'(4 * $urandom_range(4));
+      6: return 16'($urandom) & 'hFFFC;
+      7: return 16'h0008;
+      default: return 16'h0100 + 16'(4 * $urandom_range(15));
+    endcase
+  endfunction
+
+  initial begin : registers
+    reg_done = 0;
+    model = new();
+    model.reset();
+    psel = 0;
+    penable = 0;
+    pwrite = 0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    locked = 0;
+    increments_on = 0;
+    saturate_run = 0;
+    period_phase = 35;
+    lut_delay = 0;
+    desc = '0;
+    foreach (lut_table[p, i]) lut_table[p][i] = {$urandom, $urandom};
+
+    // access pending when reset ends completes in the first cycle out of reset
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #2;
+    psel   = 1'b1;
+    paddr  = 16'h0000;
+    pwrite = 1'b0;
+    @(posedge clk);
+    #2;
+    penable = 1'b1;
+    @(negedge clk);
+    if (pready !== 1'b0) $fatal(1, "pready in reset");
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    @(negedge clk);
+    if (pready !== 1'b1 || prdata !== 32'h4248_5401) $fatal(1, "first access out of reset");
+    @(posedge clk);
+    #2;
+    psel = 1'b0;
+    penable = 1'b0;
+
+    // unlocked: commits apply at once
+    apb(1, 16'h0104, 32'h1234_5678);
+    apb(0, 16'h0104, 0);
+    apb(0, 16'h0204, 0);
+    apb(1, 16'h0008, 32'h1);
+    apb(0, 16'h0204, 0);
+    apb(1, 16'h0104, 32'h1234_5678, 4'h7);
+    apb(1, 16'h0000, 32'h0);
+    apb(0, 16'h0004, 0);
+
+    // table writes and reads, unlocked
+    for (int n = 0; n < 20; n++) begin
+      automatic
+      logic [15:0]
+      addr = 16'h4000 + 16'('h800 * $urandom_range(
+          8
+      ) + 8 * $urandom_range(
+          255
+      ));
+      apb(1, addr, $urandom);
+      apb(1, addr + 4, $urandom);
+      apb(0, addr, 0);
+      apb(0, addr + 4, 0);
+    end
+
+    // locked with traffic: random accesses, commits at every phase
+    locked = 1;
+    increments_on = 1;
+    for (int n = 0; n < 3000; n++) begin
+      automatic logic [15:0] addr = random_addr();
+      automatic bit write = 1'($urandom_range(1));
+      automatic logic [31:0] data = $urandom;
+      automatic logic [3:0] strb = ($urandom_range(15) == 0) ? 4'($urandom) : 4'hF;
+      if (addr == 16'h0008)
+        data = {29'b0, $urandom_range(1) == 1 && n % 97 == 0, 1'b0, $urandom_range(1) == 1};
+      apb(write, addr, data, strb);
+      if (n % 7 == 0) repeat ($urandom_range(40)) @(posedge clk);
+    end
+
+    apb(1, 16'h0008, 32'h2);
+
+    // commits in consecutive periods
+    for (int n = 0; n < 6; n++) begin
+      apb(1, 16'h0100 + 16'(4 * $urandom_range(15)), $urandom);
+      apb(1, 16'h0008, 32'h1);
+      repeat (30) @(posedge clk);
+    end
+
+    // unlock with a commit pending
+    apb(1, 16'h0108, $urandom);
+    apb(1, 16'h0008, 32'h1);
+    @(posedge clk);
+    #1;
+    locked = 0;
+    apb(0, 16'h000C, 0);
+    apb(0, 16'h0208, 0);
+
+    // saturation and clear
+    increments_on = 0;
+    saturate_run  = 1;
+    repeat (7300) @(posedge clk);
+    for (int s = 0; s < 8; s++) apb(0, 16'h0800 + 16'(4 * s), 0);
+    apb(0, 16'h0840, 0);
+    apb(0, 16'h0848, 0);
+    apb(1, 16'h0008, 32'h4);
+    saturate_run = 0;
+    apb(0, 16'h0840, 0);
+    apb(0, 16'h0800, 0);
+    reg_done = 1;
+  end
+
+  initial begin
+    wait (pipe_done && reg_done);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

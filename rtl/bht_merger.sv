@@ -1,0 +1,475 @@
+module bht_merger
+  import bht_pkg::*;
+#(
+    parameter int unsigned Pipes = bht_pkg::NumPipes,
+    parameter int unsigned Sectors = bht_pkg::NumSectors,
+    parameter int unsigned Candidates = bht_pkg::NumCands,
+    parameter int unsigned OutLinks = bht_pkg::NumOutLinks
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i,
+
+    input sched_t sched_merge_i,
+    // only the sector boundaries are used here
+    // verilator lint_off UNUSEDSIGNAL
+    input cfg_t   sched_merge_cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input sched_t sched_rank_i,
+
+    input track_lane_t   [  Pipes-1:0]      line_merge_track_i,
+    input sector_flags_t [Sectors-1:0][1:0] sector_merge_flags_i,
+
+    input  logic                                                     egress_merge_rd_parity_i,
+    input  logic           [$clog2(Sectors*Candidates/OutLinks)-1:0] egress_merge_rd_slot_i,
+    output track_lane_t    [                           OutLinks-1:0] merge_egress_track_o,
+    output merge_summary_t [                                    1:0] merge_egress_summary_o,
+    output logic           [                                    2:0] merge_reg_owner_drop_o
+);
+
+  localparam int unsigned NumTracks = Sectors * Candidates;
+  localparam int unsigned AddrWidth = $clog2(NumTracks);
+  localparam int unsigned CandWidth = $clog2(Candidates);
+  localparam int unsigned SectorsPerPipe = Sectors / Pipes;
+  localparam int unsigned IntakeCycles = SectorsPerPipe * Candidates;
+  localparam int unsigned IntakeWidth = $clog2(IntakeCycles);
+  localparam int unsigned SectorSelWidth = $clog2(SectorsPerPipe);
+  localparam int unsigned ReadLanes = OutLinks;
+  localparam int unsigned RankCycles = NumTracks / ReadLanes;
+  localparam int unsigned RankStepWidth = $clog2(RankCycles);
+  localparam int unsigned Slots = NumTracks / OutLinks;
+  localparam int unsigned LinkWidth = $clog2(OutLinks);
+  localparam int unsigned TallyWidth = $clog2(NumTracks + 1);
+  localparam int unsigned NumQuality = 2 ** QualityWidth;
+  localparam int unsigned SectorWidth = 3;
+  localparam int unsigned LinkTracksWidth = 6;
+
+  typedef struct packed {
+    logic signed [QptWidth-1:0] qpt;
+    logic signed [TrackPhiWidth-1:0] phi0;
+    logic signed [TanlWidth-1:0] tanl;
+    logic signed [Z0Width-1:0] z0;
+    logic [NumLayers-1:0] mask;
+    logic [QualityWidth-1:0] quality;
+    logic [bht_pkg::CountWidth-1:0] count;
+  } body_t;
+
+  typedef struct packed {
+    body_t body;
+    logic [SectorWidth-1:0] sector;
+    logic [3:0] cand;
+  } ranked_t;
+
+  // the valid bit travels separately
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic body_t body_of(track_t track);
+    return
+    '{
+        qpt: track.qpt,
+        phi0: track.phi0,
+        tanl: track.tanl,
+        z0: track.z0,
+        mask: track.mask,
+        quality: track.quality,
+        count: track.count
+    }
+    ;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // ownership rule, phi0 signed before wrapping
+  function automatic logic owned(logic signed [TrackPhiWidth-1:0] phi0,
+                                 logic signed [TanlWidth-1:0] tanl, logic [SectorWidth-1:0] sector,
+                                 logic [PhiWidth-1:0] phi_boundary,
+                                 logic [NumEtaSectors-2:0][TanlWidth-1:0] eta_boundary);
+    logic phi_sector;
+    logic [SectorWidth-2:0] eta_sector;
+    logic signed [TrackPhiWidth:0] phi_wide;
+    logic signed [TrackPhiWidth:0] boundary;
+    logic phi_ok;
+    logic lower_ok;
+    logic upper_ok;
+    phi_sector = sector[0];
+    eta_sector = sector[SectorWidth-1:1];
+    phi_wide = {phi0[TrackPhiWidth-1], phi0};
+    boundary = {{(TrackPhiWidth + 1 - PhiWidth) {1'b0}}, phi_boundary};
+    phi_ok = phi_sector ? (phi_wide >= boundary) : (phi_wide < boundary);
+    lower_ok = 1'b1;
+    upper_ok = 1'b1;
+    for (int e = 0; e < NumEtaSectors - 1; e++) begin
+      if (int'(eta_sector) == e + 1) begin
+        lower_ok = tanl >= $signed(eta_boundary[e]);
+      end
+      if (int'(eta_sector) == e) begin
+        upper_ok = tanl < $signed(eta_boundary[e]);
+      end
+    end
+    return phi_ok && lower_ok && upper_ok;
+  endfunction
+
+  // intake sequencing
+  logic intake_busy_q;
+  logic [IntakeWidth-1:0] intake_step_q;
+  logic intake_parity_q;
+  logic intake_live;
+  logic [IntakeWidth-1:0] intake_step;
+  logic intake_parity;
+
+  assign intake_live   = sched_merge_i.start | intake_busy_q;
+  assign intake_step   = sched_merge_i.start ? '0 : intake_step_q;
+  assign intake_parity = sched_merge_i.start ? sched_merge_i.index[0] : intake_parity_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      intake_busy_q   <= 1'b0;
+      intake_step_q   <= '0;
+      intake_parity_q <= 1'b0;
+    end else if (flush_i) begin
+      intake_busy_q <= 1'b0;
+      intake_step_q <= '0;
+    end else if (intake_live) begin
+      intake_busy_q   <= intake_step != IntakeWidth'(IntakeCycles - 1);
+      intake_step_q   <= intake_step + 1'b1;
+      intake_parity_q <= intake_parity;
+    end
+  end
+
+  // ownership check, one stage
+  logic [Pipes-1:0] keep_s1;
+  logic [Pipes-1:0][AddrWidth-1:0] addr_s1;
+  body_t [Pipes-1:0] body_s1;
+  logic parity_s1;
+  logic [2:0] drop_s1;
+
+  logic [Pipes-1:0] lane_keep;
+  logic [Pipes-1:0] lane_drop;
+  logic [Pipes-1:0][AddrWidth-1:0] lane_addr;
+  logic [2:0] drop_count;
+
+  always_comb begin
+    drop_count = '0;
+    for (int pipe = 0; pipe < Pipes; pipe++) begin
+      drop_count = drop_count + 3'(lane_drop[pipe]);
+    end
+  end
+
+  for (genvar pipe = 0; pipe < Pipes; pipe++) begin : g_intake
+    logic [SectorWidth-1:0] sector;
+    logic [CandWidth-1:0] cand;
+    logic take;
+
+    // a pipe alternates between its sectors, one candidate every two cycles
+    assign sector = SectorWidth'(SectorsPerPipe * pipe) +
+        SectorWidth'(intake_step[SectorSelWidth-1:0]);
+    assign cand = intake_step[IntakeWidth-1:SectorSelWidth];
+    assign lane_addr[pipe] = {sector, cand};
+
+    assign take = intake_live & ~flush_i & line_merge_track_i[pipe].track.valid;
+    assign lane_keep[pipe] = take & owned(
+        line_merge_track_i[pipe].track.phi0,
+        line_merge_track_i[pipe].track.tanl,
+        sector,
+        sched_merge_cfg_i.phi_boundary,
+        sched_merge_cfg_i.eta_boundary
+    );
+    assign lane_drop[pipe] = take & ~lane_keep[pipe];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      keep_s1 <= '0;
+      drop_s1 <= '0;
+    end else begin
+      keep_s1 <= lane_keep;
+      drop_s1 <= drop_count;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (intake_live) begin
+      parity_s1 <= intake_parity;
+      addr_s1   <= lane_addr;
+      for (int pipe = 0; pipe < Pipes; pipe++) begin
+        body_s1[pipe] <= body_of(line_merge_track_i[pipe].track);
+      end
+    end
+  end
+
+  assign merge_reg_owner_drop_o = drop_s1;
+
+  // track buffers by event parity, each entry written only by its own pipe
+  localparam int unsigned EntriesPerPipe = NumTracks / Pipes;
+
+  logic [1:0][NumTracks-1:0] buffer_valid_q;
+  body_t [1:0][NumTracks-1:0] buffer_body_q;
+  logic intake_clear;
+
+  assign intake_clear = sched_merge_i.start & ~flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buffer_valid_q <= '0;
+    end else begin
+      for (int parity = 0; parity < 2; parity++) begin
+        for (int addr = 0; addr < NumTracks; addr++) begin
+          if (keep_s1[addr/EntriesPerPipe] && parity_s1 == parity[0] &&
+              addr_s1[addr/EntriesPerPipe] == AddrWidth'(addr)) begin
+            buffer_valid_q[parity][addr] <= 1'b1;
+          end else if (intake_clear && sched_merge_i.index[0] == parity[0]) begin
+            buffer_valid_q[parity][addr] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int parity = 0; parity < 2; parity++) begin
+      for (int addr = 0; addr < NumTracks; addr++) begin
+        if (keep_s1[addr/EntriesPerPipe] && parity_s1 == parity[0] &&
+            addr_s1[addr/EntriesPerPipe] == AddrWidth'(addr)) begin
+          buffer_body_q[parity][addr] <= body_s1[addr/EntriesPerPipe];
+        end
+      end
+    end
+  end
+
+  // quality histogram as rank bases
+  // base[q] counts the kept tracks of quality above q, so it is the first rank of quality q
+  logic [NumQuality-1:0][TallyWidth-1:0] base_q;
+  logic [NumQuality-1:0][TallyWidth-1:0] base_d;
+  logic [TallyWidth-1:0] total_q;
+  logic [TallyWidth-1:0] total_d;
+  sector_flags_t [Sectors-1:0] intake_flags_q;
+
+  always_comb begin
+    for (int level = 0; level < NumQuality; level++) begin
+      base_d[level] = intake_clear ? '0 : base_q[level];
+      for (int pipe = 0; pipe < Pipes; pipe++) begin
+        if (keep_s1[pipe] && int'(body_s1[pipe].quality) > level) begin
+          base_d[level] = base_d[level] + 1'b1;
+        end
+      end
+    end
+    total_d = intake_clear ? '0 : total_q;
+    for (int pipe = 0; pipe < Pipes; pipe++) begin
+      total_d = total_d + TallyWidth'(keep_s1[pipe]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_q  <= '0;
+      total_q <= '0;
+    end else begin
+      base_q  <= base_d;
+      total_q <= total_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      intake_flags_q <= '0;
+    end else if (intake_clear) begin
+      for (int sector = 0; sector < Sectors; sector++) begin
+        intake_flags_q[sector] <= sector_merge_flags_i[sector][sched_merge_i.index[0]];
+      end
+    end
+  end
+
+  // ranking sequencing
+  logic rank_start;
+  logic rank_busy_q;
+  logic [RankStepWidth-1:0] rank_step_q;
+  logic rank_parity_q;
+  logic rank_live;
+  logic [RankStepWidth-1:0] rank_step;
+  logic rank_parity;
+
+  assign rank_start  = sched_rank_i.start & ~flush_i;
+  assign rank_live   = rank_start | rank_busy_q;
+  assign rank_step   = rank_start ? '0 : rank_step_q;
+  assign rank_parity = rank_start ? sched_rank_i.index[0] : rank_parity_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rank_busy_q   <= 1'b0;
+      rank_step_q   <= '0;
+      rank_parity_q <= 1'b0;
+    end else if (flush_i) begin
+      rank_busy_q <= 1'b0;
+      rank_step_q <= '0;
+    end else if (rank_live) begin
+      rank_busy_q   <= rank_step != RankStepWidth'(RankCycles - 1);
+      rank_step_q   <= rank_step + 1'b1;
+      rank_parity_q <= rank_parity;
+    end
+  end
+
+  // summary for egress
+  merge_summary_t [1:0] summary_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      summary_q <= '0;
+    end else if (rank_start) begin
+      summary_q[rank_parity].event_tracks <= 8'(total_q);
+      for (int link = 0; link < OutLinks; link++) begin
+        summary_q[rank_parity].link_tracks[link] <=
+            LinkTracksWidth'((total_q + TallyWidth'(OutLinks - 1 - link)) >> LinkWidth);
+      end
+      for (int sector = 0; sector < Sectors; sector++) begin
+        summary_q[rank_parity].truncated[sector] <= intake_flags_q[sector].truncated;
+        summary_q[rank_parity].overflow[sector]  <= intake_flags_q[sector].overflow;
+      end
+    end
+  end
+
+  assign merge_egress_summary_o = summary_q;
+
+  // buffer read, four entries per cycle in address order
+  logic read_live_s1;
+  logic read_parity_s1;
+  logic [RankStepWidth-1:0] read_step_s1;
+  logic [ReadLanes-1:0] read_valid_s1;
+  body_t [ReadLanes-1:0] read_body_s1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_live_s1  <= 1'b0;
+      read_valid_s1 <= '0;
+    end else if (flush_i) begin
+      read_live_s1  <= 1'b0;
+      read_valid_s1 <= '0;
+    end else begin
+      read_live_s1 <= rank_live;
+      for (int lane = 0; lane < ReadLanes; lane++) begin
+        read_valid_s1[lane] <= rank_live & buffer_valid_q[rank_parity][ReadLanes*rank_step+lane];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rank_live) begin
+      read_parity_s1 <= rank_parity;
+      read_step_s1   <= rank_step;
+      for (int lane = 0; lane < ReadLanes; lane++) begin
+        read_body_s1[lane] <= buffer_body_q[rank_parity][ReadLanes*rank_step+lane];
+      end
+    end
+  end
+
+  // rank by counting sort
+  logic [NumQuality-1:0][TallyWidth-1:0] next_rank_q;
+  logic [NumQuality-1:0][TallyWidth-1:0] next_rank_d;
+  logic [ ReadLanes-1:0][TallyWidth-1:0] lane_rank;
+
+  always_comb begin
+    next_rank_d = next_rank_q;
+    for (int lane = 0; lane < ReadLanes; lane++) begin
+      lane_rank[lane] = next_rank_q[read_body_s1[lane].quality];
+      for (int prior = 0; prior < lane; prior++) begin
+        if (read_valid_s1[prior] && read_body_s1[prior].quality == read_body_s1[lane].quality) begin
+          lane_rank[lane] = lane_rank[lane] + 1'b1;
+        end
+      end
+      if (read_valid_s1[lane]) begin
+        next_rank_d[read_body_s1[lane].quality] = next_rank_d[read_body_s1[lane].quality] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_rank_q <= '0;
+    end else if (rank_start) begin
+      next_rank_q <= base_q;
+    end else if (read_live_s1) begin
+      next_rank_q <= next_rank_d;
+    end
+  end
+
+  logic [ReadLanes-1:0] rank_valid_s2;
+  logic [ReadLanes-1:0][AddrWidth-1:0] rank_s2;
+  ranked_t [ReadLanes-1:0] rank_track_s2;
+  logic rank_parity_s2;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rank_valid_s2 <= '0;
+    end else if (flush_i) begin
+      rank_valid_s2 <= '0;
+    end else begin
+      rank_valid_s2 <= read_valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_live_s1) begin
+      rank_parity_s2 <= read_parity_s1;
+      for (int lane = 0; lane < ReadLanes; lane++) begin
+        rank_s2[lane] <= AddrWidth'(lane_rank[lane]);
+        rank_track_s2[lane].body <= read_body_s1[lane];
+        {rank_track_s2[lane].sector, rank_track_s2[lane].cand} <= {read_step_s1, LinkWidth'(lane)};
+      end
+    end
+  end
+
+  // output buffers, rank r at link r mod 4 and slot r div 4
+  ranked_t [1:0][Slots-1:0][OutLinks-1:0] out_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      for (int link = 0; link < OutLinks; link++) begin
+        for (int lane = 0; lane < ReadLanes; lane++) begin
+          if (rank_valid_s2[lane] && rank_s2[lane] == AddrWidth'(OutLinks * slot + link)) begin
+            out_q[rank_parity_s2][slot][link] <= rank_track_s2[lane];
+          end
+        end
+      end
+    end
+  end
+
+  // egress read port
+  track_lane_t [OutLinks-1:0] egress_track_q;
+  ranked_t [OutLinks-1:0] egress_entry;
+  logic [OutLinks-1:0] egress_filled;
+
+  always_comb begin
+    for (int link = 0; link < OutLinks; link++) begin
+      egress_entry[link] = out_q[egress_merge_rd_parity_i][egress_merge_rd_slot_i][link];
+      egress_filled[link] = TallyWidth'({egress_merge_rd_slot_i, LinkWidth'(link)}) <
+          TallyWidth'(summary_q[egress_merge_rd_parity_i].event_tracks);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      egress_track_q <= '0;
+    end else begin
+      for (int link = 0; link < OutLinks; link++) begin
+        if (egress_filled[link]) begin
+          egress_track_q[link] <= '{
+              track: '{
+                  valid: 1'b1,
+                  qpt: egress_entry[link].body.qpt,
+                  phi0: egress_entry[link].body.phi0,
+                  tanl: egress_entry[link].body.tanl,
+                  z0: egress_entry[link].body.z0,
+                  mask: egress_entry[link].body.mask,
+                  quality: egress_entry[link].body.quality,
+                  count: egress_entry[link].body.count
+              },
+              sector: egress_entry[link].sector,
+              cand: egress_entry[link].cand
+          };
+        end else begin
+          egress_track_q[link] <= '0;
+        end
+      end
+    end
+  end
+
+  assign merge_egress_track_o = egress_track_q;
+
+endmodule

@@ -1,0 +1,477 @@
+module bht_regfile
+  import bht_pkg::*;
+#(
+    parameter bit EstimatorEnable = 1'b0,
+    parameter bit VertexEnable = 1'b0,
+    parameter int unsigned Links = bht_pkg::NumLinks,
+    parameter int unsigned Pairs = bht_pkg::NumPairs,
+    parameter int unsigned Sectors = bht_pkg::NumSectors,
+    parameter int unsigned Pipes = bht_pkg::NumPipes
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic        psel_i,
+    input  logic        penable_i,
+    input  logic        pwrite_i,
+    input  logic [15:0] paddr_i,
+    input  logic [31:0] pwdata_i,
+    input  logic [ 3:0] pstrb_i,
+    // protection is ignored
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic [ 2:0] pprot_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic        pready_o,
+    output logic [31:0] prdata_o,
+    output logic        pslverr_o,
+
+    input logic         align_reg_period_start_i,
+    input logic         align_reg_locked_i,
+    input logic         align_reg_desc_valid_i,
+    // only the event ID is kept
+    // verilator lint_off UNUSEDSIGNAL
+    input event_desc_t  align_reg_desc_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input align_count_t align_reg_count_i,
+
+    input logic [  Pairs-1:0]      geom_reg_bend_drop_i,
+    input logic [Sectors-1:0][3:0] dist_reg_trunc_i,
+    input logic [Sectors-1:0]      sector_reg_overflow_i,
+    input logic [  Pipes-1:0]      line_reg_reject_i,
+    input logic [        2:0]      merge_reg_owner_drop_i,
+
+    output cfg_t     reg_cfg_o,
+    output logic     reg_align_relock_o,
+    output lut_req_t reg_geom_lut_o,
+
+    input logic [Pairs-1:0]                geom_reg_lut_ack_i,
+    input logic [Pairs-1:0][WordWidth-1:0] geom_reg_lut_rdata_i
+);
+
+  localparam int unsigned WordAddrWidth = 14;
+  localparam int unsigned PairWidth = 5;
+  localparam int unsigned PairIndexWidth = $clog2(Pairs);
+  localparam int unsigned EntryWidth = 8;
+  localparam int unsigned LinkIndexWidth = 5;
+  localparam int unsigned KindIndexWidth = 3;
+  localparam int unsigned SectorIndexWidth = 3;
+  localparam int unsigned StageIndexWidth = 4;
+  localparam int unsigned IncWidth = 4;
+  localparam logic [31:0] BuildValue = {
+    16'(latency(EstimatorEnable)), 8'(SkewBudget), 6'b0, VertexEnable, EstimatorEnable
+  };
+
+  // staging word layout
+  typedef enum logic [StageIndexWidth-1:0] {
+    StageLinkEnable = 4'd0,
+    StageHough = 4'd1,
+    StagePhiBoundary = 4'd2,
+    StagePhiOrigin = 4'd3,
+    StageEtaLow = 4'd4,
+    StageEtaHigh = 4'd5,
+    StageCuts = 4'd6,
+    StageGain = 4'd7
+  } stage_word_e;
+
+  localparam int unsigned StageWeightFirst = 8;
+  localparam int unsigned WeightsPerWord = 4;
+
+  function automatic logic [31:0] stage_read(cfg_t cfg, logic [StageIndexWidth-1:0] index);
+    logic [31:0] word;
+    word = '0;
+    case (index)
+      StageLinkEnable: word[NumLinks-1:0] = cfg.link_enable;
+      StageHough: begin
+        word[15:0]  = cfg.k_field;
+        word[23:16] = cfg.bend_tol;
+        word[26:24] = cfg.peak_threshold;
+        word[30:28] = cfg.min_layers;
+      end
+      StagePhiBoundary: begin
+        word[13:0]  = cfg.phi_boundary;
+        word[27:16] = cfg.phi_margin;
+      end
+      StagePhiOrigin: begin
+        word[13:0]  = cfg.phi_origin[0];
+        word[29:16] = cfg.phi_origin[1];
+      end
+      StageEtaLow: begin
+        word[11:0]  = cfg.eta_boundary[0];
+        word[27:16] = cfg.eta_boundary[1];
+      end
+      StageEtaHigh: begin
+        word[11:0]  = cfg.eta_boundary[2];
+        word[27:16] = cfg.eta_margin;
+      end
+      StageCuts: begin
+        word[11:0]  = cfg.residual_cut;
+        word[27:16] = cfg.chi2_cut;
+      end
+      StageGain: begin
+        word[15:0]  = cfg.qpt_gain;
+        word[23:16] = cfg.vertex_window;
+      end
+      default: begin
+        word = cfg.vertex_weight[WeightsPerWord*(int'(index)-StageWeightFirst)+:WeightsPerWord];
+      end
+    endcase
+    return word;
+  endfunction
+
+  function automatic cfg_t stage_write(cfg_t cfg, logic [StageIndexWidth-1:0] index,
+                                       logic [31:0] word);
+    cfg_t next;
+    next = cfg;
+    case (index)
+      StageLinkEnable: next.link_enable = word[NumLinks-1:0];
+      StageHough: begin
+        next.k_field = word[15:0];
+        next.bend_tol = word[23:16];
+        next.peak_threshold = word[26:24];
+        next.min_layers = word[30:28];
+      end
+      StagePhiBoundary: begin
+        next.phi_boundary = word[13:0];
+        next.phi_margin   = word[27:16];
+      end
+      StagePhiOrigin: begin
+        next.phi_origin[0] = word[13:0];
+        next.phi_origin[1] = word[29:16];
+      end
+      StageEtaLow: begin
+        next.eta_boundary[0] = word[11:0];
+        next.eta_boundary[1] = word[27:16];
+      end
+      StageEtaHigh: begin
+        next.eta_boundary[2] = word[11:0];
+        next.eta_margin = word[27:16];
+      end
+      StageCuts: begin
+        next.residual_cut = word[11:0];
+        next.chi2_cut = word[27:16];
+      end
+      StageGain: begin
+        next.qpt_gain = word[15:0];
+        next.vertex_window = word[23:16];
+      end
+      default: begin
+        next.vertex_weight[WeightsPerWord*(int'(index)-StageWeightFirst)+:WeightsPerWord] = word;
+      end
+    endcase
+    return next;
+  endfunction
+
+  function automatic logic [CounterWidth-1:0] saturate(logic [CounterWidth-1:0] count,
+                                                       logic [IncWidth-1:0] inc);
+    logic [CounterWidth:0] sum;
+    sum = {1'b0, count} + (CounterWidth + 1)'(inc);
+    return sum[CounterWidth] ? '1 : sum[CounterWidth-1:0];
+  endfunction
+
+  // address decode
+  logic [WordAddrWidth-1:0] word_addr;
+  logic [WordAddrWidth-1:0] lut_offset;
+  logic [PairWidth-1:0] lut_pair;
+  logic [EntryWidth-1:0] lut_entry;
+  logic lut_high;
+  logic [LinkIndexWidth-1:0] link_index;
+  logic [KindIndexWidth-1:0] kind_index;
+  logic [SectorIndexWidth-1:0] sector_index;
+  logic [StageIndexWidth-1:0] stage_index;
+
+  assign word_addr = paddr_i[15:2];
+  assign lut_offset = word_addr - AddrLutBase[15:2];
+  assign lut_pair = lut_offset[13:9];
+  assign lut_entry = lut_offset[8:1];
+  assign lut_high = lut_offset[0];
+  assign link_index = paddr_i[9:5];
+  assign kind_index = paddr_i[4:2];
+  assign sector_index = paddr_i[4:2];
+  assign stage_index = paddr_i[5:2];
+
+  logic hit_id;
+  logic hit_build;
+  logic hit_ctrl;
+  logic hit_status;
+  logic hit_stage;
+  logic hit_active;
+  logic hit_link_count;
+  logic hit_trunc_count;
+  logic hit_overflow_count;
+  logic hit_bend_count;
+  logic hit_reject_count;
+  logic hit_owner_count;
+  logic hit_event_count;
+  logic hit_resync_count;
+  logic hit_lock_count;
+  logic hit_lut;
+  logic mapped;
+  logic writable;
+
+  assign hit_id = word_addr == AddrId[15:2];
+  assign hit_build = word_addr == AddrBuild[15:2];
+  assign hit_ctrl = word_addr == AddrCtrl[15:2];
+  assign hit_status = word_addr == AddrStatus[15:2];
+  assign hit_stage = paddr_i[15:6] == AddrStageBase[15:6];
+  assign hit_active = paddr_i[15:6] == AddrActiveBase[15:6];
+  assign hit_link_count = paddr_i[15:10] == AddrLinkCountBase[15:10] &&
+      int'(link_index) < Links && int'(kind_index) < NumErrorKinds;
+  assign hit_trunc_count = paddr_i[15:5] == AddrTruncCountBase[15:5];
+  assign hit_overflow_count = paddr_i[15:5] == AddrOverflowCountBase[15:5];
+  assign hit_bend_count = word_addr == AddrBendDropCount[15:2];
+  assign hit_reject_count = word_addr == AddrFitRejectCount[15:2];
+  assign hit_owner_count = word_addr == AddrOwnerDropCount[15:2];
+  assign hit_event_count = word_addr == AddrEventCount[15:2];
+  assign hit_resync_count = word_addr == AddrResyncCount[15:2];
+  assign hit_lock_count = word_addr == AddrLockCount[15:2];
+  assign hit_lut = paddr_i >= AddrLutBase && int'(lut_pair) < Pairs;
+
+  assign mapped = hit_id | hit_build | hit_ctrl | hit_status | hit_stage | hit_active |
+      hit_link_count | hit_trunc_count | hit_overflow_count | hit_bend_count |
+      hit_reject_count | hit_owner_count | hit_event_count | hit_resync_count |
+      hit_lock_count | hit_lut;
+  assign writable = hit_ctrl | hit_stage | hit_lut;
+
+  // access phase
+  logic access;
+  logic error;
+  logic table_op;
+  logic table_done;
+  logic done;
+  logic write_done;
+
+  logic req_q;
+  logic req_write_q;
+  logic [PairIndexWidth-1:0] req_pair_q;
+  logic [EntryWidth-1:0] req_entry_q;
+  logic req_high_q;
+  logic [WordWidth-1:0] req_wdata_q;
+  logic [31:0] hold_q;
+
+  assign access = psel_i & penable_i;
+  assign error = ~mapped | (pwrite_i & (~writable | pstrb_i != 4'b1111));
+
+  // a low-word table write only fills the holding register
+  assign table_op = hit_lut & ~error & ~(pwrite_i & ~lut_high);
+  assign table_done = req_q & geom_reg_lut_ack_i[req_pair_q];
+
+  // the synchronized reset gates the response, so the first cycle out of reset completes
+  assign done = rst_ni & access & (~table_op | table_done);
+  assign write_done = done & pwrite_i & ~error;
+
+  assign pready_o = done;
+  assign pslverr_o = done & error;
+
+  // table requests, held until the pair acknowledges
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q <= 1'b0;
+    end else if (table_done) begin
+      req_q <= 1'b0;
+    end else if (access && table_op) begin
+      req_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (access && table_op && !req_q) begin
+      req_write_q <= pwrite_i;
+      req_pair_q  <= PairIndexWidth'(lut_pair);
+      req_entry_q <= lut_entry;
+      req_high_q  <= lut_high;
+      req_wdata_q <= {pwdata_i, hold_q};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= '0;
+    end else if (write_done && hit_lut && !lut_high) begin
+      hold_q <= pwdata_i;
+    end
+  end
+
+  assign reg_geom_lut_o = '{
+          req: req_q,
+          write: req_q & req_write_q,
+          pair: req_q ? 4'(req_pair_q) : '0,
+          index: req_q ? req_entry_q : '0,
+          wdata: req_q ? req_wdata_q : '0
+      };
+
+  // control actions
+  logic ctrl_write;
+  logic commit;
+  logic clear;
+
+  assign ctrl_write = write_done & hit_ctrl;
+  assign commit = ctrl_write & pwdata_i[0];
+  assign clear = ctrl_write & pwdata_i[2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reg_align_relock_o <= 1'b0;
+    end else begin
+      reg_align_relock_o <= ctrl_write & pwdata_i[1];
+    end
+  end
+
+  // staging and active sets
+  cfg_t staging_q;
+  cfg_t active_q;
+  logic pending_q;
+  logic apply;
+
+  // while unlocked no event can start, so a commit, or one left pending, applies at once
+  assign apply = align_reg_locked_i ? (pending_q & align_reg_period_start_i) : (commit | pending_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      staging_q <= CfgReset;
+    end else if (write_done && hit_stage) begin
+      staging_q <= stage_write(staging_q, stage_index, pwdata_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= CfgReset;
+    end else if (apply) begin
+      active_q <= staging_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= 1'b0;
+    end else if (!align_reg_locked_i) begin
+      pending_q <= 1'b0;
+    end else begin
+      pending_q <= commit | (pending_q & ~align_reg_period_start_i);
+    end
+  end
+
+  assign reg_cfg_o = (align_reg_locked_i && pending_q) ? staging_q : active_q;
+
+  // status
+  logic [EventIdWidth-1:0] event_id_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_id_q <= '0;
+    end else if (align_reg_desc_valid_i) begin
+      event_id_q <= align_reg_desc_i.event_id;
+    end
+  end
+
+  // counters
+  logic [Links-1:0][NumErrorKinds-1:0][CounterWidth-1:0] link_count_q;
+  logic [Sectors-1:0][CounterWidth-1:0] trunc_count_q;
+  logic [Sectors-1:0][CounterWidth-1:0] overflow_count_q;
+  logic [CounterWidth-1:0] bend_count_q;
+  logic [CounterWidth-1:0] reject_count_q;
+  logic [CounterWidth-1:0] owner_count_q;
+  logic [CounterWidth-1:0] event_count_q;
+  logic [CounterWidth-1:0] resync_count_q;
+  logic [CounterWidth-1:0] lock_count_q;
+  logic [IncWidth-1:0] bend_inc;
+  logic [IncWidth-1:0] reject_inc;
+
+  always_comb begin
+    bend_inc = '0;
+    for (int pair = 0; pair < Pairs; pair++) begin
+      bend_inc = bend_inc + IncWidth'(geom_reg_bend_drop_i[pair]);
+    end
+    reject_inc = '0;
+    for (int pipe = 0; pipe < Pipes; pipe++) begin
+      reject_inc = reject_inc + IncWidth'(line_reg_reject_i[pipe]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_count_q <= '0;
+      trunc_count_q <= '0;
+      overflow_count_q <= '0;
+      bend_count_q <= '0;
+      reject_count_q <= '0;
+      owner_count_q <= '0;
+      event_count_q <= '0;
+      resync_count_q <= '0;
+      lock_count_q <= '0;
+    end else if (clear) begin
+      link_count_q <= '0;
+      trunc_count_q <= '0;
+      overflow_count_q <= '0;
+      bend_count_q <= '0;
+      reject_count_q <= '0;
+      owner_count_q <= '0;
+      event_count_q <= '0;
+      resync_count_q <= '0;
+      lock_count_q <= '0;
+    end else begin
+      for (int link = 0; link < Links; link++) begin
+        for (int kind = 0; kind < NumErrorKinds; kind++) begin
+          link_count_q[link][kind] <= saturate(link_count_q[link][kind],
+                                               IncWidth'(align_reg_count_i.link_error[link][kind]));
+        end
+      end
+      for (int sector = 0; sector < Sectors; sector++) begin
+        trunc_count_q[sector] <= saturate(trunc_count_q[sector], dist_reg_trunc_i[sector]);
+        overflow_count_q[sector] <= saturate(
+            overflow_count_q[sector], IncWidth'(sector_reg_overflow_i[sector])
+        );
+      end
+      bend_count_q   <= saturate(bend_count_q, bend_inc);
+      reject_count_q <= saturate(reject_count_q, reject_inc);
+      owner_count_q  <= saturate(owner_count_q, IncWidth'(merge_reg_owner_drop_i));
+      event_count_q  <= saturate(event_count_q, IncWidth'(align_reg_count_i.event_done));
+      resync_count_q <= saturate(resync_count_q, IncWidth'(align_reg_count_i.resync));
+      lock_count_q   <= saturate(lock_count_q, IncWidth'(align_reg_count_i.lock));
+    end
+  end
+
+  // read data
+  logic [31:0] read_word;
+  logic [WordWidth-1:0] lut_rdata;
+
+  assign lut_rdata = geom_reg_lut_rdata_i[req_pair_q];
+
+  always_comb begin
+    read_word = '0;
+    if (hit_id) begin
+      read_word = IdValue;
+    end else if (hit_build) begin
+      read_word = BuildValue;
+    end else if (hit_status) begin
+      read_word = {event_id_q, 14'b0, pending_q, align_reg_locked_i};
+    end else if (hit_stage) begin
+      read_word = stage_read(staging_q, stage_index);
+    end else if (hit_active) begin
+      read_word = stage_read(active_q, stage_index);
+    end else if (hit_link_count) begin
+      read_word = 32'(link_count_q[link_index][kind_index]);
+    end else if (hit_trunc_count) begin
+      read_word = 32'(trunc_count_q[sector_index]);
+    end else if (hit_overflow_count) begin
+      read_word = 32'(overflow_count_q[sector_index]);
+    end else if (hit_bend_count) begin
+      read_word = 32'(bend_count_q);
+    end else if (hit_reject_count) begin
+      read_word = 32'(reject_count_q);
+    end else if (hit_owner_count) begin
+      read_word = 32'(owner_count_q);
+    end else if (hit_event_count) begin
+      read_word = 32'(event_count_q);
+    end else if (hit_resync_count) begin
+      read_word = 32'(resync_count_q);
+    end else if (hit_lock_count) begin
+      read_word = 32'(lock_count_q);
+    end else if (hit_lut) begin
+      read_word = req_high_q ? lut_rdata[63:32] : lut_rdata[31:0];
+    end
+  end
+
+  assign prdata_o = (done && !pwrite_i && !error) ? read_word : '0;
+
+endmodule
