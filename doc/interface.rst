@@ -102,8 +102,9 @@ first cycle out of reset is the third cycle with ``rst_ni`` high. In reset:
   return to their reset values and every counter is zero.
 
 An APB access in the first cycle out of reset completes normally. A header
-word in that cycle, or in the next D cycles (D, the skew budget, is 8), is not
-used for locking (see the event timer).
+word in that cycle, or in the next D - 1 cycles (D, the skew budget, is 8), is
+never taken as the lock point, although it is counted in the windows that the
+lock rule compares (see the event timer).
 
 Input links
 -----------
@@ -177,8 +178,9 @@ processed and the output links are idle.
 Lock
 ~~~~
 
-Let t_ready be the first cycle out of reset (or after a re-lock request) plus
-D. For every cycle c at or after t_ready in which a header arrives on an
+Let t_ready be the first cycle out of reset (or of the unlocked timer after a
+re-lock request) plus D. Headers from t_ready - D on are counted in the
+windows W. For every cycle c at or after t_ready in which a header arrives on an
 enabled link, let W(c) be the number of distinct enabled links whose headers
 arrive in cycles c to c + D. A header counts for its link whatever its link ID
 field holds, and a link counts as enabled when it is enabled in the active set
@@ -188,7 +190,7 @@ decision cycle. The timer locks to the first cycle c that meets all of these:
 1. a header of an enabled link arrives at c, and c >= t_ready,
 2. 2 W(c) is greater than the number of enabled links,
 3. W(c) > W(c') for every cycle c' in c - D to c - 1 that also arrives with a
-   header and is at or after t_ready,
+   header and is at or after t_ready - D,
 4. W(c) >= W(c') for every cycle c' in c + 1 to c + D that arrives with a
    header.
 
