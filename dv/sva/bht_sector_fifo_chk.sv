@@ -1,0 +1,47 @@
+// the assertions sample the reset that the unit uses asynchronously
+// verilator lint_off SYNCASYNCNET
+module bht_sector_fifo_chk #(
+    parameter int unsigned Depth = 4,
+    parameter int unsigned NumWrite = 1,
+    parameter int unsigned NumRead = 2,
+    localparam int unsigned FillWidth = $clog2(Depth + 1),
+    localparam int unsigned PopWidth = $clog2(NumRead + 1)
+) (
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic                 flush_i,
+    input logic [ NumWrite-1:0] wr_valid_i,
+    input logic [ PopWidth-1:0] pop_count_i,
+    input logic [FillWidth-1:0] fill_o
+);
+
+  int unsigned write_count;
+
+  always_comb begin
+    write_count = 0;
+    for (int port = 0; port < NumWrite; port++) begin
+      write_count += 32'(wr_valid_i[port]);
+    end
+  end
+
+  pop_within_ports :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(pop_count_i) <= NumRead);
+
+  no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(pop_count_i) <= 32'(fill_o));
+
+  no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    flush_i || 32'(fill_o) - 32'(pop_count_i) + write_count <= Depth);
+
+  fill_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(fill_o) <= Depth);
+
+endmodule
+// verilator lint_on SYNCASYNCNET
+
+bind bht_sector_fifo bht_sector_fifo_chk #(
+    .Depth   (Depth),
+    .NumWrite(NumWrite),
+    .NumRead (NumRead)
+) u_chk (.*);

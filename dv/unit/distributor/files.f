@@ -1,0 +1,7 @@
+rtl/bht_pkg.sv
+rtl/bht_sector_fifo.sv
+rtl/bht_distributor.sv
+dv/sva/bht_sector_fifo_chk.sv
+dv/sva/bht_distributor_chk.sv
+dv/unit/distributor/dist_tb_pkg.sv
+dv/unit/distributor/tb_distributor.sv

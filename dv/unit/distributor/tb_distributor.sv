@@ -1,0 +1,322 @@
+module tb_distributor;
+  import bht_pkg::*;
+  import dist_tb_pkg::*;
+
+  localparam longint MaxCycles = 200000;
+  localparam int unsigned CfgWords = ($bits(cfg_t) + 31) / 32;
+  localparam int HeadCycles = SectorCap / NumPairs;
+  localparam int WorstFill = 2 * SectorCap - 2 * (Period + HeadCycles - 1 + LatDistPop - FillDelay);
+
+  logic clk;
+  logic rst_ni;
+  logic flush;
+  sched_t sched_dist_in;
+  cfg_t sched_dist_in_cfg;
+  sched_t sched_fill;
+  geom_stub_t [NumPairs-1:0] geom_stub;
+  logic pop_valid;
+  logic [1:0] pop_index;
+  logic [5:0] pop_addr;
+  sector_stub_t [NumSectors-1:0][1:0] pop_stub;
+  logic [NumSectors-1:0] truncated;
+  logic [NumSectors-1:0][3:0] trunc_count;
+
+  bht_distributor u_dut (
+      .clk_i                  (clk),
+      .rst_ni                 (rst_ni),
+      .flush_i                (flush),
+      .sched_dist_in_i        (sched_dist_in),
+      .sched_dist_in_cfg_i    (sched_dist_in_cfg),
+      .sched_fill_i           (sched_fill),
+      .geom_dist_stub_i       (geom_stub),
+      .dist_sector_pop_valid_o(pop_valid),
+      .dist_sector_pop_index_o(pop_index),
+      .dist_sector_pop_addr_o (pop_addr),
+      .dist_sector_pop_stub_o (pop_stub),
+      .dist_sector_truncated_o(truncated),
+      .dist_reg_trunc_o       (trunc_count)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  dist_model model;
+  dist_scoreboard scoreboard;
+  longint cycle;
+  longint next_start;
+  int event_count;
+  int max_fill;
+
+  // inputs of one cycle from the scheduled events
+  function automatic void drive(longint now);
+    bit cfg_held;
+    logic [CfgWords*32-1:0] noise;
+
+    sched_dist_in = '{start: 1'b0, index: 2'($urandom)};
+    sched_fill = '{start: 1'b0, index: 2'($urandom)};
+    for (int lane = 0; lane < NumPairs; lane++) begin
+      geom_stub[lane] = dist_stub_source::random_payload();
+      geom_stub[lane].valid = 1'b0;
+    end
+    cfg_held = 1'b0;
+
+    for (int i = scoreboard.first_live; i < scoreboard.events.size(); i++) begin
+      dist_event ev = scoreboard.events[i];
+      if (ev.cancelled || now < ev.start) continue;
+      if (now == ev.start) sched_dist_in = '{start: 1'b1, index: 2'(ev.number)};
+      if (now == ev.start + FillDelay) sched_fill = '{start: 1'b1, index: 2'(ev.number)};
+      if (now < ev.start + Period) begin
+        sched_dist_in_cfg = ev.cfg;
+        cfg_held = 1'b1;
+      end
+      if (now < ev.start + StubCycles) begin
+        for (int lane = 0; lane < NumPairs; lane++) begin
+          if (ev.stubs[now-ev.start][lane].valid) geom_stub[lane] = ev.stubs[now-ev.start][lane];
+        end
+      end
+    end
+
+    // the configuration is only promised while an event holds it
+    if (!cfg_held) begin
+      for (int word = 0; word < CfgWords; word++) noise[word*32+:32] = $urandom;
+      sched_dist_in_cfg = cfg_t'(noise[$bits(cfg_t)-1:0]);
+    end
+  endfunction
+
+  task automatic step(bit flush_now = 1'b0);
+    @(posedge clk);
+    #1;
+    cycle++;
+    drive(cycle);
+    flush = flush_now;
+    if (flush_now) scoreboard.flush(cycle);
+    @(negedge clk);
+    scoreboard.check(cycle, pop_valid, pop_index, pop_addr, pop_stub, truncated, trunc_count);
+    for (int sector = 0; sector < NumSectors; sector++) begin
+      if (int'(u_dut.sector_fill[sector]) > max_fill) max_fill = int'(u_dut.sector_fill[sector]);
+    end
+    if (cycle > MaxCycles) $fatal(1, "watchdog: cycle %0d", cycle);
+  endtask
+
+  // next event, one period after the last unless a gap is asked for
+  function automatic dist_event new_event(int gap_periods = 0);
+    dist_event ev;
+    ev = new(event_count);
+    event_count++;
+    if (next_start < cycle + 2) next_start = cycle + 2;
+    ev.start   = next_start + longint'(gap_periods) * Period;
+    next_start = ev.start + Period;
+    return ev;
+  endfunction
+
+  task automatic run_out();
+    longint last_end;
+    last_end = next_start + FillDelay + Period;
+    while (cycle < last_end) step();
+  endtask
+
+  function automatic void fill_block(dist_event ev, int first_cycle, int cycles,
+                                     bit [NumSectors-1:0] target);
+    for (int stub_cycle = first_cycle; stub_cycle < first_cycle + cycles; stub_cycle++) begin
+      for (int lane = 0; lane < NumPairs; lane++) begin
+        ev.stubs[stub_cycle][lane] = dist_stub_source::stub_for(ev.cfg, target);
+      end
+    end
+  endfunction
+
+  function automatic void fill_random(dist_event ev, int percent);
+    for (int stub_cycle = 0; stub_cycle < StubCycles; stub_cycle++) begin
+      for (int lane = 0; lane < NumPairs; lane++) begin
+        if ($urandom_range(1, 100) <= percent) begin
+          ev.stubs[stub_cycle][lane] = dist_stub_source::random_stub(ev.cfg);
+        end
+      end
+    end
+  endfunction
+
+  function automatic void expect_truncated(dist_event ev, int sector, int count);
+    if (model.truncated[ev.number][sector] != count) begin
+      $fatal(1, "test setup: event %0d sector %0d truncates %0d, intended %0d", ev.number, sector,
+             model.truncated[ev.number][sector], count);
+    end
+  endfunction
+
+  // 72 copies in the last eight stub cycles, 72 in the first eight of the next event, then 73
+  task automatic test_tail_and_head();
+    dist_event late;
+    dist_event early;
+    dist_event over;
+    bit [NumSectors-1:0] single;
+    bit [NumSectors-1:0] corner;
+
+    single = NumSectors'(1) << 5;
+    late   = new_event();
+    fill_block(late, StubCycles - 8, 8, single);
+    early = new_event();
+    fill_block(early, 0, 8, single);
+    over = new_event();
+    fill_block(over, 0, 8, single);
+    over.stubs[8][0] = dist_stub_source::stub_for(over.cfg, single);
+    scoreboard.schedule(late);
+    scoreboard.schedule(early);
+    scoreboard.schedule(over);
+    expect_truncated(late, 5, 0);
+    expect_truncated(early, 5, 0);
+    expect_truncated(over, 5, 1);
+
+    // the same with every copy going to four sectors
+    corner = NumSectors'(4'b1111) << 2;
+    late   = new_event();
+    fill_block(late, StubCycles - 8, 8, corner);
+    early = new_event();
+    fill_block(early, 0, 8, corner);
+    scoreboard.schedule(late);
+    scoreboard.schedule(early);
+    for (int sector = 2; sector < 6; sector++) begin
+      expect_truncated(late, sector, 0);
+      expect_truncated(early, sector, 0);
+    end
+    run_out();
+    if (max_fill < WorstFill) begin
+      $fatal(1, "tail and head test reached a fill of only %0d, expected %0d", max_fill, WorstFill);
+    end
+  endtask
+
+  task automatic test_corner();
+    dist_event ev;
+    bit [NumSectors-1:0] corner;
+    ev = new_event(1);
+    corner = NumSectors'(4'b1111) << 4;
+    ev.stubs[5][3] = dist_stub_source::stub_for(ev.cfg, corner);
+    ev.stubs[5][4] = dist_stub_source::stub_for(ev.cfg, NumSectors'(4'b1111));
+    ev.stubs[6][0] = dist_stub_source::stub_for(ev.cfg, NumSectors'(2'b11) << 6);
+    scoreboard.schedule(ev);
+    for (int sector = 0; sector < NumSectors; sector++) begin
+      if (model.accepted[ev.number][sector] != ((sector >= 4) ? 1 + int'(sector >= 6) : 1)) begin
+        $fatal(1, "test setup: corner stubs reach sector %0d %0d times", sector,
+               model.accepted[ev.number][sector]);
+      end
+    end
+    run_out();
+  endtask
+
+  task automatic test_mid_event_truncation();
+    dist_event ev;
+    ev = new_event(1);
+    fill_block(ev, 0, 12, NumSectors'(1) << 2);
+    fill_block(ev, 12, 20, NumSectors'(1) << 6);
+    scoreboard.schedule(ev);
+    expect_truncated(ev, 2, 12 * NumPairs - SectorCap);
+    expect_truncated(ev, 6, 20 * NumPairs - SectorCap);
+    ev = new_event();
+    fill_random(ev, 100);
+    scoreboard.schedule(ev);
+    run_out();
+  endtask
+
+  task automatic test_full_events(int count);
+    for (int i = 0; i < count; i++) begin
+      dist_event ev;
+      ev = new_event();
+      if (i % 4 == 3) begin
+        fill_block(ev, 0, StubCycles, NumSectors'(1) << (i % NumSectors));
+      end else begin
+        ev.cfg = dist_stub_source::random_cfg();
+        fill_random(ev, 100);
+      end
+      scoreboard.schedule(ev);
+    end
+    run_out();
+  endtask
+
+  // a flush at a random point of back-to-back traffic, then traffic again
+  task automatic test_flush();
+    longint flush_at;
+    for (int i = 0; i < 4; i++) begin
+      dist_event ev;
+      ev = new_event();
+      fill_random(ev, 60);
+      scoreboard.schedule(ev);
+    end
+    flush_at = scoreboard.events[scoreboard.events.size()-3].start +
+        longint'($urandom_range(0, 3 * Period));
+    while (cycle < flush_at - 1) step();
+    step(1'b1);
+    for (int i = 0; i < 3; i++) begin
+      dist_event ev;
+      ev = new_event((i == 0) ? 1 : 0);
+      fill_random(ev, 80);
+      scoreboard.schedule(ev);
+    end
+    run_out();
+  endtask
+
+  task automatic test_random(int count);
+    for (int i = 0; i < count; i++) begin
+      dist_event ev;
+      int density;
+      ev = new_event(($urandom_range(0, 9) == 0) ? int'($urandom_range(1, 3)) : 0);
+      ev.cfg = dist_stub_source::random_cfg();
+      case ($urandom_range(
+          0, 4
+      ))
+        0: density = 0;
+        1: density = int'($urandom_range(1, 20));
+        2: density = 100;
+        default: density = int'($urandom_range(20, 100));
+      endcase
+      fill_random(ev, density);
+      // a burst to one sector where the configuration allows it
+      if ($urandom_range(0, 5) == 0) begin
+        int first_cycle = int'($urandom_range(0, StubCycles - 8));
+        bit [NumSectors-1:0] target = NumSectors'(1) << $urandom_range(0, NumSectors - 1);
+        geom_stub_t stub;
+        for (int stub_cycle = first_cycle; stub_cycle < first_cycle + 8; stub_cycle++) begin
+          for (int lane = 0; lane < NumPairs; lane++) begin
+            if (dist_stub_source::find_stub(ev.cfg, target, 2000, stub)) begin
+              ev.stubs[stub_cycle][lane] = stub;
+            end
+          end
+        end
+      end
+      scoreboard.schedule(ev);
+      while (cycle + 3 * Period < ev.start) step();
+    end
+    run_out();
+  endtask
+
+  initial begin
+    model = new();
+    scoreboard = new(model);
+    cycle = 0;
+    next_start = 0;
+    event_count = 0;
+    max_fill = 0;
+
+    rst_ni = 1'b0;
+    flush = 1'b0;
+    drive(0);
+    repeat (4) @(posedge clk);
+    #1;
+    rst_ni = 1'b1;
+    repeat (3) step();
+
+    test_tail_and_head();
+    $display("tail and head: maximum fill %0d of %0d", max_fill, SectorFifoDepth);
+    test_corner();
+    test_mid_event_truncation();
+    test_full_events(12);
+    test_flush();
+    test_flush();
+    test_random(300);
+
+    $display("%0d copies, %0d windows and %0d truncation totals checked, maximum fill %0d",
+             scoreboard.copies_checked, scoreboard.windows_checked, scoreboard.truncations_checked,
+             max_fill);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

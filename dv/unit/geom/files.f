@@ -1,0 +1,6 @@
+rtl/bht_pkg.sv
+rtl/bht_ram_1p.sv
+rtl/bht_geom.sv
+dv/sva/bht_geom_chk.sv
+dv/unit/geom/geom_tb_pkg.sv
+dv/unit/geom/tb_geom.sv

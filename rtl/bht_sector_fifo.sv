@@ -1,0 +1,94 @@
+module bht_sector_fifo
+  import bht_pkg::*;
+#(
+    parameter int unsigned Depth = SectorFifoDepth,
+    parameter int unsigned NumWrite = NumPairs,
+    parameter int unsigned NumRead = 2,
+    parameter int unsigned Width = 8,
+    localparam int unsigned FillWidth = $clog2(Depth + 1),
+    localparam int unsigned PopWidth = $clog2(NumRead + 1),
+    localparam int unsigned OffsetWidth = $clog2(NumWrite + 1)
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            flush_i,
+    input  logic [ NumWrite-1:0]            wr_valid_i,
+    input  logic [ NumWrite-1:0][Width-1:0] wr_data_i,
+    input  logic [ PopWidth-1:0]            pop_count_i,
+    output logic [  NumRead-1:0][Width-1:0] head_data_o,
+    output logic [FillWidth-1:0]            fill_o
+);
+
+  // entries shift towards the head on every pop, so both read ports are plain flops
+  logic [Depth-1:0][Width-1:0] entry_q;
+  logic [Depth-1:0][Width-1:0] entry_d;
+  logic [Depth-1:0] entry_en;
+  logic [FillWidth-1:0] fill_q;
+  logic [FillWidth-1:0] fill_d;
+  logic [FillWidth-1:0] base;
+  logic [NumWrite-1:0][FillWidth-1:0] target;
+  logic [OffsetWidth-1:0] write_count;
+
+  // write positions, in port order behind the entries that stay
+  assign base = fill_q - FillWidth'(pop_count_i);
+
+  always_comb begin
+    write_count = '0;
+    for (int port = 0; port < NumWrite; port++) begin
+      target[port] = base + FillWidth'(write_count);
+      write_count  = write_count + OffsetWidth'(wr_valid_i[port]);
+    end
+  end
+
+  assign fill_d = base + FillWidth'(write_count);
+
+  // entry update
+  always_comb begin
+    for (int slot = 0; slot < Depth; slot++) begin
+      logic written;
+      logic [Width-1:0] write_value;
+      logic [Width-1:0] shift_value;
+
+      written = 1'b0;
+      write_value = '0;
+      for (int port = 0; port < NumWrite; port++) begin
+        if (wr_valid_i[port] && target[port] == FillWidth'(slot)) begin
+          written = 1'b1;
+          write_value = write_value | wr_data_i[port];
+        end
+      end
+
+      shift_value = entry_q[slot];
+      for (int step = 1; step <= NumRead; step++) begin
+        if (pop_count_i == PopWidth'(step) && slot + step < Depth) begin
+          shift_value = entry_q[slot+step];
+        end
+      end
+
+      entry_d[slot]  = written ? write_value : shift_value;
+      entry_en[slot] = written || pop_count_i != '0;
+    end
+  end
+
+  for (genvar slot = 0; slot < Depth; slot++) begin : g_entry
+    always_ff @(posedge clk_i) begin
+      if (entry_en[slot]) begin
+        entry_q[slot] <= entry_d[slot];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_q <= '0;
+    end else if (flush_i) begin
+      fill_q <= '0;
+    end else begin
+      fill_q <= fill_d;
+    end
+  end
+
+  assign head_data_o = entry_q[NumRead-1:0];
+  assign fill_o = fill_q;
+
+endmodule
