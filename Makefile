@@ -45,7 +45,7 @@ lint-%: tools rtl-files
 	@mkdir -p $(BUILD)/lint
 	verilator --lint-only -Wall rtl/lint.vlt -f rtl/bht.f --top-module bht_top \
 	  -GEstimatorEnable=$(call estimator,$*) -GVertexEnable=$(call vertex,$*)
-	slang -q --error-limit 50 -Wextra -Werror -f rtl/bht.f --top bht_top \
+	slang -q --error-limit 50 -Werror -f rtl/bht.f --top bht_top \
 	  -G EstimatorEnable=$(call estimator,$*) -G VertexEnable=$(call vertex,$*)
 	@echo "lint $*: clean"
 

@@ -4,19 +4,20 @@ module bht_reset_sync (
     output logic rst_no
 );
 
-  localparam int unsigned Stages = 2;
+  // two stages kept as separate flops, so only the last one drives resets
+  logic meta_q;
+  logic sync_q;
 
-  logic [Stages-1:0] sync_q;
-
-  // asynchronous assertion, release after two edges
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sync_q <= '0;
+      meta_q <= 1'b0;
+      sync_q <= 1'b0;
     end else begin
-      sync_q <= {sync_q[Stages-2:0], 1'b1};
+      meta_q <= 1'b1;
+      sync_q <= meta_q;
     end
   end
 
-  assign rst_no = sync_q[Stages-1];
+  assign rst_no = sync_q;
 
 endmodule
