@@ -43,34 +43,34 @@ module bht_sector_fifo
   assign fill_d = base + FillWidth'(write_count);
 
   // entry update
-  always_comb begin
-    for (int slot = 0; slot < Depth; slot++) begin
-      logic written;
-      logic [Width-1:0] write_value;
-      logic [Width-1:0] shift_value;
+  for (genvar slot = 0; slot < Depth; slot++) begin : g_entry
+    logic [NumWrite-1:0] hit;
+    logic [Width-1:0] write_value;
+    logic [Width-1:0] shift_value;
 
-      written = 1'b0;
+    for (genvar port = 0; port < NumWrite; port++) begin : g_hit
+      assign hit[port] = wr_valid_i[port] && target[port] == FillWidth'(slot);
+    end
+
+    always_comb begin
       write_value = '0;
       for (int port = 0; port < NumWrite; port++) begin
-        if (wr_valid_i[port] && target[port] == FillWidth'(slot)) begin
-          written = 1'b1;
-          write_value = write_value | wr_data_i[port];
-        end
+        write_value = write_value | ({Width{hit[port]}} & wr_data_i[port]);
       end
+    end
 
+    always_comb begin
       shift_value = entry_q[slot];
       for (int step = 1; step <= NumRead; step++) begin
         if (pop_count_i == PopWidth'(step) && slot + step < Depth) begin
-          shift_value = entry_q[slot+step];
+          shift_value = entry_q[(slot+step<Depth)?slot+step : slot];
         end
       end
-
-      entry_d[slot]  = written ? write_value : shift_value;
-      entry_en[slot] = written || pop_count_i != '0;
     end
-  end
 
-  for (genvar slot = 0; slot < Depth; slot++) begin : g_entry
+    assign entry_d[slot]  = (|hit) ? write_value : shift_value;
+    assign entry_en[slot] = (|hit) || pop_count_i != '0;
+
     always_ff @(posedge clk_i) begin
       if (entry_en[slot]) begin
         entry_q[slot] <= entry_d[slot];

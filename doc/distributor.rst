@@ -1,0 +1,314 @@
+Geometry transform and sector distributor
+=========================================
+
+Each of the nine link pairs has a geometry unit (``bht_geom``) that looks up
+the module of every stub in its own table and converts the stub to global r,
+phi and z with a q/pt column range. The nine lanes then meet in the sector
+distributor (``bht_distributor``), which sends a copy of every stub to each
+sector that contains it, caps the copies at 72 per sector and event, and hands
+them to the sector units two per cycle during the sector's fill window. Each
+sector keeps its copies in an intake FIFO (``bht_sector_fifo``) built from
+flops.
+
+Times are cycles after the period start T0 of an event. Stub cycle u (0 to 31)
+of an event is on lane input at T0 + ``OfsLaneFirst`` + u and on the
+distributor input at T0 + ``OfsDistIn`` + u. The arithmetic is the one of the
+Geometry lookup and Sectors sections of the interface specification and is not
+repeated here.
+
+Geometry transform
+------------------
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``sched_geom_i``, ``sched_geom_cfg_i``
+     - in
+     - event start and configuration. Only ``bend_tol`` is used, sampled with
+       each stub as it enters.
+   * - ``align_geom_lane_i``
+     - in
+     - one stub slot per cycle. A stub is looked up when ``slot``, ``valid``
+       and the word's valid bit are all set.
+   * - ``geom_dist_stub_o``
+     - out
+     - the stub looked up ``LatGeom`` (8) cycles earlier, valid low when there
+       was none or it was dropped
+   * - ``geom_reg_bend_drop_o``
+     - out
+     - high for one cycle for every stub dropped by the bend filter, in the
+       cycle its output would have appeared
+   * - ``reg_geom_lut_i``
+     - in
+     - table request, held by the register file until acknowledged
+   * - ``geom_reg_lut_ack_o``, ``geom_reg_lut_rdata_o``
+     - out
+     - acknowledge and read data, in the cycle after the table access
+
+The parameters are ``PairIndex``, ``LutDepth`` (256) and ``Latency``
+(``LatGeom``).
+
+Pipeline
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - t
+     - table read, address ``128 m + module`` taken straight from the lane
+       flops
+   * - t + 1
+     - strip, column and bend products
+   * - t + 2
+     - global phi and z, lower and upper column sums
+   * - t + 3
+     - column clipping and bend filter
+   * - t + 4 to t + 7
+     - delay line
+   * - t + 8
+     - stub or drop pulse on the outputs
+
+The rounding constant 31 of the lower column is folded into its sum in cycle
+t + 2, so that cycle t + 3 holds only shifts, clips and one six-bit compare.
+
+Table access
+~~~~~~~~~~~~
+
+The table is a ``bht_ram_1p`` of 256 entries of 64 bits. A lookup uses it in
+the cycle its stub is on the lane. A request from the register file is served
+in a cycle whose lane slot is low, when its ``pair`` field equals
+``PairIndex``. These are the four cycles between the stub cycles of two events
+and every cycle while the timer is unlocked, so a request is served at most 32
+cycles after it is raised. A write stores the whole ``wdata`` word and a read
+takes the whole entry. The acknowledge follows one cycle after the access, with
+the read data, and the register file completes its APB access in that cycle.
+The request is still held in the acknowledge cycle, so that cycle is never used
+for a second access.
+
+A write served in a free cycle a completes at c = a + 1. The events whose stub
+cycles follow a are those with ``T0 + OfsLaneFirst > a``, which is
+``T0 >= c - D - 8`` because the free cycles lie between the stub cycles. This
+is the table write rule of the interface specification.
+
+Sector distributor
+------------------
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``sched_dist_in_i``, ``sched_dist_in_cfg_i``
+     - in
+     - intake start at stub cycle 0, event index and configuration. The phi
+       boundary, margins, phi origins and eta boundaries are used.
+   * - ``sched_fill_i``
+     - in
+     - fill window start at T0 + ``OfsFill``
+   * - ``geom_dist_stub_i``
+     - in
+     - the nine lanes
+   * - ``dist_sector_pop_valid_o``, ``dist_sector_pop_index_o``,
+       ``dist_sector_pop_addr_o``
+     - out
+     - high in every window cycle, with the window's event index and the
+       window cycle w (0 to 35)
+   * - ``dist_sector_pop_stub_o``
+     - out
+     - up to two copies per sector in local coordinates, entry 0 the older
+   * - ``dist_sector_truncated_o``
+     - out
+     - truncation flag of the window's event, final from window cycle 7
+   * - ``dist_reg_trunc_o``
+     - out
+     - copies truncated per sector, at T0 + ``OfsDistIn`` + u + 4 for the
+       copies of stub cycle u
+
+The parameters are ``NumLanes`` (9), ``Cap`` (``SectorCap``, 72),
+``FifoDepth`` (``SectorFifoDepth``, 108), ``IntakeCycles`` (32) and
+``WindowCycles`` (36).
+
+Intake pipeline
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - T0 + OfsDistIn + u
+     - boundary sums ``B + Mp``, ``B - Mp``, ``t_e - Me`` and ``t_e + Me``
+       from the configuration, and the local phi of both phi sectors
+   * - + 1
+     - phi sector compares and the six eta boundary products, ``(t_e - Me) r``
+       and ``(t_e + Me) r`` per lane
+   * - + 2
+     - compares against ``512 z`` and the eight membership bits per lane
+   * - + 3
+     - acceptance, truncation count and FIFO write
+   * - + 4
+     - copy at the FIFO head can be popped
+
+The configuration is read only in the first stage and travels with the stubs
+as the boundary sums, so a new configuration can arrive with the next event's
+first stub. The event parity and an event-start marker travel down the same
+stages.
+
+Acceptance
+~~~~~~~~~~
+
+Each sector counts the copies it has accepted for the current event. The
+counter restarts at the event-start marker. In each cycle the member lanes of
+a sector are taken in lane order, and a copy is accepted while the count of
+earlier accepted copies is below 72. The accepted copies are therefore a prefix
+of the member lanes, and the others are truncated and reported on
+``dist_reg_trunc_o``. Any truncation sets the sector's flag for the event's
+parity. The flag is cleared when the next event of the same parity starts its
+intake, which is after the window that reads it.
+
+Intake FIFO
+~~~~~~~~~~~
+
+Every entry holds a copy in the sector's local frame and the parity of its
+event (60 bits). The FIFO has nine write ports and two read ports. Entries
+move towards the head when they are popped, so the two read ports are the first
+two entries and the pop outputs come from flops through a parity compare. The
+accepted copies of a cycle are written behind the entries that stay, in lane
+order. A pop takes the head entries only while they carry the parity of the
+window's event, so the head of the next event waits behind until its own
+window.
+
+FIFO depth
+~~~~~~~~~~
+
+Take event N with period start T0 and event N + 1 with period start T0 + 36.
+A copy offered at stub cycle u can be popped from T0 + ``OfsDistIn`` + u + 4,
+which is window cycle u - 24 of its own event. N's window covers T0 + 52 to
+T0 + 87, and copies of N + 1 reach the FIFO from T0 + 64, window cycle 12 of
+N.
+
+The window pops two copies of N in every cycle in which two are present.
+Because at most nine copies arrive per stub cycle, at least 2(k + 1) of a full
+event's 72 copies have arrived by window cycle k, so a full event never runs
+dry and holds 72 - 2w copies at window cycle w. An event with fewer copies
+holds fewer. N + 1 adds up to nine copies per cycle from window cycle 12, and
+reaches its own cap of 72 after eight stub cycles, at window cycle 19. The
+FIFO therefore holds at most
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window cycle w
+     - Copies of N
+     - Copies of N + 1
+     - Total
+   * - 0 to 11
+     - 72 - 2w
+     - 0
+     - at most 72
+   * - 12 to 19
+     - 72 - 2w
+     - 9 (w - 11)
+     - 7w - 27, at most 106
+   * - 20 to 35
+     - 72 - 2w
+     - 72
+     - 144 - 2w, at most 104
+
+The worst case is 106 entries, at window cycle 19, when N's 72 copies arrive
+in any order and N + 1 sends 72 copies in its first eight stub cycles. The
+package value ``SectorFifoDepth`` of 108 covers it. In general terms the bound
+is ``2 Cap - 2 w_full`` with ``w_full = Period + ceil(Cap / NumLanes) - 1 +
+LatDistPop - (OfsFill - OfsDistIn)``.
+
+Flush
+~~~~~
+
+``flush_i`` empties every FIFO, clears the accepted counts, the truncation
+flags, the intake and window state and the pipeline valid bits. The pop outputs
+are low in the flush cycle. The geometry units drop every stub in their
+pipelines in the same way, so a stub on the lane in the flush cycle or in the
+seven cycles before it never reaches the distributor.
+
+Assertions
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Property
+   * - ``bht_geom_chk``
+     - every looked-up stub leaves as a stub or a drop exactly ``Latency``
+       cycles later, and nothing else leaves
+   * - ``bht_geom_chk``
+     - table requests are served only in free cycles, never with a lookup, and
+       acknowledged exactly once, one cycle later
+   * - ``bht_sector_fifo_chk``
+     - no overflow and no underflow, at most two pops per cycle
+   * - ``bht_distributor_chk``
+     - per event and sector, accepted plus truncated equals the copies offered,
+       and truncation happens only with 72 accepted
+   * - ``bht_distributor_chk``
+     - pops only in the window, only of the window's event, in order, and never
+       more than were accepted
+   * - ``bht_distributor_chk``
+     - at the last window cycle every accepted copy of the event has been
+       popped and the truncation flag matches the count
+
+Verification
+------------
+
+The distributor testbench (``dv/unit/distributor``) drives the nine lanes and
+both schedule pulses and predicts every popped copy from a model of
+membership, local frame, truncation and intake order. It checks the sector,
+order, contents and window cycle of each pop, that every copy is popped no
+later than ``LatDistPop`` cycles after its stub cycle allows, that the window's
+event is fully drained, the truncation flag at the last window cycle and the
+truncation counts of every event. The configuration input carries random
+values outside the cycles that promise it. The geometry testbench
+(``dv/unit/geom``) checks the lookup arithmetic against a model and against
+hand-computed cases, and the cycle of every table access and acknowledge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Content
+   * - tail and head
+     - 72 copies to one sector in stub cycles 24 to 31, then 72 in stub cycles
+       0 to 7 of the next event, then 73. No truncation, then exactly one.
+       The same with every stub going to four sectors. The FIFO reaches 106
+       entries.
+   * - corner
+     - stubs at the phi boundary and an eta boundary, each copied to four
+       sectors
+   * - mid-event truncation
+     - 108 copies to one sector in the first 12 stub cycles, then 180 to
+       another
+   * - full events
+     - twelve back-to-back events with all 288 stub slots used, some with every
+       stub in one sector
+   * - flush
+     - a flush at a random cycle of back-to-back traffic, then new events
+   * - random
+     - 300 events with random density, configuration, bursts and gaps,
+       including stubs exactly on the phi and eta margins
+   * - geometry arithmetic
+     - phi wrap, negative and wrapped z, clipped column range, the three drop
+       causes
+   * - table timing
+     - requests raised inside the stub cycles, reads and writes under traffic,
+       requests for other pairs, a flush
