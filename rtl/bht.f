@@ -5,7 +5,6 @@ rtl/bht_ram_1r1w.sv
 rtl/bht_link_rx.sv
 rtl/bht_link_align.sv
 rtl/bht_event_timer.sv
-rtl/bht_event_timer.sv
 rtl/bht_ingress.sv
 rtl/bht_schedule.sv
 rtl/bht_geom.sv
