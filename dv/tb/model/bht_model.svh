@@ -311,7 +311,9 @@ class bht_model;
     enabled = $countones(active[0][17:0]);
     if (2 * window <= enabled) return;
     for (int i = 0; i < Skew; i++) begin
-      if (seen[i] != '0 && candidate - Skew + i >= t_ready && links_in_window(seen, i) >= window)
+      if (seen[i] != '0 && candidate - Skew + i >= t_ready - Skew && links_in_window(
+              seen, i
+          ) >= window)
         return;
     end
     for (int i = Skew + 1; i <= 2 * Skew; i++) begin
@@ -467,7 +469,7 @@ class bht_model;
     last_valid[link] = cycle;
 
     is_header = ctrl && data[63:60] == 4'hA;
-    if (!locked && is_header && cycle >= t_ready && active[0][link])
+    if (!locked && is_header && cycle >= t_ready - Skew && active[0][link])
       headers.push_back('{cycle: cycle, link: link});
 
     catch_up(link, cycle);

@@ -358,6 +358,23 @@ module tb_model;
       expect_equal(model.count_low[111], 1, "lock counted");
     endfunction
 
+    // a cluster that starts before t_ready is never locked to its tail
+    function void test_lock_after_reset();
+      longint ready;
+      start(1'b0, 1'b0);
+      ready = model.t_ready;
+      while (cycle < ready - 1) step();
+      for (int l = 0; l < 5; l++) model.link_word(l, cycle, 1'b1, header(l, 1));
+      step();
+      step();
+      for (int l = 5; l < 18; l++) model.link_word(l, cycle, 1'b1, header(l, 1));
+      while (cycle < ready + 40) step();
+      expect_equal(model.locked, 0, "no lock to the tail of a cluster");
+      for (int l = 0; l < 18; l++) model.link_word(l, cycle, 1'b1, header(l, 2));
+      while (cycle < ready + 60) step();
+      expect_equal(model.locked, 1, "lock to the next cluster");
+    endfunction
+
     static function bit [63:0] header(int link, int event_id);
       return {4'hA, 7'b0, 5'(link), 32'b0, 16'(event_id)};
     endfunction
@@ -650,6 +667,7 @@ module tb_model;
       test_ranking();
       test_fit_and_vertex();
       test_lock();
+      test_lock_after_reset();
       test_truncation();
       test_link_status();
       test_config_timing();
