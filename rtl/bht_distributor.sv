@@ -364,6 +364,7 @@ module bht_distributor
     logic [CapWidth-1:0] accepted_d;
     logic [CapWidth-1:0] taken;
     logic [CapWidth-1:0] room;
+    logic [NumLanes-1:0][LaneCountWidth-1:0] prefix;
     logic [LaneCountWidth-1:0] offered_count;
     logic [LaneCountWidth-1:0] accepted_count;
     logic [TruncWidth-1:0] trunc_count_q;
@@ -377,14 +378,16 @@ module bht_distributor
     assign taken = first_s3 ? '0 : accepted_q;
     assign room  = CapWidth'(Cap) - taken;
 
+    // each lane counts the member lanes below it on its own, to keep the adders parallel
     always_comb begin
-      logic [LaneCountWidth-1:0] prefix;
-      prefix = '0;
       for (int lane = 0; lane < NumLanes; lane++) begin
-        sector_accepted[sector][lane] = member_s3[lane][sector] && CapWidth'(prefix) < room;
-        prefix = prefix + LaneCountWidth'(member_s3[lane][sector]);
+        prefix[lane] = '0;
+        for (int lower = 0; lower < lane; lower++) begin
+          prefix[lane] = prefix[lane] + LaneCountWidth'(member_s3[lower][sector]);
+        end
+        sector_accepted[sector][lane] = member_s3[lane][sector] && CapWidth'(prefix[lane]) < room;
       end
-      offered_count  = prefix;
+      offered_count  = prefix[NumLanes-1] + LaneCountWidth'(member_s3[NumLanes-1][sector]);
       accepted_count = (CapWidth'(offered_count) < room) ? offered_count : LaneCountWidth'(room);
     end
 
@@ -445,6 +448,7 @@ module bht_distributor
         .flush_i    (flush_i),
         .wr_valid_i (sector_accepted[sector]),
         .wr_data_i  (write_data),
+        .wr_offset_i(prefix),
         .pop_count_i(sector_pop_count[sector]),
         .head_data_o(head_data),
         .fill_o     (sector_fill[sector])

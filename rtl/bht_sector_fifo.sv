@@ -9,14 +9,15 @@ module bht_sector_fifo
     localparam int unsigned PopWidth = $clog2(NumRead + 1),
     localparam int unsigned OffsetWidth = $clog2(NumWrite + 1)
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            flush_i,
-    input  logic [ NumWrite-1:0]            wr_valid_i,
-    input  logic [ NumWrite-1:0][Width-1:0] wr_data_i,
-    input  logic [ PopWidth-1:0]            pop_count_i,
-    output logic [  NumRead-1:0][Width-1:0] head_data_o,
-    output logic [FillWidth-1:0]            fill_o
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic                                  flush_i,
+    input  logic [ NumWrite-1:0]                  wr_valid_i,
+    input  logic [ NumWrite-1:0][      Width-1:0] wr_data_i,
+    input  logic [ NumWrite-1:0][OffsetWidth-1:0] wr_offset_i,
+    input  logic [ PopWidth-1:0]                  pop_count_i,
+    output logic [  NumRead-1:0][      Width-1:0] head_data_o,
+    output logic [FillWidth-1:0]                  fill_o
 );
 
   // entries shift towards the head on every pop, so both read ports are plain flops
@@ -29,13 +30,14 @@ module bht_sector_fifo
   logic [NumWrite-1:0][FillWidth-1:0] target;
   logic [OffsetWidth-1:0] write_count;
 
-  // write positions, in port order behind the entries that stay
+  // the writer numbers its writes of a cycle from 0 in port order, so the
+  // positions do not wait for its own accept decision
   assign base = fill_q - FillWidth'(pop_count_i);
 
   always_comb begin
     write_count = '0;
     for (int port = 0; port < NumWrite; port++) begin
-      target[port] = base + FillWidth'(write_count);
+      target[port] = base + FillWidth'(wr_offset_i[port]);
       write_count  = write_count + OffsetWidth'(wr_valid_i[port]);
     end
   end

@@ -5,21 +5,26 @@ module bht_sector_fifo_chk #(
     parameter int unsigned NumWrite = 1,
     parameter int unsigned NumRead = 2,
     localparam int unsigned FillWidth = $clog2(Depth + 1),
-    localparam int unsigned PopWidth = $clog2(NumRead + 1)
+    localparam int unsigned PopWidth = $clog2(NumRead + 1),
+    localparam int unsigned OffsetWidth = $clog2(NumWrite + 1)
 ) (
-    input logic                 clk_i,
-    input logic                 rst_ni,
-    input logic                 flush_i,
-    input logic [ NumWrite-1:0] wr_valid_i,
-    input logic [ PopWidth-1:0] pop_count_i,
-    input logic [FillWidth-1:0] fill_o
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    input logic                                  flush_i,
+    input logic [ NumWrite-1:0]                  wr_valid_i,
+    input logic [ NumWrite-1:0][OffsetWidth-1:0] wr_offset_i,
+    input logic [ PopWidth-1:0]                  pop_count_i,
+    input logic [FillWidth-1:0]                  fill_o
 );
 
   int unsigned write_count;
+  logic offsets_packed;
 
   always_comb begin
     write_count = 0;
+    offsets_packed = 1'b1;
     for (int port = 0; port < NumWrite; port++) begin
+      if (wr_valid_i[port] && 32'(wr_offset_i[port]) != write_count) offsets_packed = 1'b0;
       write_count += 32'(wr_valid_i[port]);
     end
   end
@@ -33,6 +38,10 @@ module bht_sector_fifo_chk #(
   no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     flush_i || 32'(fill_o) - 32'(pop_count_i) + write_count <= Depth);
+
+  // the writes of a cycle take consecutive positions in port order
+  writes_packed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) offsets_packed);
 
   fill_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(fill_o) <= Depth);
