@@ -154,8 +154,14 @@ that an event starting in this cycle uses.
 While locked, a period start with a commit pending loads the active set from
 the staging set at the end of that cycle and clears the pending flag. A staging
 write completing in that cycle is not part of the load. A commit that is still
-pending when the timer unlocks is applied at once, because no event can start
-before the next lock. The interface specification leaves this case open.
+pending when a re-lock unlocks the timer stays pending and is applied at the
+first period start after the next lock. A commit written while unlocked copies
+the staging set at once and leaves the pending flag as it is.
+
+The three ``CTRL`` actions are taken in the same cycle. This gives the order
+that the interface specification requires when several bits are set, because
+the commit sets the pending flag before the re-lock unlocks the timer and the
+clear affects only the counters.
 
 ``CTRL.RELOCK`` raises ``reg_align_relock_o`` for one cycle after the access.
 ``CTRL.CLEAR_COUNTERS`` clears every counter at the end of the access cycle,
@@ -247,7 +253,7 @@ a model written from the interface specification.
    * - flush in the middle of a frame, restart after it
      - idle links checked from the cycle after the flush
    * - commit and staging write at a period start, commits in consecutive
-       periods, commit pending at unlock
+       periods, commit pending across an unlock
      - configuration compared at every period start
    * - table access with a busy table, held low word
      - ``PREADY`` and request compared every cycle

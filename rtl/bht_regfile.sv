@@ -322,8 +322,8 @@ module bht_regfile
   logic pending_q;
   logic apply;
 
-  // while unlocked no event can start, so a commit, or one left pending, applies at once
-  assign apply = align_reg_locked_i ? (pending_q & align_reg_period_start_i) : (commit | pending_q);
+  // a commit left pending by a re-lock waits for the first period start after the next lock
+  assign apply = align_reg_locked_i ? (pending_q & align_reg_period_start_i) : commit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -344,9 +344,7 @@ module bht_regfile
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= 1'b0;
-    end else if (!align_reg_locked_i) begin
-      pending_q <= 1'b0;
-    end else begin
+    end else if (align_reg_locked_i) begin
       pending_q <= commit | (pending_q & ~align_reg_period_start_i);
     end
   end

@@ -770,10 +770,6 @@ module tb_backend;
       end
 
       // a commit taking effect uses the staging values from before this cycle's write
-      if (!locked && model.pending) begin
-        model.active  = model.staging;
-        model.pending = 0;
-      end
       if (period_start && locked && model.pending) begin
         model.active  = model.staging;
         model.pending = 0;
@@ -1000,6 +996,17 @@ module tb_backend;
     saturate_run = 0;
     apb(0, 16'h0840, 0);
     apb(0, 16'h0800, 0);
+
+    // the commit left pending applies at the first period start after the next lock
+    apb(0, 16'h000C, 0);
+    apb(1, 16'h010C, $urandom);
+    @(posedge clk);
+    #1;
+    locked = 1;
+    repeat (3) apb(0, 16'h020C, 0);
+    repeat (40) @(posedge clk);
+    apb(0, 16'h000C, 0);
+    apb(0, 16'h020C, 0);
     reg_done = 1;
   end
 
