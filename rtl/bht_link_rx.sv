@@ -26,6 +26,7 @@ module bht_link_rx
   localparam logic [IndexWidth-1:0] TrailerIndex = IndexWidth'(Stubs + 1);
 
   logic                           taken;
+  logic                           valid_q;
 
   // kind fields only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -60,13 +61,15 @@ module bht_link_rx
   logic          [  PtrWidth-1:0] wr_addr;
   logic          [ FillWidth-1:0] fill_q;
 
-  // a word right after a taken word is ignored
-  assign taken = rx_valid_i & ~valid_s1;
+  // a word right after a valid cycle is ignored, even if that word was ignored too
+  assign taken = rx_valid_i & ~valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      valid_q  <= 1'b0;
       valid_s1 <= 1'b0;
     end else begin
+      valid_q  <= rx_valid_i;
       valid_s1 <= taken;
     end
   end

@@ -37,6 +37,7 @@ package ingress_tb_pkg;
     int gap_at = -1;
     int gap_len = 0;
     int ctrl_slot = -1;
+    int header_slot = -1;
     bit stub_in_trailer = 0;
     bit bad_crc = 0;
     int flip_slot = -1;
@@ -99,6 +100,10 @@ package ingress_tb_pkg;
           if (f.ctrl_slot == k) begin
             ctrl = 1'b1;
             word[63:60] = ($urandom_range(1) != 0) ? 4'hA : 4'h5;
+          end
+          if (f.header_slot == k) begin
+            ctrl = 1'b1;
+            word = f.header_word();
           end
         end else begin
           word = {$urandom, $urandom};
@@ -165,7 +170,7 @@ package ingress_tb_pkg;
     bit first;
     bit [15:0] last_id;
     bit [Links-1:0] header_log[longint];
-    bit taken_prev[Links];
+    bit valid_prev[Links];
     m_frame current[Links];
     m_event events[$];
     m_event finished[$];
@@ -388,7 +393,7 @@ package ingress_tb_pkg;
         clear_state();
         drop_from(t);
         in_reset = 1'b1;
-        foreach (taken_prev[link]) taken_prev[link] = 1'b0;
+        foreach (valid_prev[link]) valid_prev[link] = 1'b0;
         return;
       end
       if (in_reset) begin
@@ -398,8 +403,8 @@ package ingress_tb_pkg;
       exp_locked[t] = locked && t >= locked_from;
 
       for (int link = 0; link < Links; link++) begin
-        taken[link] = valid[link] && !taken_prev[link];
-        taken_prev[link] = taken[link];
+        taken[link] = valid[link] && !valid_prev[link];
+        valid_prev[link] = valid[link];
         headers[link] = taken[link] && ctrl[link] && data[link][63:60] == 4'hA && enable[link];
       end
 

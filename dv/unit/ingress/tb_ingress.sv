@@ -295,6 +295,29 @@ module tb_ingress;
     end
   endtask
 
+  // a stray header two cycles ahead of each cluster makes two equal windows; with
+  // the first one before t_ready, neither may lock and the next stray wins
+  task automatic case_equal_windows();
+    longint start;
+    longint base;
+    int skew[NumLinks];
+    frame_spec frames[int][NumLinks];
+    open_case(20, start);
+    base = start + 20 + 9;
+    for (int link = 0; link < NumLinks; link++) skew[link] = link % 7;
+    train(base, 0, 6, skew, 16'h1100, frames);
+    for (int n = 0; n <= 6; n++) begin
+      frames[n][0].cut_at = Words - 2;
+      source.put(0, base + Len * n - 2, 1'b1, frames[n][0].header_word());
+    end
+    send(frames);
+    run_until(base + Len * 7 + 60);
+    if (model.lock_cycle != base + Len - 2) begin
+      $fatal(1, "equal windows: locked at %0d, want %0d", model.lock_cycle, base + Len - 2);
+    end
+    check_good_range("equal windows", base - 2, 2, 6, links_mask('{0}));
+  endtask
+
   task automatic case_early_link();
     longint start;
     longint base;
@@ -438,10 +461,12 @@ module tb_ingress;
         faulty = links_mask('{9, 13});
       end
       5: begin
+        skew[0] = 0;
         train(base, 0, 6, skew, 16'h0B00, frames);
         frames[3][10].ctrl_slot = 5;
         frames[3][12].stub_in_trailer = 1'b1;
         frames[3][0].ctrl_slot = 1;
+        frames[3][0].header_slot = 2;
         faulty = links_mask('{0, 10, 12});
       end
       6: begin
@@ -450,11 +475,12 @@ module tb_ingress;
         faulty = links_mask('{13});
       end
       default: begin
+        skew[1]  = 2;
         skew[16] = 2;
         train(base, 0, 6, skew, 16'h0D00, frames);
         frames[3][1].extra_after = 4;
         frames[3][16].early_word = 6;
-        faulty = links_mask('{16});
+        faulty = links_mask('{1, 16});
       end
     endcase
     send(frames);
@@ -481,7 +507,10 @@ module tb_ingress;
         expect_status(name, base + Len * 3, 0, LinkFraming);
       end
       6: expect_status(name, base + Len * 3, 13, LinkMisaligned);
-      default: expect_status(name, base + Len * 3, 16, LinkFraming);
+      default: begin
+        expect_status(name, base + Len * 3, 1, LinkFraming);
+        expect_status(name, base + Len * 3, 16, LinkFraming);
+      end
     endcase
     check_good_range(name, base, 1, 2, '0);
     check_good_range(name, base, 3, 3, faulty);
@@ -569,6 +598,7 @@ module tb_ingress;
 
   task automatic run_cases();
     case_basic();
+    case_equal_windows();
     case_early_link();
     case_out_of_phase();
     case_silent_links();
