@@ -417,13 +417,30 @@ module bht_merger
 
   // output buffers, rank r at link r mod 4 and slot r div 4
   ranked_t [1:0][Slots-1:0][OutLinks-1:0] out_q;
+  logic [Slots-1:0][OutLinks-1:0] out_write;
+  ranked_t [Slots-1:0][OutLinks-1:0] out_data;
 
-  always_ff @(posedge clk_i) begin
+  always_comb begin
     for (int slot = 0; slot < Slots; slot++) begin
       for (int link = 0; link < OutLinks; link++) begin
+        out_write[slot][link] = 1'b0;
+        out_data[slot][link]  = rank_track_s2[0];
         for (int lane = 0; lane < ReadLanes; lane++) begin
           if (rank_valid_s2[lane] && rank_s2[lane] == AddrWidth'(OutLinks * slot + link)) begin
-            out_q[rank_parity_s2][slot][link] <= rank_track_s2[lane];
+            out_write[slot][link] = 1'b1;
+            out_data[slot][link]  = rank_track_s2[lane];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int parity = 0; parity < 2; parity++) begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        for (int link = 0; link < OutLinks; link++) begin
+          if (out_write[slot][link] && rank_parity_s2 == parity[0]) begin
+            out_q[parity][slot][link] <= out_data[slot][link];
           end
         end
       end
