@@ -165,13 +165,13 @@ package assoc_tb_pkg;
   // expected buffer contents of one parity over one window
   class assoc_record;
     assoc_event                 ev;
-    longint                     start;
-    longint                     stop;
+    int                         start;
+    int                         stop;
     bit                         flushed;
     assoc_cand_t                expected[NumCands];
     bit          [NumCands-1:0] seen;
 
-    function new(assoc_event ev, longint start);
+    function new(assoc_event ev, int start);
       this.ev = ev;
       this.start = start;
       stop = -1;
@@ -180,13 +180,13 @@ package assoc_tb_pkg;
       assoc_model::predict(ev, expected);
     endfunction
 
-    function bit covers(longint cycle);
+    function bit covers(int cycle);
       if (flushed || cycle < start + BufferReady) return 0;
       return stop < 0 || cycle < stop;
     endfunction
 
-    function bit flags_cover(longint cycle);
-      longint limit;
+    function bit flags_cover(int cycle);
+      int limit;
       if (flushed || cycle < start + BufferReady) return 0;
       if (stop < 0) return 1;
       limit = start + FlagsHeld;

@@ -2,7 +2,7 @@ module tb_associator;
   import bht_pkg::*;
   import assoc_tb_pkg::*;
 
-  localparam longint Watchdog = 200000;
+  localparam int Watchdog = 200000;
   localparam int unsigned StoreDepth = StoreSlots * Reads;
 
   logic clk = 1'b0;
@@ -57,13 +57,13 @@ module tb_associator;
   end
 
   // test state
-  longint cycle = 0;
+  int cycle = 0;
   int next_id = 0;
   int slot_index = 0;
   assoc_event plan[$];
-  longint plan_start[$];
+  int plan_start[$];
   assoc_record records[2][$];
-  longint hold_until = -1;
+  int hold_until = -1;
   int compares = 0;
   int flag_compares = 0;
   int kept_stubs = 0;
@@ -71,7 +71,7 @@ module tb_associator;
   bit pending_read = 0;
   logic pending_parity;
   logic [3:0] pending_cand;
-  longint pending_cycle;
+  int pending_cycle;
   assoc_record focus = null;
 
   function automatic cfg_t junk_cfg();
@@ -96,17 +96,17 @@ module tb_associator;
     return ev;
   endfunction
 
-  function automatic void schedule(assoc_event ev, longint start);
+  function automatic void schedule(assoc_event ev, int start);
     plan.push_back(ev);
     plan_start.push_back(start);
   endfunction
 
-  function automatic longint last_start();
+  function automatic int last_start();
     if (plan_start.size() == 0) return cycle + 4;
     return plan_start[plan_start.size()-1];
   endfunction
 
-  function automatic assoc_record find_record(logic parity, longint at, bit flags);
+  function automatic assoc_record find_record(logic parity, int at, bit flags);
     foreach (records[parity][i]) begin
       if (flags ? records[parity][i].flags_cover(at) : records[parity][i].covers(at)) begin
         return records[parity][i];
@@ -225,7 +225,7 @@ module tb_associator;
     line_sector_rd_cand   = 4'($urandom);
     for (int parity = 0; parity < 2; parity++) begin
       foreach (records[parity][i]) begin
-        longint offset = cycle - records[parity][i].start - BufferReady;
+        int offset = cycle - records[parity][i].start - BufferReady;
         if (offset >= 0 && offset < NumCands && !records[parity][i].flushed) begin
           line_sector_rd_parity = 1'(parity);
           line_sector_rd_cand   = 4'(offset);
@@ -253,7 +253,7 @@ module tb_associator;
   endtask
 
   task automatic run_until_idle();
-    longint stop = last_start() + 2 * Period + BufferReady + NumCands;
+    int stop = last_start() + 2 * Period + BufferReady + NumCands;
     while (plan.size() > 0 || cycle < stop) step();
   endtask
 
@@ -383,11 +383,31 @@ module tb_associator;
     run_until_idle();
   endtask
 
+  // consecutive events with disjoint candidates, every stub a member of its own event
+  task automatic test_consecutive();
+    for (int n = 0; n < 4; n++) begin
+      assoc_event ev = new_event();
+      ev.randomize_all(NumCands, 100, 0);
+      for (int k = 0; k < NumCands; k++) begin
+        ev.cands[k].row = 5'(2 * k + n % 2);
+        ev.cands[k].col = 5'(n * 8 + k % 8);
+      end
+      for (int i = 0; i < Reads; i++) begin
+        for (int lane = 0; lane < 2; lane++) begin
+          ev.stubs[i][lane] =
+              ev.member_stub(ev.cands[$urandom_range(NumCands-1)], $urandom_range(NumLayers - 1));
+        end
+      end
+      schedule(ev, last_start() + Period);
+    end
+    run_until_idle();
+  endtask
+
   // back-to-back events, both buffers in use
   task automatic test_random(int events, int gap_percent);
     for (int n = 0; n < events; n++) begin
       assoc_event ev = new_event();
-      longint gap = Period;
+      int gap = Period;
       ev.randomize_all($urandom_range(NumCands), $urandom_range(90, 20), $urandom_range(30));
       if ($urandom_range(99) < gap_percent) gap += $urandom_range(3 * Period);
       schedule(ev, last_start() + gap);
@@ -438,6 +458,7 @@ module tb_associator;
     test_link_status();
     test_all_candidates();
     test_overflow();
+    test_consecutive();
     test_random(40, 0);
     test_random(20, 40);
     test_flush();

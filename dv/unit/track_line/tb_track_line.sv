@@ -2,7 +2,7 @@ module tb_track_line;
   import bht_pkg::*;
   import track_line_tb_pkg::*;
 
-  localparam longint Watchdog = 100000;
+  localparam int Watchdog = 100000;
   localparam int NumDuts = 2;
   localparam int PipeOf[NumDuts] = '{0, NumPipes - 1};
 
@@ -69,21 +69,21 @@ module tb_track_line;
     end
   end
 
-  longint cycle = 0;
+  int cycle = 0;
   int next_id = 0;
   line_event plan[NumDuts][$];
-  longint plan_start[$];
-  expect_t expected[NumDuts][longint];
+  int plan_start[$];
+  expect_t expected[NumDuts][int];
   int tracks = 0;
   int rejects = 0;
   int slots = 0;
 
-  function automatic longint last_start();
+  function automatic int last_start();
     if (plan_start.size() == 0) return cycle + 4;
     return plan_start[plan_start.size()-1];
   endfunction
 
-  function automatic void schedule(line_event events[NumDuts], longint start);
+  function automatic void schedule(line_event events[NumDuts], int start);
     for (int dut = 0; dut < NumDuts; dut++) plan[dut].push_back(events[dut]);
     plan_start.push_back(start);
   endfunction
@@ -166,7 +166,7 @@ module tb_track_line;
   endtask
 
   task automatic run_until_idle();
-    longint stop = last_start() + LatLine + 2 * NumCands + 4;
+    int stop = last_start() + LatLine + 2 * NumCands + 4;
     while (plan_start.size() > 0 || cycle < stop) step();
     for (int dut = 0; dut < NumDuts; dut++) begin
       if (expected[dut].num() != 0) $fatal(1, "pipe %0d slots left unchecked", PipeOf[dut]);
@@ -256,7 +256,7 @@ module tb_track_line;
   task automatic test_random(int count, int gap_percent);
     for (int n = 0; n < count; n++) begin
       line_event events[NumDuts];
-      longint gap = Period;
+      int gap = Period;
       new_events(events);
       events[0].randomize_all();
       events[1].randomize_all();
@@ -291,6 +291,25 @@ module tb_track_line;
     test_random(3, 0);
   endtask
 
+  // reset in mid-event, the outputs stay idle until the next start
+  task automatic test_reset();
+    line_event events[NumDuts];
+    new_events(events);
+    events[0].randomize_all();
+    events[1].randomize_all();
+    events[1].min_layers = events[0].min_layers;
+    events[1].phi_origin = events[0].phi_origin;
+    schedule(events, last_start() + Period);
+    while (plan_start.size() > 0) step();
+    repeat (LatLine + 5) step();
+    rst_ni = 1'b0;
+    for (int dut = 0; dut < NumDuts; dut++) expected[dut].delete();
+    repeat (4) step();
+    rst_ni = 1'b1;
+    repeat (Period) step();
+    test_random(3, 0);
+  endtask
+
   initial begin
     rst_ni = 1'b1;
     #1 rst_ni = 1'b0;
@@ -306,6 +325,7 @@ module tb_track_line;
     test_random(40, 0);
     test_random(20, 40);
     test_flush();
+    test_reset();
 
     $display("track line: %0d events, %0d slots, %0d tracks, %0d rejects", next_id, slots, tracks,
              rejects);
