@@ -2,7 +2,6 @@
 // verilator lint_off WIDTHEXPAND
 // verilator lint_off WIDTHTRUNC
 // verilator lint_off DECLFILENAME
-// directed tests of the corner cases, every output word and exact register read checked against the model
 virtual class bht_directed_test extends bht_test;
   function new(bht_env env, string name);
     super.new(env, name);
