@@ -79,8 +79,9 @@ Flush
 ~~~~~
 
 ``flush_i`` stops the intake and the ranking in progress. The buffers keep
-their contents, because every later event clears its own valid bits and
-carries its own track count.
+their contents, and the two ranking stages may still write the output buffer
+in the two cycles after the flush. Both are harmless, because every later
+event clears its own valid bits and carries its own track count.
 
 Egress
 ------

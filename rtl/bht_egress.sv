@@ -36,7 +36,6 @@ module bht_egress
   logic busy_q;
   logic [StepWidth-1:0] step_q;
   logic parity_q;
-  logic [SlotWidth-1:0] slot_q;
   logic start;
 
   assign start = sched_egress_i.start & ~flush_i;
@@ -46,28 +45,21 @@ module bht_egress
       busy_q   <= 1'b0;
       step_q   <= '0;
       parity_q <= 1'b0;
-      slot_q   <= '0;
     end else if (flush_i) begin
       busy_q <= 1'b0;
-      step_q <= '0;
-      slot_q <= '0;
     end else if (start) begin
       busy_q   <= 1'b1;
       step_q   <= StepWidth'(1);
       parity_q <= sched_egress_i.index[0];
-      slot_q   <= '0;
     end else if (busy_q) begin
       busy_q <= step_q != StepWidth'(StepIdle);
       step_q <= step_q + 1'b1;
-      if (step_q >= StepWidth'(StepHeader) && step_q < StepWidth'(StepTrailer - 2)) begin
-        slot_q <= slot_q + 1'b1;
-      end
     end
   end
 
-  // slot i is read two cycles before it is sent
+  // slot i is read at step i + 1, two cycles before it is sent
   assign egress_merge_rd_parity_o = parity_q;
-  assign egress_merge_rd_slot_o   = slot_q;
+  assign egress_merge_rd_slot_o   = SlotWidth'(step_q - StepWidth'(StepHeader));
 
   // words
   merge_summary_t summary;

@@ -126,7 +126,6 @@ module bht_merger
       intake_parity_q <= 1'b0;
     end else if (flush_i) begin
       intake_busy_q <= 1'b0;
-      intake_step_q <= '0;
     end else if (intake_live) begin
       intake_busy_q   <= intake_step != IntakeWidth'(IntakeCycles - 1);
       intake_step_q   <= intake_step + 1'b1;
@@ -298,7 +297,6 @@ module bht_merger
       rank_parity_q <= 1'b0;
     end else if (flush_i) begin
       rank_busy_q <= 1'b0;
-      rank_step_q <= '0;
     end else if (rank_live) begin
       rank_busy_q   <= rank_step != RankStepWidth'(RankCycles - 1);
       rank_step_q   <= rank_step + 1'b1;
@@ -328,6 +326,8 @@ module bht_merger
   assign merge_egress_summary_o = summary_q;
 
   // buffer read, four entries per cycle in address order
+  // after a flush the two stages below may still write the output buffer, which is
+  // harmless because the next event rewrites it up to its own track count
   logic read_live_s1;
   logic read_parity_s1;
   logic [RankStepWidth-1:0] read_step_s1;
@@ -336,9 +336,6 @@ module bht_merger
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_live_s1  <= 1'b0;
-      read_valid_s1 <= '0;
-    end else if (flush_i) begin
       read_live_s1  <= 1'b0;
       read_valid_s1 <= '0;
     end else begin
@@ -396,8 +393,6 @@ module bht_merger
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rank_valid_s2 <= '0;
-    end else if (flush_i) begin
       rank_valid_s2 <= '0;
     end else begin
       rank_valid_s2 <= read_valid_s1;
