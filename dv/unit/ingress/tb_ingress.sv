@@ -226,15 +226,6 @@ module tb_ingress;
     end
   endfunction
 
-  // start a case with a reset of a few cycles
-  task automatic begin_case(output longint start);
-    start = now + 2;
-    reset_plan[start] = 1'b0;
-    reset_plan[start+4] = 1'b1;
-    enable_plan[start] = '1;
-    model.finished.delete();
-  endtask
-
   // directed cases; each ends after its last event has been checked
 
   // reset of the given length, traffic on a cluster train from base
@@ -560,6 +551,29 @@ module tb_ingress;
     end
   endtask
 
+  // reset in the middle of an event, traffic running on
+  task automatic case_reset_mid();
+    longint start;
+    longint base;
+    longint cut;
+    int skew[NumLinks];
+    frame_spec frames[int][NumLinks];
+    open_case(4, start);
+    base = start + 40;
+    spread_skew(skew);
+    train(base, 0, 12, skew, 16'h1200, frames);
+    send(frames);
+    cut = base + Len * 4 + 13;
+    reset_plan[cut] = 1'b0;
+    reset_plan[cut+3] = 1'b1;
+    run_until(base + Len * 13 + 60);
+    check_lock_at("reset mid", base);
+    if (model.lock_cycle < cut) $fatal(1, "reset mid: no lock after the reset");
+    for (int n = 7; n <= 12; n++) begin
+      if (base + Len * n > model.lock_cycle) expect_all_good("reset mid", base + Len * n, '0);
+    end
+  endtask
+
   // random faults on random links
   task automatic case_random(int events);
     longint start;
@@ -613,6 +627,7 @@ module tb_ingress;
     fault_case("consecutive", 7);
     case_disabled();
     case_relock();
+    case_reset_mid();
     case_reset_phase();
     case_random(30);
   endtask
