@@ -303,6 +303,9 @@ hand-computed cases, and the cycle of every table access and acknowledge.
        stub in one sector
    * - flush
      - a flush at a random cycle of back-to-back traffic, then new events
+   * - reset
+     - a reset at a random cycle of back-to-back traffic, then an event whose
+       first stub cycle is the first cycle out of reset
    * - random
      - 300 events with random density, configuration, bursts and gaps,
        including stubs exactly on the phi and eta margins
@@ -312,3 +315,6 @@ hand-computed cases, and the cycle of every table access and acknowledge.
    * - table timing
      - requests raised inside the stub cycles, reads and writes under traffic,
        requests for other pairs, a flush
+   * - geometry reset
+     - a reset in the stub cycles, a stub and a table read in the first cycle
+       out of reset

@@ -85,12 +85,15 @@ module tb_distributor;
     end
   endfunction
 
-  task automatic step(bit flush_now = 1'b0);
+  task automatic step(bit flush_now = 1'b0, bit reset_now = 1'b0);
     @(posedge clk);
     #1;
     cycle++;
+    // the schedule is in reset too, while a flush still shows its own cycle's pulses
+    if (reset_now) scoreboard.flush(cycle);
     drive(cycle);
-    flush = flush_now;
+    flush  = flush_now;
+    rst_ni = !reset_now;
     if (flush_now) scoreboard.flush(cycle);
     @(negedge clk);
     scoreboard.check(cycle, pop_valid, pop_index, pop_addr, pop_stub, truncated, trunc_count);
@@ -105,7 +108,7 @@ module tb_distributor;
     dist_event ev;
     ev = new(event_count);
     event_count++;
-    if (next_start < cycle + 2) next_start = cycle + 2;
+    if (next_start < cycle + 1) next_start = cycle + 1;
     ev.start   = next_start + longint'(gap_periods) * Period;
     next_start = ev.start + Period;
     return ev;
@@ -253,6 +256,29 @@ module tb_distributor;
     run_out();
   endtask
 
+  // a reset in mid-traffic, and an event whose first stub cycle is the first cycle out of reset
+  task automatic test_reset();
+    longint reset_at;
+    for (int i = 0; i < 3; i++) begin
+      dist_event ev;
+      ev = new_event();
+      fill_random(ev, 70);
+      scoreboard.schedule(ev);
+    end
+    reset_at = scoreboard.events[scoreboard.events.size()-2].start +
+        longint'($urandom_range(0, 2 * Period));
+    while (cycle < reset_at - 1) step();
+    repeat (int'($urandom_range(1, 4))) step(1'b0, 1'b1);
+    next_start = cycle + 1;
+    for (int i = 0; i < 2; i++) begin
+      dist_event ev;
+      ev = new_event();
+      fill_random(ev, 80);
+      scoreboard.schedule(ev);
+    end
+    run_out();
+  endtask
+
   task automatic test_random(int count);
     for (int i = 0; i < count; i++) begin
       dist_event ev;
@@ -310,6 +336,8 @@ module tb_distributor;
     test_full_events(12);
     test_flush();
     test_flush();
+    test_reset();
+    test_reset();
     test_random(300);
 
     $display("%0d copies, %0d windows and %0d truncation totals checked, maximum fill %0d",

@@ -129,6 +129,7 @@ module tb_geom;
   bit next_slot;
   bit next_start;
   bit next_flush;
+  bit next_reset;
   int next_tol;
   lane_slot_t next_lane;
 
@@ -150,8 +151,16 @@ module tb_geom;
     end
     sched_geom_cfg.bend_tol = next_slot ? 8'(bend_tol) : 8'($urandom);
     flush = next_flush;
+    rst_ni = !next_reset;
 
-    if (lane.slot && lane.valid && lane.word.valid && !flush) begin
+    // a reset clears the pipeline at once
+    if (next_reset) begin
+      geom_expect_t kept[$];
+      foreach (expected[i]) if (expected[i].cycle < cycle) kept.push_back(expected[i]);
+      expected = kept;
+    end
+
+    if (lane.slot && lane.valid && lane.word.valid && !flush && rst_ni) begin
       geom_expect_t item;
       item.cycle = cycle + LatGeom;
       item.drop  = !model.lookup(lane, bend_tol, stub);
@@ -174,6 +183,7 @@ module tb_geom;
     next_slot  = 1'b0;
     next_start = 1'b0;
     next_flush = 1'b0;
+    next_reset = 1'b0;
     next_tol   = -1;
     if (cycle > MaxCycles) $fatal(1, "watchdog: cycle %0d", cycle);
   endtask
@@ -341,6 +351,32 @@ module tb_geom;
     wait_for_agent();
   endtask
 
+  // a reset in the middle of the stub cycles, then a table read in the first cycle out of reset
+  task automatic test_reset();
+    wait_for_agent();
+    for (int offset = 0; offset < Period; offset++) begin
+      next_slot  = offset < StubCycles;
+      next_start = offset == 0;
+      next_lane  = random_lane(15);
+      next_reset = offset >= 12 && offset < 15;
+      step();
+    end
+    idle(2);
+    for (int offset = 0; offset < StubCycles; offset++) begin
+      next_slot  = 1'b1;
+      next_start = offset == 0;
+      next_lane  = random_lane(15);
+      next_reset = offset < 2;
+      if (offset == 2) agent.post(1'b0, 128 + 3, '0);
+      step();
+    end
+    wait_for_agent();
+    next_reset = 1'b1;
+    step();
+    agent.post(1'b0, 5, '0);
+    wait_for_agent();
+  endtask
+
   initial begin
     model = new();
     agent = new(model);
@@ -351,6 +387,7 @@ module tb_geom;
     next_slot = 1'b0;
     next_start = 1'b0;
     next_flush = 1'b0;
+    next_reset = 1'b0;
     next_tol = -1;
     next_lane = '0;
     lane = '0;
@@ -375,6 +412,7 @@ module tb_geom;
 
     test_arithmetic();
     test_access_timing();
+    test_reset();
 
     for (int period = 0; period < 200; period++) begin
       run_period(int'($urandom_range(0, 100)), 15);
