@@ -385,10 +385,10 @@ module bht_distributor
         for (int lower = 0; lower < lane; lower++) begin
           prefix[lane] = prefix[lane] + LaneCountWidth'(member_s3[lower][sector]);
         end
-        sector_accepted[sector][lane] = member_s3[lane][sector] && CapWidth'(prefix[lane]) < room;
+        sector_accepted[sector][lane] = member_s3[lane][sector] && 32'(prefix[lane]) < 32'(room);
       end
       offered_count  = prefix[NumLanes-1] + LaneCountWidth'(member_s3[NumLanes-1][sector]);
-      accepted_count = (CapWidth'(offered_count) < room) ? offered_count : LaneCountWidth'(room);
+      accepted_count = (32'(offered_count) < 32'(room)) ? offered_count : LaneCountWidth'(room);
     end
 
     assign accepted_d = taken + CapWidth'(accepted_count);
