@@ -7,9 +7,8 @@ BUILD := build
 NPROC := $(shell nproc)
 TEST_TIMEOUT ?= 900
 
-# builds as EstimatorEnable-VertexEnable; the default build is 1-1 and the
-# omission builds are 1-0 style words, so add "1-1 0-1" here once the
-# estimator and the vertex histogrammer exist
+# builds as EstimatorEnable-VertexEnable words; the default build 1-1 and the
+# build without the estimator 0-1 join this list once both units exist
 BUILDS ?= 0-0
 estimator = $(word 1,$(subst -, ,$(1)))
 vertex = $(word 2,$(subst -, ,$(1)))
@@ -42,7 +41,6 @@ rtl-files:
 lint: $(BUILDS:%=lint-%)
 
 lint-%: tools rtl-files
-	@mkdir -p $(BUILD)/lint
 	verilator --lint-only -Wall rtl/lint.vlt -f rtl/bht.f --top-module bht_top \
 	  -GEstimatorEnable=$(call estimator,$*) -GVertexEnable=$(call vertex,$*)
 	slang -q --error-limit 50 -Werror -f rtl/bht.f --top bht_top \
@@ -81,14 +79,15 @@ TOP_RUNS := $(foreach build,$(BUILDS),$(foreach test,$(TOP_TESTS),\
   $(if $(call selected,$(lastword $(subst @, ,$(test)))),top.$(build).$(firstword $(subst @, ,$(test))))))
 RUNS := $(UNIT_RUNS) $(TOP_RUNS)
 
-# run_sim,name,test,binary,args: writes one result line, PASS, FAIL, KNOWN or
-# BUILD, then the word the mutant runner reads (pass, fail, timeout, build)
+# run_sim,name,test,binary,args: writes one result line (PASS, FAIL, SKIP, KNOWN
+# or BUILD), then the word the mutant runner reads (pass, fail, skip, timeout, build)
 define run_sim
 	log=$(BUILD)/test/$@.log; \
 	if [[ ! -x $(3) ]]; then result=BUILD; kind=build; \
 	else \
 	  rc=0; timeout $(TEST_TIMEOUT) $(3) $(4) > $$log 2>&1 || rc=$$?; \
 	  if [[ $$rc == 0 ]] && grep -qx 'TEST PASSED' $$log; then result=PASS; kind=pass; \
+	  elif [[ $$rc == 0 ]] && grep -qx 'TEST SKIPPED' $$log; then result=SKIP; kind=skip; \
 	  elif [[ $$rc == 124 ]]; then result=FAIL; kind=timeout; \
 	  else result=FAIL; kind=fail; fi; \
 	fi; \
@@ -97,7 +96,7 @@ define run_sim
 	  if [[ $$result == PASS ]]; then note=" (listed in dv/known_issues.list, now passes)"; \
 	  else result=KNOWN; note=" (listed in dv/known_issues.list)"; fi; \
 	elif [[ $$kind == build ]]; then note=" (build failed, see $(dir $(3))build.log)"; \
-	elif [[ $$kind != pass ]]; then note=" ($$kind, see $$log)"; fi; \
+	elif [[ $$kind == fail || $$kind == timeout ]]; then note=" ($$kind, see $$log)"; fi; \
 	printf '%-6s %s%s\n' $$result "$(1)" "$$note" | tee $(BUILD)/test/$@; \
 	echo $$kind >> $(BUILD)/test/$@
 endef
@@ -142,7 +141,7 @@ test: tools
 	@$(MAKE) -j$(NPROC) test-runs
 	@cd $(BUILD)/test && awk 'FNR == 1 { n[$$1]++ } \
 	  END { printf "%d passed, %d failed", n["PASS"], n["FAIL"] + n["BUILD"]; \
-	    if (n["KNOWN"]) printf ", %d skipped", n["KNOWN"]; printf "\n"; \
+	    if (n["KNOWN"] + n["SKIP"]) printf ", %d skipped", n["KNOWN"] + n["SKIP"]; printf "\n"; \
 	    exit (n["FAIL"] + n["BUILD"] > 0) }' $(RUNS)
 
 # mutants
