@@ -76,7 +76,7 @@ module bht_event_timer
     end
   end
 
-  // headers seen since the timer was released
+  // cycles since the timer was released
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= '0;

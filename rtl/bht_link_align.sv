@@ -123,7 +123,7 @@ module bht_link_align
 
   assign align_rx_window_o = enable_q & {Links{window_s1}};
 
-  // read pipeline; stage 2 sees every word that reached the pins by its read time
+  // read pipeline, stage 2 sees every word that reached the pins by the read time
   assign read_in = '{valid: timer_align_read_i, index: timer_align_read_index_i};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -225,7 +225,8 @@ module bht_link_align
     end
   end
 
-  // link status in read order; a misaligned header overrides an early fault
+  // link status in read order. A misaligned header overrides a fault in slots 1 and 2,
+  // which are read before the event id is known.
   always_comb begin
     status_d = status_q;
     active_d = active_q;
@@ -298,7 +299,7 @@ module bht_link_align
   assign align_rx_pop_o  = pop;
   assign align_rx_drop_o = timeout | misaligned_set | {Links{timer_align_flush_i}};
 
-  // lanes: hold each read word for two cycles, twice, then send link 2p and 2p+1 in turn
+  // lanes, each read word held twice for two cycles, then links 2p and 2p + 1 in turn
   always_ff @(posedge clk_i) begin
     if (read_q[2].valid) begin
       for (int link = 0; link < Links; link++) begin

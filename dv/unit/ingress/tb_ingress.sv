@@ -309,6 +309,26 @@ module tb_ingress;
     check_good_range("equal windows", base - 2, 2, 6, links_mask('{0}));
   endtask
 
+  // a majority window that a larger one, starting exactly D later, must override
+  task automatic case_late_majority();
+    longint start;
+    longint base;
+    int skew[NumLinks];
+    frame_spec frames[int][NumLinks];
+    open_case(4, start);
+    base = start + 60;
+    skew[0] = 0;
+    for (int link = 1; link <= 9; link++) skew[link] = Skew;
+    for (int link = 10; link < NumLinks; link++) skew[link] = Skew + link - 9;
+    train(base, 0, 6, skew, 16'h1300, frames);
+    send(frames);
+    run_until(base + Len * 7 + 80);
+    check_lock_at("late majority", base + Skew);
+    for (int n = 1; n <= 6; n++)
+      expect_status("late majority", base + Skew + Len * n, 0, LinkMissing);
+    check_good_range("late majority", base + Skew, 1, 6, links_mask('{0}));
+  endtask
+
   task automatic case_early_link();
     longint start;
     longint base;
@@ -613,6 +633,7 @@ module tb_ingress;
   task automatic run_cases();
     case_basic();
     case_equal_windows();
+    case_late_majority();
     case_early_link();
     case_out_of_phase();
     case_silent_links();
