@@ -183,9 +183,7 @@ module bht_top
   );
 
   for (genvar sector = 0; sector < NumSectors; sector++) begin : g_sector
-    bht_sector #(
-      .SectorIndex(sector)
-    ) u_sector (
+    bht_sector u_sector (
       .clk_i                  (clk),
       .rst_ni                 (rst_n),
       .flush_i                (align_sched_flush),
