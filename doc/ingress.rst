@@ -218,8 +218,11 @@ increments. Its directed cases cover reset released at every phase of a header
 cluster spanning the skew budget, a link 12 cycles early, an out-of-phase link,
 ten silent links masked while unlocked, a slipped link and a common ID jump, a
 single misaligned link, CRC errors, a missing link, links at D and D + 1 cycles
-of skew, timeouts, framing faults, a link ID mismatch, a disabled link, a
-re-lock in mid-traffic, words on consecutive cycles and a random fault run.
+of skew, timeouts, framing faults, a second header in one window, a link ID
+mismatch, a disabled link, a re-lock and a reset in mid-traffic, words on
+consecutive cycles, equal lock windows across t_ready, a majority window
+overridden by a larger one D cycles later, and a random fault run. The test
+runs with seeds 1 to 3. The ingress has no formal proof yet.
 Checkers bound to the receivers, the timer and the aligner assert the buffer
 bounds, the read and descriptor times relative to the period start, the lane
 slot pattern and the flush timing.
