@@ -260,5 +260,7 @@ a model written from the interface specification.
      - ``PREADY`` and request compared every cycle
    * - counter saturation and clear
      - counter reads after a saturating run
-   * - access pending when reset ends
-     - completes in the first cycle out of reset
+   * - reset in the middle of a frame, with a register access waiting
+     - links idle from the reset cycle, registers and counters at their reset
+       values, the access completes in the first cycle out of reset, events
+       after the reset checked word by word

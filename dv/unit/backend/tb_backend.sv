@@ -481,12 +481,19 @@ module tb_backend;
 
   // merger and egress stimulus and checks
   event_item events[$];
-  int flush_cycle;
+  int flush_cycle = -1;
+  int reset_cycle = -1;
   bit pipe_done;
 
   // an event's pulse is issued when it comes before the flush or the event starts after it
   function automatic bit issued(event_item ev, int pulse);
-    return pulse < flush_cycle || flush_cycle < 0 || ev.intake_start > flush_cycle;
+    return (pulse < flush_cycle || flush_cycle < 0 || ev.intake_start > flush_cycle) &&
+        (pulse < reset_cycle || reset_cycle < 0 || ev.intake_start > reset_cycle);
+  endfunction
+
+  // the reset clears the outputs within its first cycle
+  function automatic bit before_reset(event_item ev, int at);
+    return at < reset_cycle || reset_cycle < 0 || ev.intake_start > reset_cycle;
   endfunction
 
   task automatic drive_pipeline(int at);
@@ -586,11 +593,11 @@ module tb_backend;
     egress_start = ev.intake_start + 72;
     for (int step = 0; step < 32; step++) begin
       at = ev.intake_start + step + 1;
-      if (issued(ev, at - 1)) expected_drop[at] = ev.drops_by_step[step];
+      if (issued(ev, at - 1) && before_reset(ev, at)) expected_drop[at] = ev.drops_by_step[step];
     end
     for (int w = 0; w < 34; w++) begin
       at = egress_start + LatEgress + w;
-      if (!issued(ev, egress_start) || !issued(ev, at - 1)) continue;
+      if (!issued(ev, egress_start) || !issued(ev, at - 1) || !before_reset(ev, at)) continue;
       for (int l = 0; l < 4; l++) expected_word[at][l] = ev.frame[l][w];
       expected_ctrl[at] = (w == 0 || w == 33) ? 4'hF : 4'h0;
     end
@@ -1010,8 +1017,85 @@ module tb_backend;
     reg_done = 1;
   end
 
+  always @(negedge rst_n) begin
+    if (model != null) model.reset();
+  end
+
+  task automatic run_pipeline(int last_cycle);
+    while (cycle < last_cycle) begin
+      @(posedge clk);
+      #1;
+      if (rst_n === 1'b1) begin
+        drive_pipeline(cycle);
+      end else begin
+        sched_merge = '0;
+        sched_rank = '0;
+        sched_egress = '0;
+        line_merge_track = '0;
+        flush = 1'b0;
+      end
+      @(negedge clk);
+      check_pipeline(cycle);
+    end
+  endtask
+
+  // reset in the middle of a frame, with an access waiting across it
+  task automatic reset_in_traffic();
+    int first_start;
+    int restart;
+    int last_cycle;
+    events.delete();
+    expected_word.delete();
+    expected_ctrl.delete();
+    expected_drop.delete();
+    flush_cycle = -1;
+    first_start = cycle + 10;
+    for (int n = 0; n < 5; n++) begin
+      automatic event_item ev = new(n, first_start + 36 * n);
+      ev.draw();
+      ev.predict();
+      events.push_back(ev);
+    end
+    reset_cycle = events[2].intake_start + 72 + LatEgress + 17;
+    restart = reset_cycle + 40;
+    for (int n = 0; n < 4; n++) begin
+      automatic event_item ev = new(5 + n, restart + 36 * n);
+      ev.draw();
+      ev.predict();
+      events.push_back(ev);
+    end
+    foreach (events[i]) expect_event(events[i]);
+    last_cycle = events[$].intake_start + 72 + LatEgress + 40;
+
+    fork
+      run_pipeline(last_cycle);
+      begin
+        increments_on = 1;
+        apb(1, 16'h0104, 32'h0F0F_0F0F);
+        apb(1, 16'h0008, 32'h1);
+        apb(1, 16'h4000, 32'h1);
+        wait (cycle == reset_cycle - 2);
+        apb(0, 16'h0104, 0);
+        apb(0, 16'h0204, 0);
+        apb(0, 16'h084C, 0);
+        apb(1, 16'h4004, 32'h2);
+        apb(0, 16'h4000, 0);
+      end
+      begin
+        wait (cycle == reset_cycle);
+        #3;
+        rst_n  = 1'b0;
+        locked = 1'b0;
+        repeat (4) @(posedge clk);
+        #2;
+        rst_n = 1'b1;
+      end
+    join
+  endtask
+
   initial begin
     wait (pipe_done && reg_done);
+    reset_in_traffic();
     $display("TEST PASSED");
     $finish;
   end
