@@ -269,16 +269,16 @@ class bht_env;
     active = c.copy();
   endtask
 
+  // entries of every module, the rest are never addressed by a stub
   task program_table();
-    for (int p = 0; p < NumPairs; p++) begin
-      for (int i = 0; i < 256; i++) begin
-        word_t entry = detector.table_entry(p, i);
-        bit [15:0] addr = 16'(AddrLutBase + AddrLutPairStride * p + 8 * i);
-        post_write(addr, entry[31:0]);
-        post_write(addr + 4, entry[63:32]);
-      end
-      apb_drain();
+    foreach (detector.modules[i]) begin
+      bht_module m = detector.modules[i];
+      word_t entry = m.entry();
+      bit [15:0] addr = 16'(AddrLutBase + AddrLutPairStride * (m.link / 2) + 8 * (128 * (m.link % 2) + m.local_id));
+      post_write(addr, entry[31:0]);
+      post_write(addr + 4, entry[63:32]);
     end
+    apb_drain();
   endtask
 
   task write_entry(int pair, int index, word_t entry);

@@ -17,6 +17,11 @@ virtual class bht_test;
     first = lock + PeriodCycles;
   endtask
 
+  // empty events that keep every link in step
+  function void fillers(longint first, int count);
+    for (int i = 0; i < count; i++) env.send(first + PeriodCycles * i, env.gen.empty_event(), 0);
+  endfunction
+
   function void send_all(longint first, bht_event events[$]);
     foreach (events[i]) env.send(first + PeriodCycles * i, events[i]);
   endfunction

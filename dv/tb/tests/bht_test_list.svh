@@ -28,6 +28,38 @@ function automatic bht_test create_test(string name, bht_env env);
       bht_vertex_test test = new(env);
       return test;
     end
+    "link_errors": begin
+      bht_link_errors_test test = new(env);
+      return test;
+    end
+    "lock": begin
+      bht_lock_test test = new(env);
+      return test;
+    end
+    "reset": begin
+      bht_reset_test test = new(env);
+      return test;
+    end
+    "config": begin
+      bht_config_test test = new(env);
+      return test;
+    end
+    "counters": begin
+      bht_counters_test test = new(env);
+      return test;
+    end
+    "apb": begin
+      bht_apb_test test = new(env);
+      return test;
+    end
+    "hough_fill": begin
+      bht_hough_fill_test test = new(env);
+      return test;
+    end
+    "hough_peaks": begin
+      bht_hough_peaks_test test = new(env);
+      return test;
+    end
     default: return null;
   endcase
 endfunction

@@ -237,3 +237,828 @@ class bht_vertex_test extends bht_physics_test;
     if (good < 0.95 * total || total == 0) env.fail("vertex target missed");
   endtask
 endclass
+
+// one fault per event, two clean events on either side
+class bht_link_errors_test extends bht_physics_test;
+  function new(bht_env env);
+    super.new(env, "link_errors");
+  endfunction
+
+  task run();
+    longint first;
+    bht_event events[$];
+    bht_fault faults[int];
+    int error_link[int];
+    int counter_kind[int];
+    int disabled_event;
+    int late_event;
+    int index;
+    bit [31:0] data;
+    bht_config c;
+    start(first);
+    for (int i = 0; i < 36; i++) events.push_back(env.gen.physics_event(3, 0, 0, 40));
+
+    // event index, fault, counter kind (-1 for none)
+    faults[2] = new(FaultCrc, 3, 0, 7);
+    counter_kind[2] = 4;
+    faults[5] = new(FaultMissing, 5);
+    counter_kind[5] = 0;
+    faults[8] = new(FaultShift, 9, 0, SkewBudget + 1);
+    counter_kind[8] = 0;
+    faults[11] = new(FaultTimeout, 11, 5, 12);
+    counter_kind[11] = 2;
+    faults[14] = new(FaultFramingCtrl, 13, 7);
+    counter_kind[14] = 3;
+    faults[17] = new(FaultFramingTrailer, 15, 17);
+    counter_kind[17] = 3;
+    faults[20] = new(FaultMisaligned, 2, 0, 1);
+    counter_kind[20] = 1;
+    faults[23] = new(FaultLinkId, 4, 0, 0);
+    counter_kind[23] = 1;
+    late_event = 26;
+    disabled_event = 29;
+    faults[29] = new(FaultCrc, 6, 0, 3);
+
+    foreach (events[i]) begin
+      bht_fault list[$];
+      if (faults.exists(i)) list.push_back(faults[i]);
+      if (i == late_event) env.phy.skew[7] = SkewBudget;
+      env.send_faults(first + PeriodCycles * i, events[i], list);
+    end
+
+    // mask link 6 for exactly one event
+    c = env.active.copy();
+    env.wait_until(first + PeriodCycles * (disabled_event - 1) + 2);
+    c.link_enable[6] = 1'b0;
+    env.write(AddrStageBase, c.word(0));
+    env.write(AddrCtrl, 32'h1);
+    env.wait_until(first + PeriodCycles * disabled_event + 2);
+    c.link_enable[6] = 1'b1;
+    env.write(AddrStageBase, c.word(0));
+    env.write(AddrCtrl, 32'h1);
+
+    // counters settle while clean events keep the links busy
+    fillers(first + PeriodCycles * events.size(), 30);
+    env.wait_until(first + PeriodCycles * (events.size() - 1) + env.latency + 40);
+
+    foreach (events[i]) begin
+      bht_out_event out = output_of(events[i].id);
+      bit [17:0] expected = '0;
+      if (out == null) begin
+        env.fail($sformatf("no output for event %0d", events[i].id));
+        continue;
+      end
+      if (faults.exists(i) && i != disabled_event) expected[faults[i].link] = 1'b1;
+      if (out.link_error != expected)
+        env.fail($sformatf(
+                 "event %0d (index %0d): link errors %05h, expected %05h",
+                 events[i].id,
+                 i,
+                 out.link_error,
+                 expected
+                 ));
+      if (out.id != events[i].id)
+        env.fail($sformatf("event %0d left with id %0d", events[i].id, out.id));
+    end
+
+    foreach (counter_kind[i]) begin
+      int link = faults[i].link;
+      for (int k = 0; k < NumErrorKinds; k++) begin
+        bit [31:0] expected = (k == counter_kind[i]) ? 1 : 0;
+        env.read_check(16'(AddrLinkCountBase + 32 * link + 4 * k), expected, $sformatf(
+                       "link %0d error counter %0d", link, k));
+      end
+    end
+    for (int k = 0; k < NumErrorKinds; k++) begin
+      env.read_check(16'(AddrLinkCountBase + 32 * 6 + 4 * k), 0, "disabled link counter");
+      env.read_check(16'(AddrLinkCountBase + 32 * 7 + 4 * k), 0, "late link counter");
+    end
+    env.drain();
+    $display("link errors: %0d faulted events checked", faults.size());
+  endtask
+endclass
+
+// lock scenarios, each from its own reset
+class bht_lock_test extends bht_physics_test;
+  longint base;
+
+  function new(bht_env env);
+    super.new(env, "lock");
+  endfunction
+
+  // traffic from start for a number of periods, ids from id
+  function void traffic(longint start, int count, int tracks = 2);
+    for (int i = 0; i < count; i++)
+    env.send(start + PeriodCycles * i, env.gen.physics_event(tracks, 0, 0, 20));
+  endfunction
+
+  function void set_skews(int skews[NumLinks]);
+    foreach (skews[l]) env.phy.skew[l] = skews[l];
+  endfunction
+
+  // fresh reset with silent links
+  task fresh_reset();
+    int zero[NumLinks] = '{default: 0};
+    env.phy.flush();
+    set_skews(zero);
+    env.reset(4);
+    env.wait_cycles(4);
+  endtask
+
+  function void expect_link_errors(longint from, longint to, bit [17:0] expected, string what);
+    int seen = 0;
+    foreach (env.monitor.events[i]) begin
+      bht_out_event out = env.monitor.events[i];
+      if (out.start_cycle < from || out.start_cycle >= to) continue;
+      if (!env.t0_of_id.exists(int'(out.id))) continue;
+      seen++;
+      if (out.link_error != expected)
+        env.fail(
+            $sformatf(
+            "%s: event %0d link errors %05h, expected %05h", what, out.id, out.link_error, expected
+            ));
+    end
+    if (seen == 0) env.fail($sformatf("%s: no event left the block", what));
+    else $display("lock: %s, %0d events checked", what, seen);
+  endfunction
+
+  task phases();
+    int skews[NumLinks];
+    longint start, period_base, from;
+    foreach (skews[l]) skews[l] = l % (SkewBudget + 1);
+    fresh_reset();
+    set_skews(skews);
+    from = env.cycle;
+    period_base = env.cycle + 40;
+    traffic(period_base, 36 * 12 + 4, 1);
+    for (int phase = 0; phase < PeriodCycles; phase++) begin
+      longint cluster = period_base + PeriodCycles * (12 * phase + 2);
+      longint rise = cluster + phase - 2;
+      env.schedule_reset(rise - 3, rise);
+    end
+    env.wait_until(period_base + PeriodCycles * (36 * 12 + 4));
+    env.wait_cycles(env.latency + 40);
+    expect_link_errors(from, env.cycle, '0, "reset released at every phase of a skewed cluster");
+  endtask
+
+  task early_link();
+    int skews[NumLinks] = '{default: 0};
+    longint start, from;
+    fresh_reset();
+    skews[4] = -12;
+    set_skews(skews);
+    start = env.cycle + 40;
+    from  = env.cycle;
+    traffic(start, 8);
+    env.wait_until(start + PeriodCycles * 8 + env.latency + 10);
+    expect_link_errors(from, env.cycle, 18'(1 << 4), "one link 12 cycles early");
+  endtask
+
+  task out_of_phase();
+    int skews[NumLinks];
+    longint start, from;
+    fresh_reset();
+    foreach (skews[l]) skews[l] = (l < 9) ? 0 : 4;
+    skews[0] = -6;
+    set_skews(skews);
+    start = env.cycle + 40;
+    from  = env.cycle;
+    traffic(start, 8);
+    env.wait_until(start + PeriodCycles * 8 + env.latency + 10);
+    expect_link_errors(from, env.cycle, 18'(1 << 0), "one link at phase 30 against 36 and 40");
+  endtask
+
+  task slipped_link();
+    longint start, from;
+    bit [31:0] data;
+    fresh_reset();
+    start = env.cycle + 40;
+    from  = env.cycle;
+    for (int i = 0; i < 8; i++) begin
+      bht_event ev = env.gen.physics_event(2, 0, 0, 20);
+      bht_fault list[$];
+      bht_fault fault = new(FaultMisaligned, 11, 0, 16'hFFFF);
+      list.push_back(fault);
+      env.send_faults(start + PeriodCycles * i, ev, list);
+    end
+    env.wait_until(start + PeriodCycles * 8 + env.latency + 10);
+    expect_link_errors(from, env.cycle, 18'(1 << 11), "one link slipped by one event at lock time");
+    env.read_check(16'(AddrLinkCountBase + 32 * 11 + 4), 7, "slipped link misaligned count");
+    env.read_check(AddrResyncCount, 0, "resynchronizations with one slipped link");
+  endtask
+
+  task id_jump();
+    longint start, from;
+    int jump_index = 4;
+    bit [15:0] jump_id;
+    fresh_reset();
+    start = env.cycle + 40;
+    from  = env.cycle;
+    for (int i = 0; i < 8; i++) begin
+      bht_event ev = env.gen.physics_event(2, 0, 0, 20);
+      if (i == jump_index) begin
+        env.gen.next_id += 16'd1000;
+        ev.id += 16'd1000;
+        env.gen.next_id = ev.id + 1;
+        jump_id = ev.id;
+      end
+      env.send(start + PeriodCycles * i, ev);
+    end
+    env.wait_until(start + PeriodCycles * 8 + env.latency + 10);
+    expect_link_errors(from, env.cycle, '0, "all links jump id");
+    foreach (env.monitor.events[i]) begin
+      bht_out_event out = env.monitor.events[i];
+      if (out.start_cycle < from || !env.t0_of_id.exists(int'(out.id))) continue;
+      if (out.resync != (out.id == jump_id))
+        env.fail($sformatf("event %0d resync flag %0d", out.id, out.resync));
+    end
+    env.read_check(AddrResyncCount, 1, "resynchronizations after one id jump");
+  endtask
+
+  task silent_links();
+    longint start, from;
+    bht_config c = new();
+    bit [31:0] data;
+    fresh_reset();
+    start = env.cycle + 40;
+    from  = env.cycle;
+    for (int i = 0; i < 14; i++) begin
+      bht_event ev = env.gen.physics_event(2, 0, 0, 20);
+      bht_fault list[$];
+      for (int l = 0; l < 10; l++) begin
+        bht_fault fault = new(FaultMissing, l);
+        list.push_back(fault);
+      end
+      env.send_faults(start + PeriodCycles * i, ev, list, i >= 6);
+    end
+    env.wait_until(start + PeriodCycles * 3);
+    env.read(AddrStatus, data);
+    if (data[0]) env.fail("locked with ten of eighteen links silent");
+    c.link_enable = 18'h3FC00;
+    env.write(AddrStageBase, c.word(0));
+    env.write(AddrCtrl, 32'h1);
+    env.read_check(AddrActiveBase, 32'h3FC00, "link enable applied at once while unlocked");
+    env.wait_until(start + PeriodCycles * 14 + env.latency + 10);
+    expect_link_errors(from, env.cycle, '0, "ten silent links masked while unlocked");
+    env.write(AddrStageBase, 32'h3FFFF);
+    env.write(AddrCtrl, 32'h1);
+  endtask
+
+  task relock();
+    longint start, from, relock_cycle;
+    bit [31:0] data;
+    fresh_reset();
+    start = env.cycle + 40;
+    from  = env.cycle;
+    traffic(start, 16);
+    env.wait_until(start + PeriodCycles * 7 + 11);
+    env.write(AddrCtrl, 32'h2);
+    relock_cycle = env.cycle;
+    env.wait_until(start + PeriodCycles * 16 + env.latency + 10);
+    foreach (env.monitor.events[i]) begin
+      bht_out_event out = env.monitor.events[i];
+      if (out.start_cycle > relock_cycle + 2 && out.start_cycle < relock_cycle + PeriodCycles * 3)
+        env.fail(
+            $sformatf(
+            "event %0d left %0d cycles after the re-lock", out.id, out.start_cycle - relock_cycle));
+    end
+    expect_link_errors(from, env.cycle, '0, "re-lock in mid-traffic");
+    env.read_check(AddrLockCount, 2, "locks after a re-lock");
+  endtask
+
+  task run();
+    env.monitor.allow_cut = 1;
+    env.watchdog_limit = 100000;
+    env.wait_until(8);
+    phases();
+    early_link();
+    out_of_phase();
+    slipped_link();
+    id_jump();
+    silent_links();
+    relock();
+    env.phy.flush();
+  endtask
+endclass
+
+// reset in mid-traffic and transfers in the first cycle out of reset
+class bht_reset_test extends bht_physics_test;
+  function new(bht_env env);
+    super.new(env, "reset");
+  endfunction
+
+  task run();
+    longint first, rise, out_of_reset;
+    bht_event events[$];
+    bht_apb_item item;
+    env.monitor.allow_cut = 1;
+    start(first);
+    for (int i = 0; i < 20; i++) events.push_back(env.gen.physics_event(3, 0, 0, 30));
+    send_all(first, events);
+
+    // reset while frames leave, then traffic from the first cycle out of reset
+    env.wait_until(first + env.latency + 5 * PeriodCycles - 20);
+    rise = env.cycle + 6;
+    out_of_reset = rise + 2;
+    env.schedule_reset(env.cycle + 1, rise);
+    env.wait_until(env.cycle + 1);
+    env.phy.flush();
+    item = new();
+    item.addr = AddrId;
+    env.apb.post(item);
+    for (int i = 0; i < 8; i++)
+      env.send(out_of_reset + PeriodCycles * i, env.gen.physics_event(3, 0, 0, 30), i > 0);
+    while (!item.done) env.wait_cycles(1);
+    if (item.done_cycle != out_of_reset || item.rdata != IdValue || item.slverr)
+      env.fail($sformatf(
+               "read pending over reset completed at cycle %0d with %h, expected cycle %0d",
+               item.done_cycle,
+               item.rdata,
+               out_of_reset
+               ));
+    env.drain();
+    foreach (env.monitor.events[i]) begin
+      bht_out_event out = env.monitor.events[i];
+      if (out.start_cycle > env.reset_from[$] && out.start_cycle < out_of_reset + PeriodCycles + env.latency - 33)
+        env.fail($sformatf(
+                 "event %0d left at cycle %0d, before the first event after reset could",
+                 out.id,
+                 out.start_cycle
+                 ));
+    end
+    $display("reset: reset at cycle %0d, access and headers in the first cycle out of reset at %0d",
+             env.reset_from[$], out_of_reset);
+  endtask
+endclass
+
+// commits under traffic and a table entry rewritten between events
+class bht_config_test extends bht_physics_test;
+  function new(bht_env env);
+    super.new(env, "config");
+  endfunction
+
+  task run();
+    longint first;
+    bht_event events[$];
+    bht_config c;
+    bit [31:0] data;
+    int pair, index;
+    bht_module m;
+    word_t entry;
+    start(first);
+    for (int i = 0; i < 40; i++) events.push_back(env.gen.full_event(8));
+    send_all(first, events);
+
+    // commits in consecutive periods with changing settings
+    c = env.active.copy();
+    for (int i = 0; i < 8; i++) begin
+      env.wait_until(first + PeriodCycles * (4 + i) + 3 + (i % 3) * 9);
+      c.k = env.detector.cfg.k + 200 * (i % 3) - 200;
+      c.peak_threshold = 4 + (i % 3 == 1);
+      c.min_layers = 3 + i % 2;
+      c.bend_tol = 32 + 8 * (i % 2);
+      env.write(AddrStageBase + 4, c.word(1));
+      env.write(AddrCtrl, 32'h1);
+    end
+
+    // both halves of a table entry rewritten while stubs use it
+    m = env.detector.modules[10];
+    pair = m.link / 2;
+    index = 128 * (m.link % 2) + m.local_id;
+    m.phi_origin = (m.phi_origin + 64) % 16384;
+    entry = m.entry();
+    env.wait_until(first + PeriodCycles * 16 + 5);
+    env.write(16'(AddrLutBase + AddrLutPairStride * pair + 8 * index), entry[31:0]);
+    env.write(16'(AddrLutBase + AddrLutPairStride * pair + 8 * index + 4), entry[63:32]);
+    env.read_check(16'(AddrLutBase + AddrLutPairStride * pair + 8 * index), entry[31:0],
+                   "rewritten entry, low word");
+    env.read_check(16'(AddrLutBase + AddrLutPairStride * pair + 8 * index + 4), entry[63:32],
+                   "rewritten entry, high word");
+    env.wait_until(first + PeriodCycles * 24 + 20);
+    env.write(16'(AddrLutBase + AddrLutPairStride * pair + 8 * index), 32'h0);
+    env.write(16'(AddrLutBase + AddrLutPairStride * pair + 8 * index + 4), 32'h0);
+    env.drain();
+    check_clean(events);
+    $display("config: 8 commits in consecutive periods and two table rewrites under full traffic");
+  endtask
+endclass
+
+// saturation and a clear that meets an increment
+class bht_counters_test extends bht_physics_test;
+  function new(bht_env env);
+    super.new(env, "counters");
+  endfunction
+
+  task run();
+    longint first;
+    bht_config c = env.detector.cfg.copy();
+    int events = 240;
+    bit [31:0] data;
+    c.bend_tol = 0;
+    env.watchdog_limit = 40000 + PeriodCycles * (events + 40);
+    start(first, c);
+
+    // every stub has an odd estimate, so an empty column range
+    for (int i = 0; i < events; i++) begin
+      bht_event ev = env.gen.new_event();
+      for (int l = 0; l < NumLinks; l++) begin
+        for (int k = 0; k < StubsPerFrame; k++) begin
+          bht_stub stub = env.detector.noise_stub(l);
+          stub.bend = 1 + 2 * urange(-8, 6);
+          ev.link_stubs[l].push_back(stub);
+        end
+      end
+      ev.finalize();
+      env.send(first + PeriodCycles * i, ev);
+    end
+    fillers(first + PeriodCycles * events, 20);
+    env.wait_until(first + PeriodCycles * (events - 1) + env.latency + 40);
+    env.read_check(AddrBendDropCount, 32'hFFFF, "bend-filter drops after 69120 stubs");
+
+    // clear in the period where events still count
+    env.write(AddrCtrl, 32'h4);
+    env.wait_cycles(env.latency + PeriodCycles);
+    env.read(AddrEventCount, data);
+    if (data > 12) env.fail($sformatf("event counter %0d after a clear", data));
+    env.drain();
+    $display("counters: bend-filter drops saturate at 65535, clear under traffic");
+  endtask
+endclass
+
+class bht_apb_test extends bht_physics_test;
+  function new(bht_env env);
+    super.new(env, "apb");
+  endfunction
+
+  task run();
+    bit [31:0] data;
+    bht_config c = new();
+    longint first;
+    env.wait_until(10);
+
+    // reset values
+    env.read_check(AddrId, IdValue, "ID");
+    for (int i = 0; i < NumStageWords; i++) begin
+      env.read_check(16'(AddrStageBase + 4 * i), c.word(i), $sformatf(
+                     "staging word %0d reset value", i));
+      env.read_check(16'(AddrActiveBase + 4 * i), c.word(i), $sformatf(
+                     "active word %0d reset value", i));
+    end
+    env.read_check(AddrCtrl, 0, "CTRL");
+    env.read_check(AddrStatus, 0, "STATUS");
+    for (int l = 0; l < NumLinks; l++)
+      for (int k = 0; k < NumErrorKinds; k++)
+        env.read_check(16'(AddrLinkCountBase + 32 * l + 4 * k), 0, "link counter");
+    for (int s = 0; s < NumSectors; s++) begin
+      env.read_check(16'(AddrTruncCountBase + 4 * s), 0, "truncation counter");
+      env.read_check(16'(AddrOverflowCountBase + 4 * s), 0, "overflow counter");
+    end
+    for (int a = AddrBendDropCount; a <= AddrLockCount; a += 4)
+      env.read_check(16'(a), 0, "counter");
+
+    // errors
+    env.write(16'h0010, 32'h1, 4'hF, 0, 1);
+    env.read(16'h0010, data, 0, 1);
+    env.read(16'h0300, data, 0, 1);
+    env.write(AddrId, 32'h0, 4'hF, 0, 1);
+    env.write(AddrStatus, 32'h0, 4'hF, 0, 1);
+    env.write(AddrActiveBase, 32'h0, 4'hF, 0, 1);
+    env.write(AddrBendDropCount, 32'h0, 4'hF, 0, 1);
+    env.write(16'h0900, 32'h0, 4'hF, 0, 1);
+    env.write(AddrStageBase + 4, 32'h1234_5678, 4'b0011, 0, 1);
+    env.read_check(AddrStageBase + 4, c.word(1), "staging word after a partial write");
+    env.write(16'(AddrLutBase + AddrLutPairStride * 9), 32'h0, 4'hF, 0, 1);
+
+    // staging words hold their fields, with gaps and back to back
+    for (int i = 0; i < NumStageWords; i++)
+      env.write(16'(AddrStageBase + 4 * i), 32'hFFFF_FFFF, 4'hF, i % 3);
+    for (int i = 0; i < NumStageWords; i++)
+      env.read_check(16'(AddrStageBase + 4 * i), bht_config::word_mask(i), "staging word of ones");
+    for (int i = 0; i < NumStageWords; i++) env.write(16'(AddrStageBase + 4 * i), c.word(i));
+
+    // table entries through the holding register
+    for (int p = 0; p < NumPairs; p++) begin
+      bit [15:0] addr = 16'(AddrLutBase + AddrLutPairStride * p + 8 * (17 * p + 3));
+      bit [31:0] low = $urandom;
+      bit [31:0] high = $urandom;
+      env.write(addr, low);
+      env.write(addr + 4, high, 4'hF, 2);
+      env.read_check(addr, low, "table low word");
+      env.read_check(addr + 4, high, "table high word");
+    end
+
+    // reads under traffic
+    start(first);
+    for (int i = 0; i < 12; i++)
+      env.send(first + PeriodCycles * i, env.gen.physics_event(3, 0, 0, 30));
+    for (int i = 0; i < 40; i++) begin
+      env.read(16'(AddrLutBase + AddrLutPairStride * (i % 9) + 8 * ($urandom % 256) + 4 * (i % 2)),
+               data);
+      env.read(AddrStatus, data);
+    end
+    env.drain();
+    $display("apb: reset values, errors, staging fields, table access and reads under traffic");
+  endtask
+endclass
+
+// directed hough cases built from the inverse of the bin function
+class bht_hough_test extends bht_physics_test;
+  function new(bht_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // a stub of a link whose only copy goes to a sector
+  function bht_stub link_stub(int link, int sector, bht_config c);
+    bht_module list[$] = env.detector.by_link[link];
+    list.shuffle();
+    foreach (list[i]) begin
+      bht_module m = list[i];
+      for (int attempt = 0; attempt < 40; attempt++) begin
+        bht_stub stub = new();
+        bht_copy copies[$];
+        stub.link = link;
+        stub.module_id = m.local_id;
+        stub.layer = m.layer;
+        stub.strip = $urandom % m.strips;
+        stub.column = $urandom % 32;
+        stub.bend = urange(-6, 6);
+        env.detector.copies(stub, c, copies);
+        foreach (copies[n]) if (copies[n].sector == sector) return stub;
+      end
+    end
+    return null;
+  endfunction
+
+  // copies per sector in an event, in intake order, and the last one
+  function int copies_to(bht_event ev, int sector, bht_config c);
+    int n = 0;
+    for (int u = 0; u < StubCycles; u++) begin
+      for (int p = 0; p < NumPairs; p++) begin
+        int l = 2 * p + u % 2;
+        int k = u / 2;
+        bht_copy copies[$];
+        if (ev.slots[l][k] == null) continue;
+        env.detector.copies(ev.slots[l][k], c, copies);
+        foreach (copies[i]) if (copies[i].sector == sector) n++;
+      end
+    end
+    return n;
+  endfunction
+
+  function int find_sector(bht_config c);
+    for (int s = 2; s < NumSectors; s++) begin
+      bit ok = 1;
+      for (int l = 0; l < NumLinks; l++) if (link_stub(l, s, c) == null) ok = 0;
+      if (ok) return s;
+    end
+    return -1;
+  endfunction
+
+  virtual task run();
+  endtask
+endclass
+
+class bht_hough_fill_test extends bht_hough_test;
+  function new(bht_env env);
+    super.new(env, "hough_fill");
+  endfunction
+
+  // copies of a sector in the given slots of every link
+  function bht_event burst(int sector, int first_slot, int last_slot, int extra, bht_config c);
+    bht_event ev = env.gen.new_event();
+    for (int l = 0; l < NumLinks; l++)
+    for (int k = first_slot; k <= last_slot; k++) ev.slots[l][k] = link_stub(l, sector, c);
+    for (int l = 0; l < NumLinks && extra > 0; l++, extra--)
+    ev.slots[l][first_slot-1] = link_stub(l, sector, c);
+    return ev;
+  endfunction
+
+  // the last copies in intake order vote into row 0 with five layers
+  function bit row_zero_tail(bht_event ev, int sector, bht_config c);
+    int links  [5] = '{9, 11, 13, 15, 17};
+    int columns[$];
+    for (int col = 16; col < 32; col++) columns.push_back(col);
+    columns.shuffle();
+    foreach (columns[n]) begin
+      bht_stub stubs[5];
+      bit [6:0] used = '0;
+      bit ok = 1;
+      foreach (links[i]) begin
+        stubs[i] = null;
+        foreach (env.detector.by_link[links[i]][j]) begin
+          int layer = env.detector.by_link[links[i]][j].layer;
+          if (stubs[i] != null || used[layer]) continue;
+          stubs[i] = env.gen.stub_for_bin(sector, 0, columns[n], layer, c, links[i]);
+          if (stubs[i] != null) used[layer] = 1;
+        end
+        if (stubs[i] == null) ok = 0;
+      end
+      if (ok) begin
+        foreach (links[i]) ev.slots[links[i]][StubsPerFrame-1] = stubs[i];
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  task run();
+    longint first;
+    bht_event events[$];
+    bht_config c = env.detector.cfg;
+    int sector, row_zero_sector;
+    bit row_zero;
+    bit [31:0] data;
+    int expected_truncated;
+    start(first);
+    sector = find_sector(c);
+    if (sector < 0) $fatal(1, "no sector reachable from every link");
+
+    // 72 copies in the last 8 stub cycles, 72 in the first 8 of the next event
+    events.push_back(burst(sector, 12, 15, 0, c));
+    row_zero = row_zero_tail(events[0], sector, c);
+    events.push_back(burst(sector, 0, 3, 0, c));
+    events.push_back(env.gen.empty_event());
+    // 73 copies, the last one truncated
+    events.push_back(burst(sector, 12, 15, 1, c));
+    events.push_back(env.gen.empty_event());
+    // truncation mid-event
+    events.push_back(burst(sector, 2, 9, 0, c));
+    events.push_back(env.gen.physics_event(4, 0, 0, 20));
+    foreach (events[i])
+      $display(
+          "hough_fill: event %0d sends %0d copies to sector %0d",
+          i,
+          copies_to(
+              events[i], sector, c
+          ),
+          sector
+      );
+    send_all(first, events);
+    fillers(first + PeriodCycles * events.size(), 12);
+    env.wait_until(first + PeriodCycles * (events.size() - 1) + env.latency + 40);
+    env.read_check(16'(AddrTruncCountBase + 4 * sector), 1 + (144 - 72), "truncation counter");
+
+    foreach (events[i]) begin
+      bht_out_event out = output_of(events[i].id);
+      bit expected;
+      if (out == null) begin
+        env.fail($sformatf("no output for event index %0d", i));
+        continue;
+      end
+      expected = (i == 3 || i == 5);
+      if (out.truncated != (expected ? 8'(1 << sector) : 8'h0))
+        env.fail($sformatf("event index %0d truncation flags %02h", i, out.truncated));
+    end
+    if (row_zero) begin
+      bht_out_event out = output_of(events[0].id);
+      bit seen = 0;
+      if (out != null)
+        foreach (out.tracks[i]) begin
+          int row = (out.tracks[i].phi0 - c.phi_origin[sector%2] - 128) / 256 + 16;
+          if (out.tracks[i].sector == sector && row == 0) seen = 1;
+        end
+      if (!seen) env.fail("the track voted by the last copies of the window into row 0 is missing");
+    end else begin
+      $display("hough_fill: no row-0 track fits the last links, tail check skipped");
+    end
+    env.drain();
+  endtask
+endclass
+
+class bht_hough_peaks_test extends bht_hough_test;
+  typedef struct {
+    int row;
+    int col;
+  } cell_t;
+
+  function new(bht_env env);
+    super.new(env, "hough_peaks");
+  endfunction
+
+  // five layers into every bin of a shape
+  function bht_event shape(int sector, cell_t cells[$], bht_config c);
+    bht_event ev = env.gen.new_event();
+    foreach (cells[b]) begin
+      for (int layer = 1; layer < 6; layer++) begin
+        bht_stub stub = env.gen.stub_for_bin(sector, cells[b].row, cells[b].col, layer, c);
+        if (stub == null) $fatal(1, "no stub for bin %0d %0d", cells[b].row, cells[b].col);
+        ev.link_stubs[stub.link].push_back(stub);
+      end
+    end
+    ev.finalize();
+    return ev;
+  endfunction
+
+  function void check_peaks(bht_event ev, int sector, cell_t peaks[$], string what, bht_config c);
+    bht_out_event out = output_of(ev.id);
+    int seen = 0;
+    if (out == null) begin
+      env.fail($sformatf("%s: no output", what));
+      return;
+    end
+    foreach (out.tracks[i]) begin
+      int row = (out.tracks[i].phi0 - c.phi_origin[sector%2] - 128) / 256 + 16;
+      int col = (out.tracks[i].qpt / 8 + 31) / 2;
+      bit listed = 0;
+      if (out.tracks[i].sector != sector) continue;
+      seen++;
+      foreach (peaks[p]) if (peaks[p].row == row && peaks[p].col == col) listed = 1;
+      if (!listed) env.fail($sformatf("%s: unexpected peak at row %0d column %0d", what, row, col));
+    end
+    if (seen != peaks.size())
+      env.fail($sformatf("%s: %0d peaks, expected %0d", what, seen, peaks.size()));
+    else $display("hough_peaks: %s gives %0d peaks as specified", what, seen);
+  endfunction
+
+  task run();
+    longint first;
+    bht_config c = env.detector.cfg.copy();
+    bht_event events[$];
+    cell_t shapes[$][$];
+    cell_t peaks[$][$];
+    string names[$];
+    int sectors[$];
+    bht_event ev, straddlers, many;
+    bht_track_truth track;
+    c.bend_tol = 15;
+    env.gen.bend_noise = 0.0;
+    start(first, c);
+
+    names.push_back("single bin");
+    shapes.push_back('{'{10, 9}});
+    peaks.push_back('{'{10, 9}});
+    names.push_back("two bins in a row");
+    shapes.push_back('{'{10, 9}, '{10, 10}});
+    peaks.push_back('{'{10, 10}});
+    names.push_back("two bins in a column");
+    shapes.push_back('{'{10, 9}, '{11, 9}});
+    peaks.push_back('{'{10, 9}});
+    names.push_back("two bins on a diagonal");
+    shapes.push_back('{'{10, 9}, '{11, 8}});
+    peaks.push_back('{'{10, 9}});
+    names.push_back("2 x 2 square");
+    shapes.push_back('{'{10, 9}, '{10, 10}, '{11, 9}, '{11, 10}});
+    peaks.push_back('{'{10, 10}});
+    names.push_back("falling staircase");
+    shapes.push_back('{'{10, 4}, '{10, 5}, '{9, 6}, '{9, 7}});
+    peaks.push_back('{'{9, 7}});
+    names.push_back("crossing plateau");
+    shapes.push_back('{'{10, 10}, '{10, 12}, '{11, 11}});
+    peaks.push_back('{'{10, 12}, '{10, 10}});
+    foreach (shapes[i]) begin
+      sectors.push_back(2 + 2 * (i % 2));
+      events.push_back(shape(sectors[i], shapes[i], c));
+    end
+
+    // peaks in consecutive events of one sector
+    for (int i = 0; i < 4; i++) begin
+      names.push_back($sformatf("consecutive event %0d", i));
+      shapes.push_back('{'{6 + 3 * i, 20 - 2 * i}});
+      peaks.push_back('{'{6 + 3 * i, 20 - 2 * i}});
+      sectors.push_back(4);
+      events.push_back(shape(4, shapes[$], c));
+    end
+    send_all(first, events);
+
+    // boundary straddlers and many equal tracks, one owner each
+    env.gen.layer_efficiency = 1.0;
+    ev = env.gen.new_event();
+    track = env.gen.draw_track(0.0, 0);
+    track.tanl = 0.01;
+    track.eta = 0.01;
+    track.qpt_value = 1.0;
+    track.phi0 = 3000;
+    env.gen.add_track(ev, track);
+    track = env.gen.draw_track(0.0, 0);
+    track.tanl = -0.6;
+    track.eta = -0.57;
+    track.qpt_value = 1.0;
+    track.phi0 = 8192 + 60;
+    env.gen.add_track(ev, track);
+    ev.finalize();
+    env.send(first + PeriodCycles * events.size(), ev);
+    straddlers = ev;
+    many = env.gen.physics_event(24, 0, 0, 0);
+    env.send(first + PeriodCycles * (events.size() + 1), many);
+    env.drain();
+
+    foreach (shapes[i]) check_peaks(events[i], sectors[i], peaks[i], names[i], c);
+    begin
+      bht_out_event out = output_of(many.id);
+      int found, considered;
+      found = match_tracks(many, out, 1, considered);
+      $display(
+          "hough_peaks: %0d of %0d tracks found in the event with many tracks, %0d output tracks",
+          found, considered, out == null ? 0 : out.tracks.size());
+      out = output_of(straddlers.id);
+      foreach (straddlers.tracks[t]) $display("straddler: %s", straddlers.tracks[t].describe());
+      if (out != null)
+        foreach (out.tracks[i]) $display("straddler output: %s", out.tracks[i].describe());
+      if (out == null || out.tracks.size() != 2)
+        env.fail($sformatf(
+                 "boundary straddlers: %0d tracks, expected one per straddler",
+                 out == null ? 0 : out.tracks.size()
+                 ));
+    end
+  endtask
+endclass
