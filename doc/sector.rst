@@ -183,6 +183,7 @@ stubs and schedule pulses and checks every scanned row and every candidate
 list against a model of the bin and peak rules. The directed events cover
 the plateau shapes of the table above, two votes of the last window cycle
 into row 0, saturation with both lanes on one bin, 16 peaks in one row
-followed by an overflow, an overflow across rows and the thresholds 0, 5 and
-7. Random events of tracks and noise follow back to back, and a flush during
+followed by an overflow, an overflow across rows, the thresholds 0, 5 and 7,
+and a peak in row 0 right after an event with a high bin in row 31 (the window
+must not carry rows from one event to the next). Random events of tracks and noise follow back to back, and a flush during
 a scan and a reset during a fill window are followed by fresh events.

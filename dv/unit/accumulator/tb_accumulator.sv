@@ -348,6 +348,17 @@ module tb_accumulator;
     add_event(ev, t0);
     t0 += Period;
 
+    // the top row of one event must not shadow the bottom row of the next
+    ev = shape_event("top row", '{31, 31}, '{5, 6}, '{6, 1}, 1);
+    expect_peaks(ev, '{31}, '{5}, 1'b0);
+    add_event(ev, t0);
+    t0 += Period;
+
+    ev = shape_event("bottom row after top row", '{0, 0}, '{5, 7}, '{2, 2}, 1);
+    expect_peaks(ev, '{0, 0}, '{7, 5}, 1'b0);
+    add_event(ev, t0);
+    t0 += Period;
+
     // random events back to back
     for (int i = 0; i < 40; i++) begin
       add_event(maker.random_event($sformatf("random %0d", i)), t0);
