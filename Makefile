@@ -24,7 +24,13 @@ SIM_ARGS := +verilator+rand+reset+2
 
 .PHONY: ci lint elab test mutants tools rtl-files
 
-ci: lint elab test
+# lint, elab and the simulations share the cores, and the test summary comes last
+ci: tools rtl-files
+	@rm -rf $(BUILD)/test && mkdir -p $(BUILD)/test
+	@status=0; \
+	$(MAKE) -k -j$(NPROC) --output-sync=target $(BUILDS:%=lint-%) $(BUILDS:%=elab-%) test-runs || status=1; \
+	$(MAKE) test-summary || status=1; \
+	exit $$status
 
 tools:
 	@for tool in $(TOOLS); do \
@@ -130,19 +136,23 @@ $(foreach unit,$(UNITS),$(eval $(call unit_rules,$(unit))))
 $(foreach build,$(BUILDS),$(eval $(call top_rules,$(build))))
 $(foreach run,$(TOP_RUNS),$(eval $(call top_run_rule,$(word 2,$(subst ., ,$(run))),$(word 3,$(subst ., ,$(run))))))
 
-.PHONY: FORCE $(RUNS) test-runs
+.PHONY: FORCE $(RUNS) test-runs test-summary
 FORCE:
 
 test-runs: $(RUNS)
 
 test: tools
-	@[[ -n "$(strip $(RUNS))" ]] || { echo "error: no testbench found in dv/unit or dv/tb"; exit 1; }
 	@rm -rf $(BUILD)/test && mkdir -p $(BUILD)/test
-	@$(MAKE) -j$(NPROC) test-runs
-	@cd $(BUILD)/test && awk 'FNR == 1 { n[$$1]++ } \
+	@$(MAKE) -j$(NPROC) test-runs || true
+	@$(MAKE) test-summary
+
+test-summary:
+	@[[ -n "$(strip $(RUNS))" ]] || { echo "error: no testbench found in dv/unit or dv/tb"; exit 1; }
+	@cd $(BUILD)/test && for run in $(RUNS); do head -n 1 $$run 2> /dev/null || echo "FAIL $$run"; done \
+	  | awk '{ n[$$1]++ } \
 	  END { printf "%d passed, %d failed", n["PASS"], n["FAIL"] + n["BUILD"]; \
 	    if (n["KNOWN"] + n["SKIP"]) printf ", %d skipped", n["KNOWN"] + n["SKIP"]; printf "\n"; \
-	    exit (n["FAIL"] + n["BUILD"] > 0) }' $(RUNS)
+	    exit (n["FAIL"] + n["BUILD"] > 0) }'
 
 # mutants
 
