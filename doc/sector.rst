@@ -67,9 +67,11 @@ Vote
 A stub popped in cycle t updates its bins at the rising edge that ends cycle
 t + ``LatVote`` (6). Stages 1 to 4 are the bin function, stage 5 registers the
 column hits and rows, and stage 6 splits the hits by bank and is the
-read-modify-write stage. Each bin decodes the row of its column for both
-lanes. A vote ORs the stub's layer bit into the 7-bit mask and adds one to the
-3-bit count, which saturates at 7. A bin hit by both stubs of a cycle takes
+read-modify-write stage. Each bank is held as bit planes, with one vector over
+the 32 rows for every mask bit and every count bit of every column. A lane's
+vote in a column is its row decoded into a one-hot row vector. A vote ORs the stub's layer bit into the 7-bit mask and adds one to the
+3-bit count, which saturates at 7. The count planes take one bitwise
+saturating increment per lane, so a bin hit by both stubs of a cycle takes
 both votes in the same update.
 
 The bank is bit 0 of the pop index. The last pop of event n (T0 + 87) lands at

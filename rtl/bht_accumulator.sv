@@ -24,7 +24,6 @@ module bht_accumulator
 
   localparam int unsigned NumBanks = 2;
   localparam int unsigned RowBits = $clog2(Rows);
-  localparam int unsigned VoteSumWidth = CountWidth + 2;
   localparam int unsigned BinRowsStages = LatBin;
 
   // vote control, in step with the bin function
@@ -165,43 +164,98 @@ module bht_accumulator
   assign scan_row  = sched_scan_i.start ? '0 : scan_row_q;
   assign scan_bank = sched_scan_i.start ? sched_scan_i.index[0] : scan_bank_q;
 
-  // banks
-  bin_t [NumBanks-1:0][Rows-1:0][Cols-1:0] bank_q;
+  // banks, stored as bit planes over the rows with one set per column
+  logic [Rows-1:0] mask_plane_q[NumBanks][Cols][NumLayers];
+  logic [Rows-1:0] count_plane_q[NumBanks][Cols][CountWidth];
+  logic [Lanes-1:0][Cols-1:0][Rows-1:0] row_onehot;
+  logic [Rows-1:0] scan_onehot;
+
+  // the count saturates where all its bits are set
+  if (CountMax != (1 << CountWidth) - 1) begin : g_count_check
+    $error("bht_accumulator: CountMax must be all ones in CountWidth bits");
+  end
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_onehot
+    for (genvar c = 0; c < Cols; c++) begin : g_col
+      assign row_onehot[lane][c] = Rows'(1) << row_s6[lane][c];
+    end
+  end
+
+  assign scan_onehot = Rows'(1) << scan_row;
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
-    for (genvar r = 0; r < Rows; r++) begin : g_row
-      logic clear;
+    logic clear_any;
+    logic [Rows-1:0] clear_rows;
 
-      assign clear = flush_i || (scan_read && (scan_bank == bank[0]) && (scan_row == RowBits'(r)));
+    assign clear_any  = flush_i || (scan_read && (scan_bank == bank[0]));
+    assign clear_rows = flush_i ? '1 : (clear_any ? scan_onehot : '0);
 
-      for (genvar c = 0; c < Cols; c++) begin : g_col
-        logic [Lanes-1:0] hit;
-        logic [NumLayers-1:0] layers;
-        logic [VoteSumWidth-1:0] total;
-        bin_t bin_d;
+    for (genvar c = 0; c < Cols; c++) begin : g_col
+      logic [Lanes-1:0] lane_hit;
+      logic [Lanes-1:0][Rows-1:0] vote_rows;
+      logic [NumLayers-1:0][Rows-1:0] mask_d;
+      logic [CountWidth-1:0][Rows-1:0] count_d;
+      logic update;
 
-        always_comb begin
-          layers = '0;
-          total  = VoteSumWidth'(bank_q[bank][r][c].count);
+      for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+        assign lane_hit[lane]  = hit_s6[bank][lane][c];
+        assign vote_rows[lane] = lane_hit[lane] ? row_onehot[lane][c] : '0;
+      end
+
+      // mask, or of the voting layers
+      always_comb begin
+        for (int layer = 0; layer < NumLayers; layer++) begin
+          mask_d[layer] = mask_plane_q[bank][c][layer];
           for (int lane = 0; lane < Lanes; lane++) begin
-            hit[lane] = hit_s6[bank][lane][c] && (row_s6[lane][c] == RowBits'(r));
-            if (hit[lane]) begin
-              layers = layers | layer_s6[lane];
-              total  = total + 1'b1;
+            if (layer_s6[lane][layer]) begin
+              mask_d[layer] = mask_d[layer] | vote_rows[lane];
             end
           end
-          bin_d.mask = bank_q[bank][r][c].mask | layers;
-          bin_d.count = (total > VoteSumWidth'(CountMax)) ? CountWidth'(CountMax)
-              : total[CountWidth-1:0];
+          mask_d[layer] = mask_d[layer] & ~clear_rows;
         end
+      end
 
-        always_ff @(posedge clk_i or negedge rst_ni) begin
-          if (!rst_ni) begin
-            bank_q[bank][r][c] <= '0;
-          end else if (clear) begin
-            bank_q[bank][r][c] <= '0;
-          end else if (|hit) begin
-            bank_q[bank][r][c] <= bin_d;
+      // count, one saturating increment per lane
+      always_comb begin
+        logic [Rows-1:0] full;
+        logic [Rows-1:0] carry;
+        logic [Rows-1:0] sum;
+        for (int bit_index = 0; bit_index < CountWidth; bit_index++) begin
+          count_d[bit_index] = count_plane_q[bank][c][bit_index];
+        end
+        for (int lane = 0; lane < Lanes; lane++) begin
+          full = '1;
+          for (int bit_index = 0; bit_index < CountWidth; bit_index++) begin
+            full = full & count_d[bit_index];
+          end
+          carry = vote_rows[lane] & ~full;
+          for (int bit_index = 0; bit_index < CountWidth; bit_index++) begin
+            sum = count_d[bit_index] ^ carry;
+            carry = count_d[bit_index] & carry;
+            count_d[bit_index] = sum;
+          end
+        end
+        for (int bit_index = 0; bit_index < CountWidth; bit_index++) begin
+          count_d[bit_index] = count_d[bit_index] & ~clear_rows;
+        end
+      end
+
+      assign update = clear_any || (|lane_hit);
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          for (int layer = 0; layer < NumLayers; layer++) begin
+            mask_plane_q[bank][c][layer] <= '0;
+          end
+          for (int bit_index = 0; bit_index < CountWidth; bit_index++) begin
+            count_plane_q[bank][c][bit_index] <= '0;
+          end
+        end else if (update) begin
+          for (int layer = 0; layer < NumLayers; layer++) begin
+            mask_plane_q[bank][c][layer] <= mask_d[layer];
+          end
+          for (int bit_index = 0; bit_index < CountWidth; bit_index++) begin
+            count_plane_q[bank][c][bit_index] <= count_d[bit_index];
           end
         end
       end
@@ -226,7 +280,14 @@ module bht_accumulator
     if (scan_read) begin
       row_parity_q <= scan_bank;
       row_index_q  <= RowWidth'(scan_row);
-      row_bins_q   <= bank_q[scan_bank][scan_row];
+      for (int c = 0; c < Cols; c++) begin
+        for (int layer = 0; layer < NumLayers; layer++) begin
+          row_bins_q[c].mask[layer] <= mask_plane_q[scan_bank][c][layer][scan_row];
+        end
+        for (int bit_index = 0; bit_index < CountWidth; bit_index++) begin
+          row_bins_q[c].count[bit_index] <= count_plane_q[scan_bank][c][bit_index][scan_row];
+        end
+      end
     end
   end
 

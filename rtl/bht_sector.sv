@@ -1,11 +1,6 @@
 module bht_sector
   import bht_pkg::*;
-#(
-    // the sector number is kept for debug visibility only
-    /* verilator lint_off UNUSEDPARAM */
-    parameter int unsigned SectorIndex = 0
-    /* verilator lint_on UNUSEDPARAM */
-) (
+(
     input logic clk_i,
     input logic rst_ni,
     input logic flush_i,
