@@ -36,7 +36,7 @@ module bht_associator_chk
   logic       [         7:0]               expected_addr;
   candidate_t                              expected_bin;
 
-  // rst_ni is used only as an asynchronous reset here, as in the design
+  // run_q keeps the checks off until the checker state has seen a reset
   logic                                    run_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -89,23 +89,23 @@ module bht_associator_chk
 
     // stub slots stay put until every candidate has been read
     a_no_write_while_read :
-    assert property (@(posedge clk_i) disable iff (!run_q)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !run_q)
       stub_we[parity] |-> !hold_seen_q[parity] || hold_age_q[parity] > AgeWidth'(ReadSpan + 1));
 
     // the next event of this parity writes from start + LatAssoc at the earliest
     a_write_not_early :
-    assert property (@(posedge clk_i) disable iff (!run_q)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !run_q)
       stub_we[parity] |-> parity_seen_q[parity]
           && parity_age_q[parity] >= AgeWidth'(LatAssoc - 1));
 
     // bins and flags complete one cycle ahead of the track start
     a_hold_timing :
-    assert property (@(posedge clk_i) disable iff (!run_q)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !run_q)
       hold_we[parity] |-> parity_seen_q[parity] && parity_age_q[parity] == AgeWidth'(HoldWrite));
 
     // bins and flags held until the estimator has finished with them
     a_hold_lifetime :
-    assert property (@(posedge clk_i) disable iff (!run_q)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !run_q)
       hold_we[parity] |-> !hold_seen_q[parity]
           || hold_age_q[parity] >= AgeWidth'(Period + LatEstimator + 1));
   end
@@ -117,21 +117,21 @@ module bht_associator_chk
       : 8'(index_q) * 8'(SlotDepth) + age_q;
 
   a_read_window :
-  assert property (@(posedge clk_i) disable iff (!run_q || flush_i) assoc_store_rd_en_o == reading);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_q || flush_i) assoc_store_rd_en_o == reading);
 
   a_read_addr :
-  assert property (@(posedge clk_i) disable iff (!run_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_q)
     assoc_store_rd_en_o |-> assoc_store_rd_addr_o == expected_addr);
 
   a_start_spacing :
-  assert property (@(posedge clk_i) disable iff (!run_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_q)
     sched_assoc_i.start |-> !(live_q && age_q < AgeWidth'(SlotDepth)));
 
   // registered read port
   assign expected_bin = cand_buf_q[line_sector_rd_parity_i][line_sector_rd_cand_i];
 
   a_read_latency :
-  assert property (@(posedge clk_i) disable iff (!run_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_q)
     1'b1 |=> sector_line_rd_data_o.bin == $past(
       expected_bin
   ));

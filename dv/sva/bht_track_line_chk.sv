@@ -31,7 +31,7 @@ module bht_track_line_chk
   logic [AgeWidth-1:0] emit_slot_prev;
   logic                lane_ok;
 
-  // rst_ni is used only as an asynchronous reset here, as in the design
+  // run_q keeps the checks off until the checker state has seen a reset
   logic                run_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -72,7 +72,7 @@ module bht_track_line_chk
 
   // candidate i of side j read at start + 2i + j
   a_read_order :
-  assert property (@(posedge clk_i) disable iff (!run_q || flush_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_q || flush_i)
     reading |-> line_sector_rd_cand_o[read_slot[0]] == 4'(read_slot >> 1)
         && line_sector_rd_parity_o[read_slot[0]]
             == (sched_track_i.start ? sched_track_i.index[0] : parity_q));
@@ -90,11 +90,11 @@ module bht_track_line_chk
           && line_merge_track_o.cand == 4'(emit_slot_prev >> 1);
 
   a_fixed_latency :
-  assert property (@(posedge clk_i) disable iff (!run_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_q)
     line_merge_track_o.track.valid |-> (emit_now || emit_prev) && lane_ok);
 
   a_reject_timing :
-  assert property (@(posedge clk_i) disable iff (!run_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_q)
     line_reg_reject_o |-> (emit_now || emit_prev) && lane_ok && !line_merge_track_o.track.valid);
 
 endmodule

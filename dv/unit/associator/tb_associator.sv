@@ -440,8 +440,7 @@ module tb_associator;
   endtask
 
   initial begin
-    rst_ni = 1'b1;
-    #1 rst_ni = 1'b0;
+    rst_ni = 1'b0;
     flush_i = 1'b0;
     sched_assoc = '0;
     sched_assoc_cfg = junk_cfg();

@@ -311,8 +311,7 @@ module tb_track_line;
   endtask
 
   initial begin
-    rst_ni = 1'b1;
-    #1 rst_ni = 1'b0;
+    rst_ni = 1'b0;
     flush_i = 1'b0;
     sched_track = '0;
     sched_track_cfg = CfgReset;
