@@ -119,6 +119,12 @@ outcomes that the specification states are also checked by the test itself.
      - Stimulus
      - Own checks
      - Findings
+   * - ``geometry``
+     - 2,000 single tracks through the generator and the testbench's own bin
+       function, without the design
+     - At least 98% of tracks with 5 or more layers reach the peak threshold
+       in one bin of a sector
+     -
    * - ``smoke``
      - Reset, table and configuration over APB, lock, ten events with three
        tracks each
@@ -211,7 +217,9 @@ Measured targets
 ----------------
 
 ``make test`` runs every test of ``dv/tb/tests.list`` in each build and prints
-the figures below in the test logs under ``build/test``.
+the figures below in the test logs under ``build/test``. The figures are those
+of the listed seeds in the build without the estimator and the vertex
+histogrammer, the only build that exists at present.
 
 .. list-table::
    :header-rows: 1
@@ -223,16 +231,21 @@ the figures below in the test logs under ``build/test``.
    * - Full-occupancy events without a lost word or a skipped event
      - ``full_occupancy``
      - 2,000
-     - see below
+     - 2,000 events, 8,008 frames and 272,336 output words compared, none
+       lost or skipped, 1,054 events with truncation
    * - Latency over sparse and full events
-     - ``latency``
+     - ``latency``, ``full_occupancy``
      - equal, at most 320
-     - see below
+     - 295 cycles for every event
    * - Track efficiency with 200 noise stubs
      - ``efficiency``
      - 95%
-     - see below
+     - 98.9% (554 of 560 tracks)
    * - Vertex bin within 2 bins of truth
      - ``vertex``
      - 95% of events
-     - not run, the current build has no vertex histogrammer
+     - not measured, the build has no vertex histogrammer
+
+The efficiency counts a track as found when an output track lies within 24
+q/pt units (1.5 columns) and 384 phi units (1.5 rows) of it. The misses are
+printed as a list in the test log.

@@ -62,10 +62,12 @@ module tb_top #(
     bht_env  env;
     bht_test test;
     string   name;
-    tb_if.rst_ni = 1'b0;
+    // a falling edge before the first clock edge, so the asynchronous reset acts at once
+    tb_if.rst_ni = 1'b1;
     tb_if.rx_valid = '0;
     tb_if.psel = 1'b0;
     tb_if.penable = 1'b0;
+    #1 tb_if.rst_ni = 1'b0;
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
     env  = new(tb_if, EstimatorEnable, VertexEnable);
     test = create_test(name, env);

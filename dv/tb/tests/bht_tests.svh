@@ -833,30 +833,50 @@ class bht_hough_fill_test extends bht_hough_test;
     return ev;
   endfunction
 
-  // the last copies in intake order vote into row 0 with five layers
+  // five layers in one row-0 bin, the last of them the last copy of the window
   function bit row_zero_tail(bht_event ev, int sector, bht_config c);
-    int links  [5] = '{9, 11, 13, 15, 17};
     int columns[$];
     for (int col = 16; col < 32; col++) columns.push_back(col);
     columns.shuffle();
     foreach (columns[n]) begin
       bht_stub stubs[5];
-      bit [6:0] used = '0;
+      bht_stub last = null;
+      int last_layer;
       bit ok = 1;
-      foreach (links[i]) begin
-        stubs[i] = null;
-        foreach (env.detector.by_link[links[i]][j]) begin
-          int layer = env.detector.by_link[links[i]][j].layer;
-          if (stubs[i] != null || used[layer]) continue;
-          stubs[i] = env.gen.stub_for_bin(sector, 0, columns[n], layer, c, links[i]);
-          if (stubs[i] != null) used[layer] = 1;
+      for (int layer = NumLayers - 1; layer >= 0 && last == null; layer--) begin
+        for (int attempt = 0; attempt < 8 && last == null; attempt++) begin
+          bht_stub stub = env.gen.stub_for_bin(sector, 0, columns[n], layer, c, -1, 0);
+          if (stub != null && stub.link % 2 == 1) begin
+            last = stub;
+            last_layer = layer;
+          end
         end
-        if (stubs[i] == null) ok = 0;
       end
-      if (ok) begin
-        foreach (links[i]) ev.slots[links[i]][StubsPerFrame-1] = stubs[i];
-        return 1;
+      if (last == null) continue;
+      for (int i = 0, layer = 0; i < 4; layer++) begin
+        if (layer >= NumLayers) begin
+          ok = 0;
+          break;
+        end
+        if (layer == last_layer) continue;
+        stubs[i] = env.gen.stub_for_bin(sector, 0, columns[n], layer, c, -1, 0);
+        if (stubs[i] != null) i++;
       end
+      if (!ok) continue;
+
+      // later odd links move to an earlier slot, so the tail copy is the last one
+      for (int l = last.link + 2; l < NumLinks; l += 2) begin
+        ev.slots[l][StubsPerFrame-5] = ev.slots[l][StubsPerFrame-1];
+        ev.slots[l][StubsPerFrame-1] = null;
+      end
+      ev.slots[last.link][StubsPerFrame-1] = last;
+      for (int i = 0; i < 4; i++) begin
+        ev.slots[stubs[i].link][i] = stubs[i];
+        ev.slots[2*i][StubsPerFrame-4] = null;
+      end
+      $display("hough_fill: row-0 track in column %0d, last copy on link %0d layer %0d",
+               columns[n], last.link, last_layer);
+      return 1;
     end
     return 0;
   endfunction
@@ -875,7 +895,6 @@ class bht_hough_fill_test extends bht_hough_test;
 
     // 72 copies in the last 8 stub cycles, 72 in the first 8 of the next event
     events.push_back(burst(sector, 12, 15, 0, c));
-    row_zero = row_zero_tail(events[0], sector, c);
     events.push_back(burst(sector, 0, 3, 0, c));
     events.push_back(env.gen.empty_event());
     // 73 copies, the last one truncated
@@ -884,6 +903,9 @@ class bht_hough_fill_test extends bht_hough_test;
     // truncation mid-event
     events.push_back(burst(sector, 2, 9, 0, c));
     events.push_back(env.gen.physics_event(4, 0, 0, 20));
+    // a full window whose last copy completes a row-0 track
+    events.push_back(burst(sector, 12, 15, 0, c));
+    row_zero = row_zero_tail(events[7], sector, c);
     foreach (events[i])
       $display(
           "hough_fill: event %0d sends %0d copies to sector %0d",
@@ -910,7 +932,7 @@ class bht_hough_fill_test extends bht_hough_test;
         env.fail($sformatf("event index %0d truncation flags %02h", i, out.truncated));
     end
     if (row_zero) begin
-      bht_out_event out = output_of(events[0].id);
+      bht_out_event out = output_of(events[7].id);
       bit seen = 0;
       if (out != null)
         foreach (out.tracks[i]) begin
