@@ -18,8 +18,11 @@ include syn/sram.mk
 RTL := $(shell grep -v '^\s*\(#\|$$\)' rtl/bht.f)
 TOOLS := verilator slang yosys timeout
 
+# the run-once initial code is built without optimization, which saves a third
+# of the compile time of tb_top
 VERILATOR_SIM := verilator --binary --timing --assert -Wall -Wno-fatal \
-  --x-initial unique --x-assign unique -CFLAGS -O2
+  --x-initial unique --x-assign unique \
+  -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2
 SIM_ARGS := +verilator+rand+reset+2
 
 .PHONY: ci lint elab test mutants tools rtl-files
