@@ -240,7 +240,7 @@ histogrammer, the only build that exists at present.
    * - Track efficiency with 200 noise stubs
      - ``efficiency``
      - 95%
-     - 98.9% (554 of 560 tracks)
+     - 99.5% (559 of 562 tracks)
    * - Vertex bin within 2 bins of truth
      - ``vertex``
      - 95% of events
