@@ -57,6 +57,10 @@ checkers of ``dv/sva`` are bound through ``dv/tb/files.f``.
        and z0 with layer inefficiency, noise stubs, a primary vertex and
        pile-up vertices, and the truth is kept per event.
 
+With ``+LOOPBACK`` the monitor and the tests read the model's frames and
+register values instead of the design's, which checks a new test and the
+generator against the specification before the design is run.
+
 Detector
 ~~~~~~~~
 
