@@ -120,10 +120,12 @@ $(foreach seed,$(SEEDS),unit.$(1).$(seed)): unit.$(1).%: $(BUILD)/unit/$(1)/sim
 	@$$(call run_sim,$(1) seed $$*,$(1),$$<,+verilator+seed+$$* $(SIM_ARGS))
 endef
 
+# module inlining is off for tb_top, so the eight sectors share one copy of
+# their code, which nearly halves the C++ that has to be compiled
 define top_rules
 $(BUILD)/tb/$(1)/sim: FORCE
 	@mkdir -p $$(@D)
-	@$(VERILATOR_SIM) --build-jobs $(NPROC) -f dv/tb/files.f --top-module tb_top \
+	@$(VERILATOR_SIM) -fno-inline --build-jobs $(NPROC) -f dv/tb/files.f --top-module tb_top \
 	  -GEstimatorEnable=$(call estimator,$(1)) -GVertexEnable=$(call vertex,$(1)) \
 	  -Mdir $$(@D) -o sim > $$(@D)/build.log 2>&1 || rm -f $$@
 endef
