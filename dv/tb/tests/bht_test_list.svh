@@ -60,6 +60,30 @@ function automatic bht_test create_test(string name, bht_env env);
       bht_hough_peaks_test test = new(env);
       return test;
     end
+    "link_faults": begin
+      bht_link_fault_test test = new(env);
+      return test;
+    end
+    "relock": begin
+      bht_relock_test test = new(env);
+      return test;
+    end
+    "reset_traffic": begin
+      bht_reset_traffic_test test = new(env);
+      return test;
+    end
+    "config_traffic": begin
+      bht_config_traffic_test test = new(env);
+      return test;
+    end
+    "saturation": begin
+      bht_saturation_test test = new(env);
+      return test;
+    end
+    "plateau": begin
+      bht_plateau_test test = new(env);
+      return test;
+    end
     default: return null;
   endcase
 endfunction
