@@ -65,7 +65,7 @@ Detector
 ~~~~~~~~
 
 The block covers 60 degrees in phi in a 3.8 T field. The array spans
-|q/pt| up to 1/3 GeV\ :sup:`-1` (pt of 3 GeV and above), which gives
+``|q/pt|`` up to 1/3 GeV\ :sup:`-1` (pt of 3 GeV and above), which gives
 K = 3140 and ``qpt_gain`` = 5343. Tracks follow the linear bend
 phi(r) = phi0 + K r v / 2\ :sup:`16` in phi units, where v is q/pt in
 column-value units.
@@ -102,7 +102,7 @@ Modules alternate 6 radius units inside and outside the nominal radius, and
 their bend scale alternates between +31 and -31. Module n goes to link n mod 18
 as local module n div 18. The beam spot has a z spread of 50 radius units. The
 configuration uses a bend tolerance of 40, a phi margin of 2200, an eta margin
-of 128 and the reset values elsewhere. Tracks are drawn with |eta| up to 1.4 and
+of 128 and the reset values elsewhere. Tracks are drawn with ``|eta|`` up to 1.4 and
 a layer efficiency of 97%.
 
 Directed Hough stimulus inverts the bin function: for a wanted sector, row,

@@ -1,0 +1,139 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through it and reported only faults they could show.
+A second reading of the plan added cases S1 to S5, and writing the schedule
+added S6. Each row gives the failing case, its severity, the fix now in the
+specification or the reason for none, and the test or run that covers it.
+Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
+(unit testbenches).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Stubs reach the distributor over 32 cycles, but a fill window of the
+       same 36 cycles at two writes per cycle kept only 40 of 64 copies that
+       arrived late in the frame, although the sector holds 72.
+     - missed requirement
+     - The fill window opens a fixed time after the first stub, the intake
+       FIFO holds one event's tail and the next event's head, and truncation
+       happens only beyond 72 copies.
+     - ``hough_fill`` (72 copies in the last 8 stub cycles, then 72 in the first 8 of the next event, and 73 copies), unit ``distributor`` (R1 burst), conservation assertion in ``bht_distributor_chk``. The formal proof is not built yet.
+   * - R2
+     - A stub popped in the window's last cycle reached the bins after the
+       scan had read its row, so its vote leaked into a later event and the
+       bank was voted and scanned in one cycle.
+     - data corruption
+     - The scan starts the cycle after the event's last vote update. The
+       bank-exclusion assertion sits at the read-modify-write stage.
+     - ``hough_fill`` (a row-0 track completed by the window's last copy), unit ``accumulator`` (last stub into row 0), assertion ``no_vote_during_scan`` in ``bht_accumulator_chk``. The formal proof is not built yet.
+   * - R3
+     - A single peak list was rewritten by event N + 1 while the associator
+       still read event N.
+     - data corruption
+     - Peak lists are double-buffered and the associator copies the
+       candidates, with their flags, into its own double-buffered buffer.
+     - ``hough_peaks`` (peaks in consecutive events), ``random``, ``full_occupancy``, units ``accumulator`` and ``associator`` (consecutive events)
+   * - R4
+     - With the left neighbour preceding, the staircase one track draws across
+       a row boundary gave two peaks.
+     - missed requirement
+     - Columns are compared from high to low within a row (see also S3).
+     - ``plateau``, ``hough_peaks``, unit ``accumulator`` (single bin, two-bin shapes, 2 x 2, staircases, crossing plateau with two peaks)
+   * - R5
+     - Residuals from the bin centre share the track's offset, so the cut and
+       the best-stub choice act on the wrong quantity.
+     - missed requirement
+     - Residuals are taken from a first estimate of the track.
+     - not built yet: the estimator is a later unit
+   * - R6
+     - Locking to the first header after reset locked up to D cycles late when
+       reset was released inside a header cluster, and one early link made
+       every other link missing.
+     - missed requirement, data loss
+     - The timer locks to the largest header window that holds a majority,
+       never to a header in the first D cycles, and compares with the headers
+       seen before that (see also S2).
+     - ``lock`` (reset released at every phase of a skewed cluster, one link 12 cycles early), unit ``ingress`` (the same cases and reset just before a cluster)
+   * - R7
+     - The expected event ID came from one header, so one slipped link, or all
+       links jumping together, misaligned every other link for good.
+     - data loss
+     - The event ID is the majority of the headers, adopted with a counted
+       resynchronization.
+     - ``lock`` (one link slipped at lock time, all links jumping ID), ``link_errors`` (one misaligned link), unit ``ingress``
+   * - R8
+     - Stages loading the committed set at their own boundaries mixed old and
+       new settings within one event.
+     - data corruption
+     - The configuration travels with the event in the schedule's ring, and
+       every unit gets the copy of the event it works on.
+     - ``config`` (eight commits in consecutive periods under full traffic), ``config_traffic``
+   * - R9
+     - Without the estimator, tan lambda and z0 came from the sector centre,
+       so a track in the eta overlap was output twice and every track was
+       tagged primary.
+     - missed requirement
+     - tan lambda and z0 come from the line through the innermost and
+       outermost kept stubs.
+     - ``hough_peaks`` (tracks straddling the phi and the eta boundary, build without the estimator)
+   * - R10
+     - A stable counting sort over arrival order broke the stated tie order.
+     - missed requirement
+     - Tracks are stored at address 16 s + k and ranked in address order.
+     - ``hough_peaks`` (many equal-quality tracks), unit ``backend`` (ranking order)
+   * - R11
+     - A bounded proof of the latency bound would need about 260 cycles.
+     - lesser
+     - The stubs per frame and the skew budget are package parameters, so the
+       proof can run at a short period.
+     - not built yet: make formal comes with the closure work
+   * - S1
+     - With the window opened 24 cycles after the first stub reached the
+       distributor, 72 copies arriving in stub cycles 24 to 31 could not all be
+       popped, and the two left over blocked the sector for good.
+     - data corruption
+     - The window opens when the copy of stub cycle 24 can first be popped.
+     - ``hough_fill`` (72 copies in stub cycles 24 to 31 all popped, the next event unaffected), unit ``distributor``
+   * - S2
+     - One out-of-phase link, or ten silent links, kept the timer from ever
+       locking, and masking them could not take effect before a period start.
+     - missed requirement
+     - Lock to the largest window holding a majority. While unlocked, commits
+       apply at once.
+     - ``lock`` (one link at phase 30 against 36 and 40, ten silent links masked while unlocked), unit ``ingress``
+   * - S3
+     - The plan named the row above as the preceding row although rows are
+       compared upwards, which gave two peaks per track.
+     - missed requirement
+     - The neighbours are defined by index: row r - 1 and (r, c + 1) precede.
+     - ``plateau`` and unit ``accumulator`` (the staircase (10,4), (10,5), (9,6), (9,7) gives one peak at (9,7))
+   * - S4
+     - Two sectors with misaligned row grids can both drop a boundary track,
+       or both keep it.
+     - data loss
+     - Not fixed. The rule still compares each sector's own track with its
+       own boundaries. A cross-sector match in the merger is needed and is
+       listed as a known issue.
+     - still open, listed as a known issue. ``hough_peaks`` shows the current rule on straddling tracks.
+   * - S5
+     - A 64-bit table entry written as two 32-bit halves could be used half
+       old and half new by a whole event.
+     - data corruption
+     - The low half is held in a register and the entry is written whole in
+       one free table cycle.
+     - ``config`` and ``config_traffic`` (both halves of an entry rewritten under traffic, checked against the table timing rule), ``apb``
+   * - S6
+     - Association reads an event from offset 136, after event N + 3 has
+       started to write the third slot of a three-slot stub store ring.
+     - data corruption
+     - The stub store has four slots.
+     - ``random``, ``full_occupancy``, assertion in ``bht_stub_store_chk`` that a slot is never written while it is read
