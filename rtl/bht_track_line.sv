@@ -220,8 +220,8 @@ module bht_track_line
   // layer count, bin centre, z difference
   always_ff @(posedge clk_i) begin
     quality_s2 <= popcount7(mask_s1);
-    keep_s2    <= cand_valid_s1 && popcount7(mask_s1) >= min_layers_q;
-    reject_s2  <= cand_valid_s1 && popcount7(mask_s1) < min_layers_q;
+    keep_s2    <= cand_valid_s1 && (mask_s1 != '0) && popcount7(mask_s1) >= min_layers_q;
+    reject_s2  <= cand_valid_s1 && ((mask_s1 == '0) || popcount7(mask_s1) < min_layers_q);
     mask_s2    <= mask_s1;
     count_s2   <= count_s1;
     qpt_s2     <= (QptWidth'(col_s1) << (QptShift + 1)) - QptWidth'(QptOffset);

@@ -103,7 +103,7 @@ package track_line_tb_pkg;
       lane = '0;
       lane.sector = 3'(sector);
       lane.cand = 4'(index);
-      lane.track.valid = cand.bin.valid && layers >= min_layers;
+      lane.track.valid = cand.bin.valid && layers != 0 && layers >= min_layers;
       lane.track.qpt = QptWidth'(8 * (2 * int'(cand.bin.col) - 31));
       lane.track.phi0 = TrackPhiWidth'(phi_origin + 256 * (int'(cand.bin.row) - 16) + 128);
       lane.track.tanl = TanlWidth'(tanl);
@@ -111,7 +111,7 @@ package track_line_tb_pkg;
       lane.track.mask = mask;
       lane.track.quality = QualityWidth'(layers);
       lane.track.count = cand.bin.count;
-      reject = cand.bin.valid && layers < min_layers;
+      reject = cand.bin.valid && (layers == 0 || layers < min_layers);
     endfunction
   endclass
 
