@@ -201,6 +201,30 @@ module tb_accumulator;
       if (!found) $fatal(1, "overflow pulse at cycle %0d with no event", cycle);
     end
 
+    // a reset drops every event, so both lists stay empty until the next scan
+    if (rst_n) begin
+      automatic longint released = (reset_end >= 0 && cycle >= reset_end) ? reset_end : 3;
+      automatic longint next_scan = -1;
+      foreach (events[i]) begin
+        automatic sector_event ev = events[i];
+        if (ev.scan_start() < released || ev.stop_cycle <= ev.scan_start()) continue;
+        if (next_scan < 0 || ev.scan_start() < next_scan) next_scan = ev.scan_start();
+      end
+      if (next_scan >= 0 && cycle < next_scan) begin
+        for (int parity = 0; parity < 2; parity++) begin
+          if (flags[parity].truncated || flags[parity].overflow) begin
+            $fatal(1, "flags of parity %0d set at cycle %0d after a reset", parity, cycle);
+          end
+          for (int j = 0; j < NumCands; j++) begin
+            if (list[parity][j].valid) begin
+              $fatal(1, "candidate %0d of parity %0d valid at cycle %0d after a reset", j, parity,
+                     cycle);
+            end
+          end
+        end
+      end
+    end
+
     foreach (events[i]) begin
       automatic sector_event ev = events[i];
       automatic int parity = ev.number % 2;
