@@ -23,7 +23,8 @@ module bht_ram_1p #(
 
   if (UseMacros) begin : g_macro
 `ifdef BHT_SRAM_MACROS
-    localparam int unsigned TileDepth = (Depth <= 256) ? 256 : (Depth <= 512) ? 512 : 1024;
+    // one macro size, tiled in depth and width
+    localparam int unsigned TileDepth = 256;
     localparam int unsigned TileWidth = 64;
     localparam int unsigned TileAddrWidth = $clog2(TileDepth);
     localparam int unsigned NumRows = (Depth + TileDepth - 1) / TileDepth;
@@ -61,67 +62,25 @@ module bht_ram_1p #(
         assign tile_wdata = wdata_ext[c*TileWidth+:TileWidth];
         assign rdata_ext[r][c*TileWidth+:TileWidth] = tile_rdata;
 
-        if (TileDepth == 256) begin : g_256
-          RM_IHPSG13_1P_256x64_c2_bm_bist u_sram (
-              .A_CLK      (clk_i),
-              .A_MEN      (tile_req),
-              .A_WEN      (we_i),
-              .A_REN      (!we_i),
-              .A_ADDR     (tile_addr),
-              .A_DIN      (tile_wdata),
-              .A_DLY      (1'b1),
-              .A_DOUT     (tile_rdata),
-              .A_BM       ({TileWidth{1'b1}}),
-              .A_BIST_CLK (1'b0),
-              .A_BIST_EN  (1'b0),
-              .A_BIST_MEN (1'b0),
-              .A_BIST_WEN (1'b0),
-              .A_BIST_REN (1'b0),
-              .A_BIST_ADDR('0),
-              .A_BIST_DIN ('0),
-              .A_BIST_BM  ('0)
-          );
-        end else if (TileDepth == 512) begin : g_512
-          RM_IHPSG13_1P_512x64_c2_bm_bist u_sram (
-              .A_CLK      (clk_i),
-              .A_MEN      (tile_req),
-              .A_WEN      (we_i),
-              .A_REN      (!we_i),
-              .A_ADDR     (tile_addr),
-              .A_DIN      (tile_wdata),
-              .A_DLY      (1'b1),
-              .A_DOUT     (tile_rdata),
-              .A_BM       ({TileWidth{1'b1}}),
-              .A_BIST_CLK (1'b0),
-              .A_BIST_EN  (1'b0),
-              .A_BIST_MEN (1'b0),
-              .A_BIST_WEN (1'b0),
-              .A_BIST_REN (1'b0),
-              .A_BIST_ADDR('0),
-              .A_BIST_DIN ('0),
-              .A_BIST_BM  ('0)
-          );
-        end else begin : g_1024
-          RM_IHPSG13_1P_1024x64_c2_bm_bist u_sram (
-              .A_CLK      (clk_i),
-              .A_MEN      (tile_req),
-              .A_WEN      (we_i),
-              .A_REN      (!we_i),
-              .A_ADDR     (tile_addr),
-              .A_DIN      (tile_wdata),
-              .A_DLY      (1'b1),
-              .A_DOUT     (tile_rdata),
-              .A_BM       ({TileWidth{1'b1}}),
-              .A_BIST_CLK (1'b0),
-              .A_BIST_EN  (1'b0),
-              .A_BIST_MEN (1'b0),
-              .A_BIST_WEN (1'b0),
-              .A_BIST_REN (1'b0),
-              .A_BIST_ADDR('0),
-              .A_BIST_DIN ('0),
-              .A_BIST_BM  ('0)
-          );
-        end
+        RM_IHPSG13_1P_256x64_c2_bm_bist u_sram (
+            .A_CLK      (clk_i),
+            .A_MEN      (tile_req),
+            .A_WEN      (we_i),
+            .A_REN      (!we_i),
+            .A_ADDR     (tile_addr),
+            .A_DIN      (tile_wdata),
+            .A_DLY      (1'b1),
+            .A_DOUT     (tile_rdata),
+            .A_BM       ({TileWidth{1'b1}}),
+            .A_BIST_CLK (1'b0),
+            .A_BIST_EN  (1'b0),
+            .A_BIST_MEN (1'b0),
+            .A_BIST_WEN (1'b0),
+            .A_BIST_REN (1'b0),
+            .A_BIST_ADDR('0),
+            .A_BIST_DIN ('0),
+            .A_BIST_BM  ('0)
+        );
       end
     end
 

@@ -3,11 +3,7 @@ SRAM_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 
 SRAM_MACROS := \
   RM_IHPSG13_1P_256x64_c2_bm_bist \
-  RM_IHPSG13_1P_512x64_c2_bm_bist \
-  RM_IHPSG13_1P_1024x64_c2_bm_bist \
-  RM_IHPSG13_2P_256x32_c2_bm_bist \
-  RM_IHPSG13_2P_512x32_c2_bm_bist \
-  RM_IHPSG13_2P_1024x32_c2_bm_bist
+  RM_IHPSG13_2P_256x32_c2_bm_bist
 
 SRAM_VERILOG := $(SRAM_MACROS:%=$(SRAM_DIR)/verilog/%.v)
 SRAM_LEF := $(SRAM_MACROS:%=$(SRAM_DIR)/lef/%.lef)
