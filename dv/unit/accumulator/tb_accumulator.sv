@@ -72,6 +72,8 @@ module tb_accumulator;
   longint flush_cycles[$];
   longint reset_start = -1;
   longint reset_end = -1;
+  longint scan_reset_start = -1;
+  longint scan_reset_end = -1;
   longint last_cycle = 0;
   int checks = 0;
 
@@ -141,7 +143,8 @@ module tb_accumulator;
     flush     = 1'b0;
 
     foreach (flush_cycles[i]) if (flush_cycles[i] == cycle) flush = 1'b1;
-    rst_n = !(cycle < 3 || (cycle >= reset_start && cycle < reset_end));
+    rst_n = !(cycle < 3 || (cycle >= reset_start && cycle < reset_end) ||
+        (cycle >= scan_reset_start && cycle < scan_reset_end));
 
     foreach (events[i]) begin
       automatic sector_event ev = events[i];
@@ -205,6 +208,7 @@ module tb_accumulator;
     if (rst_n) begin
       automatic longint released = (reset_end >= 0 && cycle >= reset_end) ? reset_end : 3;
       automatic longint next_scan = -1;
+      if (scan_reset_end >= 0 && cycle >= scan_reset_end) released = scan_reset_end;
       foreach (events[i]) begin
         automatic sector_event ev = events[i];
         if (ev.scan_start() < released || ev.stop_cycle <= ev.scan_start()) continue;
@@ -413,6 +417,20 @@ module tb_accumulator;
     t0 = reset_end + 100;
     for (int i = 0; i < 6; i++) begin
       add_event(maker.random_event($sformatf("after reset %0d", i)), t0);
+      t0 += Period;
+    end
+
+    // reset while the peak row of an event is in the peak finder, which holds row 0 in its
+    // second stage three cycles after the scan start
+    ev = shape_event("scan reset", '{0}, '{20}, '{CountMax}, 1);
+    expect_peaks(ev, '{0}, '{20}, 1'b0);
+    add_event(ev, t0);
+    scan_reset_start = ev.scan_start() + 3;
+    scan_reset_end   = scan_reset_start + 4;
+    drop_from(scan_reset_start);
+    t0 = scan_reset_end + 100;
+    for (int i = 0; i < 3; i++) begin
+      add_event(maker.random_event($sformatf("after scan reset %0d", i)), t0);
       t0 += Period;
     end
 
