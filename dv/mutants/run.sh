@@ -25,7 +25,7 @@ run_one() {
 
     # second line of each run's result: pass, fail, timeout or build
     local kinds
-    kinds=$(find "$dir/build/test" -type f ! -name '*.log' -exec sed -n 2p {} + 2> /dev/null | sort -u | tr '\n' ' ')
+    kinds=$(find "$dir/build/test" -type f ! -name '*.log' -exec sed -s -n 2p {} + 2> /dev/null | sort -u | tr '\n' ' ')
     if [[ -z "$kinds" ]]; then
       result=norun
     elif [[ "$kinds" == *fail* ]]; then
