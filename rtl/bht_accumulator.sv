@@ -165,8 +165,9 @@ module bht_accumulator
   assign scan_bank = sched_scan_i.start ? sched_scan_i.index[0] : scan_bank_q;
 
   // banks, stored as bit planes over the rows with one set per column
-  logic [Rows-1:0] mask_plane_q[NumBanks][Cols][NumLayers];
-  logic [Rows-1:0] count_plane_q[NumBanks][Cols][CountWidth];
+  // packed, so the planes stay flops and never become a memory in synthesis
+  logic [NumBanks-1:0][Cols-1:0][NumLayers-1:0][Rows-1:0] mask_plane_q;
+  logic [NumBanks-1:0][Cols-1:0][CountWidth-1:0][Rows-1:0] count_plane_q;
   logic [Lanes-1:0][Cols-1:0][Rows-1:0] row_onehot;
   logic [Rows-1:0] scan_onehot;
 

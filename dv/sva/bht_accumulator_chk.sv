@@ -16,8 +16,8 @@ module bht_accumulator_chk
     input logic scan_read,
     input logic [RowBits-1:0] scan_row,
     input logic scan_bank,
-    input logic [Rows-1:0] mask_plane_q[NumBanks][Cols][NumLayers],
-    input logic [Rows-1:0] count_plane_q[NumBanks][Cols][CountWidth]
+    input logic [NumBanks-1:0][Cols-1:0][NumLayers-1:0][Rows-1:0] mask_plane_q,
+    input logic [NumBanks-1:0][Cols-1:0][CountWidth-1:0][Rows-1:0] count_plane_q
 );
 
   // votes are counted up to 15, past the saturation point of the bins
