@@ -87,7 +87,7 @@ histogrammer, from the fixed seeds in `dv/tb/tests.list`, measured by
 
 `make lint` (Verilator `-Wall` and slang) is clean on the build, and
 `make elab` (Yosys) finds no latch, combinational loop, undriven or multiply
-driven net in 41 SRAM macros and about 600,000 elaborated cells. Timing,
+driven net in 41 SRAM macros and about 290,000 elaborated cells. Timing,
 synthesis and layout have not been run.
 
 ## Known issues
