@@ -145,12 +145,16 @@ at which a unit touches the state it hands on, not only where it starts.
      - 224 to 259 (240 to 275)
      - 36
      - four entries per cycle
+   * - vertex search
+     - 257 to 262 (273 to 278)
+     - 6
+     - after the last fill of the ranking pass
    * - egress
-     - 260 to 295 (276 to 311)
+     - 262 to 297 (278 to 313)
      - 2 + 34
-     - header at 262 (278), trailer at L
+     - header at 264 (280), trailer at L
    * - latency L
-     - 295 (311)
+     - 297 (313)
      -
      - limit 320
 
@@ -197,8 +201,8 @@ last reader.
      - 260 (event N + 2)
    * - output buffer N mod 2
      - 224 to 263
-     - 260 to 294
-     - 296 (event N + 2)
+     - 262 to 296
+     - 298 (event N + 2)
 
 A three-slot stub store ring is not enough, because association reads an event
 from 136, after event N + 3 has started writing the same slot at 161. The

@@ -502,15 +502,48 @@ kept stubs, each with residual y and z.
 
 ``qpt_gain`` should be set to ``round(2^24 / K)``.
 
-Ownership
-~~~~~~~~~
+Ownership and duplicates
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-A track from sector 2e + p is kept when its phi0 (signed, before wrapping)
+Overlap copies let two, three or four sectors find the same track. The
+duplicate remover keeps one of them and drops the others.
+
+Every stub has an identity within its event, made of its link L and its slot
+index k - 1 (0 to 15), and every sector copy of the stub carries it. A fitted
+track carries the identity of one stub in each layer of its mask. In the
+estimator build it is the stub kept by the selection (step 2 of the
+estimator). Without the estimator it is the first kept stub of the layer.
+
+A fitted track is a candidate that is not a fit reject. Two fitted tracks are duplicates when they come from different sectors whose
+eta sectors differ by at most one, and at least two layers hold the same stub
+identity in both tracks. Tracks of one sector are never compared, so two
+candidates of one sector can both leave even when they share stubs.
+
+A track from sector 2e + p is owned when its phi0 (signed, before wrapping)
 lies in its own phi sector, ``phi0 < phi_boundary`` for p = 0 and
 ``phi0 >= phi_boundary`` for p = 1, and its tanl lies in its own eta sector,
 ``tanl < t_1`` for e = 0, ``t_e <= tanl < t_{e+1}`` for e = 1 and 2, and
-``tanl >= t_3`` for e = 3. Other tracks are dropped and counted as ownership
-drops. The outer phi edges of the block are not checked.
+``tanl >= t_3`` for e = 3. It lies inside its guard band when the same test
+passes with every boundary moved outwards by the overlap margin:
+``phi0 < phi_boundary + phi_margin`` for p = 0,
+``phi0 >= phi_boundary - phi_margin`` for p = 1,
+``tanl >= t_e - eta_margin`` for e >= 1 and ``tanl < t_{e+1} + eta_margin``
+for e <= 2. All these comparisons are exact and signed. The outer phi edges
+of the block are not checked.
+
+Track X beats track Y when X is owned and Y is not, or when both or neither
+are owned and the sector index of X is lower. A fitted track is kept, and
+leaves the block, when
+
+* it has no duplicate and lies inside its guard band, or
+* it has at least one duplicate and none of its duplicates beats it.
+
+Every other fitted track is dropped. A track without a duplicate that lies
+outside its guard band is counted as an ownership drop, and a track beaten by
+a duplicate is counted as a duplicate removal. In a set of tracks that are all
+duplicates of each other exactly one is kept. In a chain where X beats its
+duplicate Y and Y beats its duplicate Z, but X and Z are not duplicates, Y and
+Z are both dropped.
 
 Ranking
 ~~~~~~~
@@ -630,9 +663,9 @@ errors.
    * - Build
      - L (cycles)
    * - with the estimator
-     - 311
+     - 313
    * - without the estimator
-     - 295
+     - 297
 
 Both are within the required 320 cycles. The budget, stage by stage, is in the
 architecture document.
@@ -726,6 +759,10 @@ Register map
      - locks
      - RO
      - locks of the event timer
+   * - 0x0858
+     - duplicate removals
+     - RO
+     - tracks
    * - 0x4000 + 0x800 p + 8 i
      - geometry table, low word
      - RW

@@ -65,12 +65,14 @@ module bht_associator
   ctl_t [LatBin-1:0] ctl_bin_q;
   logic [LatBin-1:0][NumLanes-1:0][2:0] layer_bin_q;
   logic [LatBin-1:0][NumLanes-1:0][ZWidth-1:0] z_bin_q;
+  stub_id_t [LatBin-1:0][NumLanes-1:0] id_bin_q;
   col_bin_t [NumLanes-1:0][Cols-1:0] lane_bins;
   ctl_t ctl_s2;
   logic [NumLanes-1:0][NumCands-1:0] match_s2;
   logic [NumLanes-1:0][NumCands-1:0][ResidualWidth-1:0] residual_s2;
   logic [NumLanes-1:0][2:0] layer_s2;
   logic [NumLanes-1:0][ZWidth-1:0] z_s2;
+  stub_id_t [NumLanes-1:0] id_s2;
 
   // slot assignment
   logic [NumCands-1:0][NumLayers-1:0][KeepWidth-1:0] kept_q;
@@ -87,6 +89,7 @@ module bht_associator
   logic [1:0][NumCands-1:0][NumLayers-1:0][StubsPerLayer-1:0] stub_valid_q;
   logic [1:0][NumCands-1:0][NumLayers-1:0][StubsPerLayer-1:0][ResidualWidth-1:0] stub_residual_q;
   logic [1:0][NumCands-1:0][NumLayers-1:0][StubsPerLayer-1:0][ZWidth-1:0] stub_z_q;
+  stub_id_t [1:0][NumCands-1:0][NumLayers-1:0][StubsPerLayer-1:0] stub_id_q;
   assoc_cand_t rd_data_d;
   assoc_cand_t rd_data_q;
 
@@ -212,9 +215,11 @@ module bht_associator
     always_ff @(posedge clk_i) begin
       layer_bin_q[0][lane] <= stub_s1[lane].layer;
       z_bin_q[0][lane]     <= stub_s1[lane].z;
+      id_bin_q[0][lane]    <= '{link: stub_s1[lane].link, index: stub_s1[lane].index};
       for (int stage = 1; stage < LatBin; stage++) begin
         layer_bin_q[stage][lane] <= layer_bin_q[stage-1][lane];
         z_bin_q[stage][lane]     <= z_bin_q[stage-1][lane];
+        id_bin_q[stage][lane]    <= id_bin_q[stage-1][lane];
       end
     end
   end
@@ -252,6 +257,7 @@ module bht_associator
     always_ff @(posedge clk_i) begin
       layer_s2[lane] <= layer_bin_q[LatBin-1][lane];
       z_s2[lane]     <= z_bin_q[LatBin-1][lane];
+      id_s2[lane]    <= id_bin_q[LatBin-1][lane];
     end
   end
 
@@ -267,8 +273,8 @@ module bht_associator
       assign kept  = ctl_s2.first ? '0 : kept_q[cand][layer];
       assign hit0  = match_s2[0][cand] && layer_s2[0] == 3'(layer);
       assign hit1  = match_s2[1][cand] && layer_s2[1] == 3'(layer);
-      assign stub0 = '{valid: 1'b1, residual: residual_s2[0][cand], z: z_s2[0]};
-      assign stub1 = '{valid: 1'b1, residual: residual_s2[1][cand], z: z_s2[1]};
+      assign stub0 = '{valid: 1'b1, residual: residual_s2[0][cand], z: z_s2[0], id: id_s2[0]};
+      assign stub1 = '{valid: 1'b1, residual: residual_s2[1][cand], z: z_s2[1], id: id_s2[1]};
 
       always_comb begin
         slot_we[cand][layer] = '0;
@@ -329,6 +335,7 @@ module bht_associator
             if (write) begin
               stub_residual_q[parity][cand][layer][slot] <= slot_wdata[cand][layer][slot].residual;
               stub_z_q[parity][cand][layer][slot] <= slot_wdata[cand][layer][slot].z;
+              stub_id_q[parity][cand][layer][slot] <= slot_wdata[cand][layer][slot].id;
             end
           end
         end
@@ -366,7 +373,8 @@ module bht_associator
               ][
               slot
               ],
-              z: stub_z_q[line_sector_rd_parity_i][line_sector_rd_cand_i][layer][slot]
+              z: stub_z_q[line_sector_rd_parity_i][line_sector_rd_cand_i][layer][slot],
+              id: stub_id_q[line_sector_rd_parity_i][line_sector_rd_cand_i][layer][slot]
           };
         end
       end

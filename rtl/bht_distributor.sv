@@ -42,6 +42,7 @@ module bht_distributor
 
   typedef struct packed {
     logic [LinkIdWidth-1:0] link;
+    logic [SlotIndexWidth-1:0] index;
     logic [2:0] layer;
     logic [RadiusWidth-1:0] radius;
     logic signed [ZWidth-1:0] z;
@@ -60,6 +61,7 @@ module bht_distributor
   typedef struct packed {
     logic parity;
     logic [LinkIdWidth-1:0] link;
+    logic [SlotIndexWidth-1:0] index;
     logic [2:0] layer;
     logic [RadiusWidth-1:0] radius;
     logic signed [LocalPhiWidth-1:0] phi;
@@ -168,6 +170,7 @@ module bht_distributor
 
     always_comb begin
       payload.link   = stub.link;
+      payload.index  = stub.index;
       payload.layer  = stub.layer;
       payload.radius = stub.radius;
       payload.z      = stub.z;
@@ -427,6 +430,7 @@ module bht_distributor
       assign entry = '{
               parity: parity_s3,
               link: payload_s3[lane].link,
+              index: payload_s3[lane].index,
               layer: payload_s3[lane].layer,
               radius: payload_s3[lane].radius,
               phi: payload_s3[lane].phi_local[PhiSector],
@@ -478,6 +482,7 @@ module bht_distributor
       assign dist_sector_pop_stub_o[sector][read] = '{
               valid: pop[read],
               link: sector_head[sector][read].link,
+              index: sector_head[sector][read].index,
               layer: sector_head[sector][read].layer,
               radius: sector_head[sector][read].radius,
               phi: sector_head[sector][read].phi,

@@ -19,6 +19,9 @@ module bht_egress
     output logic           [$clog2(Slots)-1:0] egress_merge_rd_slot_o,
     input  track_lane_t    [     OutLinks-1:0] merge_egress_track_i,
     input  merge_summary_t [              1:0] merge_egress_summary_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input  vertex_result_t [              1:0] vertex_egress_result_i,
+    // verilator lint_on UNUSEDSIGNAL
 
     output logic [OutLinks-1:0]                tx_valid_o,
     output logic [OutLinks-1:0]                tx_ctrl_o,

@@ -85,6 +85,7 @@ module bht_geom
   // stage 1: table read
   logic valid_s1;
   logic [LinkIdWidth-1:0] link_s1;
+  logic [SlotIndexWidth-1:0] index_s1;
   logic [9:0] strip_s1;
   logic [4:0] column_s1;
   logic signed [4:0] bend_s1;
@@ -101,6 +102,7 @@ module bht_geom
   always_ff @(posedge clk_i) begin
     if (lut_lookup) begin
       link_s1     <= align_geom_lane_i.link;
+      index_s1    <= align_geom_lane_i.index;
       strip_s1    <= align_geom_lane_i.word.strip;
       column_s1   <= align_geom_lane_i.word.column;
       bend_s1     <= align_geom_lane_i.word.bend;
@@ -112,6 +114,7 @@ module bht_geom
   geom_entry_t entry;
   logic valid_s2;
   logic [LinkIdWidth-1:0] link_s2;
+  logic [SlotIndexWidth-1:0] index_s2;
   logic enable_s2;
   logic [2:0] layer_s2;
   logic [RadiusWidth-1:0] radius_s2;
@@ -137,6 +140,7 @@ module bht_geom
   always_ff @(posedge clk_i) begin
     if (valid_s1) begin
       link_s2 <= link_s1;
+      index_s2 <= index_s1;
       enable_s2 <= entry.enable;
       layer_s2 <= entry.layer;
       radius_s2 <= entry.radius;
@@ -152,6 +156,7 @@ module bht_geom
   // stage 3: global phi and z, q/pt range
   logic valid_s3;
   logic [LinkIdWidth-1:0] link_s3;
+  logic [SlotIndexWidth-1:0] index_s3;
   logic usable_s3;
   logic [2:0] layer_s3;
   logic [RadiusWidth-1:0] radius_s3;
@@ -174,6 +179,7 @@ module bht_geom
   always_ff @(posedge clk_i) begin
     if (valid_s2) begin
       link_s3 <= link_s2;
+      index_s3 <= index_s2;
       usable_s3 <= enable_s2 && layer_s2 != LayerUnused;
       layer_s3 <= layer_s2;
       radius_s3 <= radius_s2;
@@ -223,6 +229,7 @@ module bht_geom
       payload_s4 <= '{
           valid: 1'b1,
           link: link_s3,
+          index: index_s3,
           layer: layer_s3,
           radius: radius_s3,
           phi: phi_s3,

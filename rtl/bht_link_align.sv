@@ -313,12 +313,14 @@ module bht_link_align
     end
   end
 
+  // frame word k carries stub slot k - 1
   function automatic lane_slot_t lane_of(hold_t hold, logic [LinkIdWidth-1:0] link,
-                                         logic misaligned);
+                                         logic [IndexWidth-1:0] word_index, logic misaligned);
     lane_slot_t lane;
     lane.slot  = 1'b1;
     lane.valid = hold.ok && hold.word.valid && !misaligned;
     lane.link  = link;
+    lane.index = SlotIndexWidth'(word_index - 1'b1);
     lane.word  = hold.word;
     return lane;
   endfunction
@@ -332,11 +334,13 @@ module bht_link_align
       for (int pair = 0; pair < Pairs; pair++) begin
         if (read_q[5].valid && read_q[5].index != HeaderIndex &&
             read_q[5].index != TrailerIndex) begin
-          lane_q[pair] <= lane_of(hold_s5[2*pair], LinkIdWidth'(2 * pair), misaligned_q[2*pair]);
+          lane_q[pair] <= lane_of(hold_s5[2*pair], LinkIdWidth'(2 * pair), read_q[5].index,
+                                  misaligned_q[2*pair]);
         end else if (read_q[6].valid && read_q[6].index != HeaderIndex &&
             read_q[6].index != TrailerIndex) begin
           lane_q[pair] <=
-              lane_of(hold_s5[2*pair+1], LinkIdWidth'(2 * pair + 1), misaligned_q[2*pair+1]);
+              lane_of(hold_s5[2*pair+1], LinkIdWidth'(2 * pair + 1), read_q[6].index,
+                      misaligned_q[2*pair+1]);
         end else begin
           lane_q[pair] <= '0;
         end

@@ -24,7 +24,9 @@ module bht_merger
     input  logic           [$clog2(Sectors*Candidates/OutLinks)-1:0] egress_merge_rd_slot_i,
     output track_lane_t    [                           OutLinks-1:0] merge_egress_track_o,
     output merge_summary_t [                                    1:0] merge_egress_summary_o,
-    output logic           [                                    2:0] merge_reg_owner_drop_o
+    output vertex_track_t  [                           OutLinks-1:0] merge_vertex_track_o,
+    output logic           [                                    2:0] merge_reg_owner_drop_o,
+    output logic           [                                    2:0] merge_reg_dup_drop_o
 );
 
   localparam int unsigned NumTracks = Sectors * Candidates;
@@ -356,6 +358,19 @@ module bht_merger
     end
   end
 
+  // kept tracks to the vertex histogrammer, in address order
+  always_comb begin
+    for (int lane = 0; lane < ReadLanes; lane++) begin
+      merge_vertex_track_o[lane] = '{
+          valid: read_valid_s1[lane],
+          qpt: read_body_s1[lane].qpt,
+          z0: read_body_s1[lane].z0
+      };
+    end
+  end
+
+  assign merge_reg_dup_drop_o = '0;
+
   // rank by counting sort
   logic [NumQuality-1:0][TallyWidth-1:0] next_rank_q;
   logic [NumQuality-1:0][TallyWidth-1:0] next_rank_d;
@@ -472,6 +487,7 @@ module bht_merger
                   quality: egress_entry[link].body.quality,
                   count: egress_entry[link].body.count
               },
+              stub_id: '0,
               sector: egress_entry[link].sector,
               cand: egress_entry[link].cand
           };

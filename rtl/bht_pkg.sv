@@ -12,6 +12,7 @@ package bht_pkg;
   parameter int unsigned WordWidth = 64;
   parameter int unsigned LinkIdWidth = 5;
   parameter int unsigned EventIdWidth = 16;
+  parameter int unsigned SlotIndexWidth = $clog2(StubsPerFrame);
 
   // sectors and hough array
   parameter int unsigned NumPhiSectors = 2;
@@ -82,6 +83,7 @@ package bht_pkg;
   localparam logic [15:0] AddrEventCount = 16'h084C;
   localparam logic [15:0] AddrResyncCount = 16'h0850;
   localparam logic [15:0] AddrLockCount = 16'h0854;
+  localparam logic [15:0] AddrDupDropCount = 16'h0858;
   localparam logic [15:0] AddrLutBase = 16'h4000;
   localparam logic [15:0] AddrLutPairStride = 16'h0800;
   localparam int unsigned NumStageWords = 16;
@@ -138,6 +140,7 @@ package bht_pkg;
     logic slot;
     logic valid;
     logic [LinkIdWidth-1:0] link;
+    logic [SlotIndexWidth-1:0] index;
     stub_word_t word;
   } lane_slot_t;
 
@@ -157,6 +160,7 @@ package bht_pkg;
   typedef struct packed {
     logic valid;
     logic [LinkIdWidth-1:0] link;
+    logic [SlotIndexWidth-1:0] index;
     logic [2:0] layer;
     logic [RadiusWidth-1:0] radius;
     logic [PhiWidth-1:0] phi;
@@ -169,6 +173,7 @@ package bht_pkg;
   typedef struct packed {
     logic valid;
     logic [LinkIdWidth-1:0] link;
+    logic [SlotIndexWidth-1:0] index;
     logic [2:0] layer;
     logic [RadiusWidth-1:0] radius;
     logic signed [LocalPhiWidth-1:0] phi;
@@ -204,11 +209,18 @@ package bht_pkg;
     logic overflow;
   } sector_flags_t;
 
+  // a stub's identity within its event, the same in every sector copy
+  typedef struct packed {
+    logic [LinkIdWidth-1:0] link;
+    logic [SlotIndexWidth-1:0] index;
+  } stub_id_t;
+
   // associated stub
   typedef struct packed {
     logic valid;
     logic signed [ResidualWidth-1:0] residual;
     logic signed [ZWidth-1:0] z;
+    stub_id_t id;
   } assoc_stub_t;
 
   typedef struct packed {
@@ -228,11 +240,30 @@ package bht_pkg;
     logic [CountWidth-1:0] count;
   } track_t;
 
+  // stub_id holds the stub used in each layer of the track's mask, zero elsewhere
   typedef struct packed {
     track_t track;
+    stub_id_t [NumLayers-1:0] stub_id;
     logic [2:0] sector;
     logic [3:0] cand;
   } track_lane_t;
+
+  // tracks that leave, in address order, to the vertex histogrammer
+  typedef struct packed {
+    logic valid;
+    logic signed [QptWidth-1:0] qpt;
+    logic signed [Z0Width-1:0] z0;
+  } vertex_track_t;
+
+  // vertex of one event, to egress
+  typedef struct packed {
+    logic found;
+    logic [7:0] bin;
+    logic [7:0] window;
+  } vertex_result_t;
+
+  // tracks of two sectors are duplicates when they share this many stubs
+  parameter int unsigned DupMinShared = 2;
 
   // output words
   typedef struct packed {
@@ -365,6 +396,8 @@ package bht_pkg;
   localparam int unsigned OfsTrack = OfsAssoc + Period + LatAssoc;
   localparam int unsigned LatLine = 8;
   localparam int unsigned LatEstimator = 24;
+  localparam int unsigned LatDedup = 0;
+  localparam int unsigned LatVertex = 2;
   localparam int unsigned LatEgress = 2;
   localparam int unsigned OfsDesc = SkewBudget + 40;
 
@@ -377,11 +410,11 @@ package bht_pkg;
   endfunction
 
   function automatic int unsigned ofs_rank(bit estimator);
-    return ofs_merge(estimator) + Period;
+    return ofs_merge(estimator) + Period + LatDedup;
   endfunction
 
   function automatic int unsigned ofs_egress(bit estimator);
-    return ofs_rank(estimator) + Period;
+    return ofs_rank(estimator) + Period + LatVertex;
   endfunction
 
   function automatic int unsigned latency(bit estimator);

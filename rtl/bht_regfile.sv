@@ -39,6 +39,7 @@ module bht_regfile
     input logic [Sectors-1:0]      sector_reg_overflow_i,
     input logic [  Pipes-1:0]      line_reg_reject_i,
     input logic [        2:0]      merge_reg_owner_drop_i,
+    input logic [        2:0]      merge_reg_dup_drop_i,
 
     output cfg_t     reg_cfg_o,
     output logic     reg_align_relock_o,
@@ -201,6 +202,7 @@ module bht_regfile
   logic hit_bend_count;
   logic hit_reject_count;
   logic hit_owner_count;
+  logic hit_dup_count;
   logic hit_event_count;
   logic hit_resync_count;
   logic hit_lock_count;
@@ -221,6 +223,7 @@ module bht_regfile
   assign hit_bend_count = word_addr == AddrBendDropCount[15:2];
   assign hit_reject_count = word_addr == AddrFitRejectCount[15:2];
   assign hit_owner_count = word_addr == AddrOwnerDropCount[15:2];
+  assign hit_dup_count = word_addr == AddrDupDropCount[15:2];
   assign hit_event_count = word_addr == AddrEventCount[15:2];
   assign hit_resync_count = word_addr == AddrResyncCount[15:2];
   assign hit_lock_count = word_addr == AddrLockCount[15:2];
@@ -228,7 +231,7 @@ module bht_regfile
 
   assign mapped = hit_id | hit_build | hit_ctrl | hit_status | hit_stage | hit_active |
       hit_link_count | hit_trunc_count | hit_overflow_count | hit_bend_count |
-      hit_reject_count | hit_owner_count | hit_event_count | hit_resync_count |
+      hit_reject_count | hit_owner_count | hit_dup_count | hit_event_count | hit_resync_count |
       hit_lock_count | hit_lut;
   assign writable = hit_ctrl | hit_stage | hit_lut;
 
@@ -369,6 +372,7 @@ module bht_regfile
   logic [CounterWidth-1:0] bend_count_q;
   logic [CounterWidth-1:0] reject_count_q;
   logic [CounterWidth-1:0] owner_count_q;
+  logic [CounterWidth-1:0] dup_count_q;
   logic [CounterWidth-1:0] event_count_q;
   logic [CounterWidth-1:0] resync_count_q;
   logic [CounterWidth-1:0] lock_count_q;
@@ -394,6 +398,7 @@ module bht_regfile
       bend_count_q <= '0;
       reject_count_q <= '0;
       owner_count_q <= '0;
+      dup_count_q <= '0;
       event_count_q <= '0;
       resync_count_q <= '0;
       lock_count_q <= '0;
@@ -404,6 +409,7 @@ module bht_regfile
       bend_count_q <= '0;
       reject_count_q <= '0;
       owner_count_q <= '0;
+      dup_count_q <= '0;
       event_count_q <= '0;
       resync_count_q <= '0;
       lock_count_q <= '0;
@@ -423,6 +429,7 @@ module bht_regfile
       bend_count_q   <= saturate(bend_count_q, bend_inc);
       reject_count_q <= saturate(reject_count_q, reject_inc);
       owner_count_q  <= saturate(owner_count_q, IncWidth'(merge_reg_owner_drop_i));
+      dup_count_q    <= saturate(dup_count_q, IncWidth'(merge_reg_dup_drop_i));
       event_count_q  <= saturate(event_count_q, IncWidth'(align_reg_count_i.event_done));
       resync_count_q <= saturate(resync_count_q, IncWidth'(align_reg_count_i.resync));
       lock_count_q   <= saturate(lock_count_q, IncWidth'(align_reg_count_i.lock));
@@ -459,6 +466,8 @@ module bht_regfile
       read_word = 32'(reject_count_q);
     end else if (hit_owner_count) begin
       read_word = 32'(owner_count_q);
+    end else if (hit_dup_count) begin
+      read_word = 32'(dup_count_q);
     end else if (hit_event_count) begin
       read_word = 32'(event_count_q);
     end else if (hit_resync_count) begin

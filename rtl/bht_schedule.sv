@@ -28,6 +28,7 @@ module bht_schedule
   output sched_t      sched_merge_o,
   output cfg_t        sched_merge_cfg_o,
   output sched_t      sched_rank_o,
+  output cfg_t        sched_rank_cfg_o,
   output sched_t      sched_egress_o,
   output event_desc_t sched_egress_desc_o
 );
@@ -58,7 +59,7 @@ module bht_schedule
     NumUnits
   } unit_e;
 
-  localparam int unsigned NumCfgUnits = UnitRank;
+  localparam int unsigned NumCfgUnits = UnitEgress;
 
   localparam int unsigned UnitOffset[NumUnits] = '{
     OfsLaneFirst, OfsDistIn, OfsFill, OfsScan, OfsAssoc, OfsTrack, OfsMerge, OfsRank, OfsEgress
@@ -161,6 +162,7 @@ module bht_schedule
   assign sched_merge_o = unit_q[UnitMerge];
   assign sched_merge_cfg_o = unit_cfg_q[UnitMerge];
   assign sched_rank_o = unit_q[UnitRank];
+  assign sched_rank_cfg_o = unit_cfg_q[UnitRank];
   assign sched_egress_o = unit_q[UnitEgress];
   assign sched_egress_desc_o = unit_egress_desc_q;
 

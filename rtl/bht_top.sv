@@ -68,7 +68,15 @@ module bht_top
   logic [4:0] egress_merge_rd_slot;
   track_lane_t [NumOutLinks-1:0] merge_egress_track;
   merge_summary_t [1:0] merge_egress_summary;
+  // read only by the vertex histogrammer, which some builds leave out
+  // verilator lint_off UNUSEDSIGNAL
+  vertex_track_t [NumOutLinks-1:0] merge_vertex_track;
+  // verilator lint_on UNUSEDSIGNAL
   logic [2:0] merge_reg_owner_drop;
+  logic [2:0] merge_reg_dup_drop;
+
+  // vertex histogrammer
+  vertex_result_t [1:0] vertex_egress_result;
 
   // register file
   cfg_t reg_cfg;
@@ -92,6 +100,9 @@ module bht_top
   sched_t sched_merge;
   cfg_t sched_merge_cfg;
   sched_t sched_rank;
+  // verilator lint_off UNUSEDSIGNAL
+  cfg_t sched_rank_cfg;
+  // verilator lint_on UNUSEDSIGNAL
   sched_t sched_egress;
   event_desc_t sched_egress_desc;
 
@@ -144,6 +155,7 @@ module bht_top
     .sched_merge_o           (sched_merge),
     .sched_merge_cfg_o       (sched_merge_cfg),
     .sched_rank_o            (sched_rank),
+    .sched_rank_cfg_o        (sched_rank_cfg),
     .sched_egress_o          (sched_egress),
     .sched_egress_desc_o     (sched_egress_desc)
   );
@@ -254,8 +266,24 @@ module bht_top
     .egress_merge_rd_slot_i  (egress_merge_rd_slot),
     .merge_egress_track_o    (merge_egress_track),
     .merge_egress_summary_o  (merge_egress_summary),
-    .merge_reg_owner_drop_o  (merge_reg_owner_drop)
+    .merge_vertex_track_o    (merge_vertex_track),
+    .merge_reg_owner_drop_o  (merge_reg_owner_drop),
+    .merge_reg_dup_drop_o    (merge_reg_dup_drop)
   );
+
+  if (VertexEnable) begin : g_vertex
+    bht_vertex u_vertex (
+      .clk_i                 (clk),
+      .rst_ni                (rst_n),
+      .flush_i               (align_sched_flush),
+      .sched_rank_i          (sched_rank),
+      .sched_rank_cfg_i      (sched_rank_cfg),
+      .merge_vertex_track_i  (merge_vertex_track),
+      .vertex_egress_result_o(vertex_egress_result)
+    );
+  end else begin : g_no_vertex
+    assign vertex_egress_result = '0;
+  end
 
   bht_egress #(
     .VertexEnable(VertexEnable)
@@ -269,6 +297,7 @@ module bht_top
     .egress_merge_rd_slot_o  (egress_merge_rd_slot),
     .merge_egress_track_i    (merge_egress_track),
     .merge_egress_summary_i  (merge_egress_summary),
+    .vertex_egress_result_i  (vertex_egress_result),
     .tx_valid_o              (tx_valid_o),
     .tx_ctrl_o               (tx_ctrl_o),
     .tx_data_o               (tx_data_o)
@@ -300,6 +329,7 @@ module bht_top
     .sector_reg_overflow_i   (sector_reg_overflow),
     .line_reg_reject_i       (line_reg_reject),
     .merge_reg_owner_drop_i  (merge_reg_owner_drop),
+    .merge_reg_dup_drop_i    (merge_reg_dup_drop),
     .reg_cfg_o               (reg_cfg),
     .reg_align_relock_o      (reg_align_relock),
     .reg_geom_lut_o          (reg_geom_lut),

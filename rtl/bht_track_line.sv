@@ -88,6 +88,8 @@ module bht_track_line
   logic signed [       ZWidth-1:0]               z_inner_s1;
   logic signed [       ZWidth-1:0]               z_outer_s1;
   logic        [TrackPhiWidth-1:0]               phi_base_s1;
+  stub_id_t    [    NumLayers-1:0]               stub_id_rd;
+  stub_id_t    [              6:1][NumLayers-1:0] stub_id_q;
 
   // stage 2, differences and bin centre
   ctl_t                                          ctl_s2;
@@ -203,6 +205,17 @@ module bht_track_line
     end
   end
 
+  // first kept stub of every layer, for the duplicate check
+  always_comb begin
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      stub_id_rd[layer] = mask_rd[layer] ? cand_rd.stubs[layer][0].id : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    stub_id_q <= {stub_id_q[5:1], stub_id_rd};
+  end
+
   // an empty mask gives z = 0 at both ends, so tanl and z0 are 0
   always_ff @(posedge clk_i) begin
     cand_valid_s1 <= cand_rd.bin.valid;
@@ -287,6 +300,7 @@ module bht_track_line
     end else begin
       track_out_q.track       <= track_s6;
       track_out_q.track.valid <= ctl_q[6].valid && track_s6.valid;
+      track_out_q.stub_id     <= stub_id_q[6];
       track_out_q.sector      <= 3'(2 * PipeIndex) + 3'(ctl_q[6].side);
       track_out_q.cand        <= ctl_q[6].cand;
       reject_out_q            <= ctl_q[6].valid && reject_s6;

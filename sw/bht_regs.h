@@ -114,6 +114,7 @@
 #define BHT_EVENT_COUNT               0x084Cu
 #define BHT_RESYNC_COUNT              0x0850u
 #define BHT_LOCK_COUNT                0x0854u
+#define BHT_DUP_DROP_COUNT            0x0858u
 
 /* geometry tables, write the low word first */
 #define BHT_LUT_ENTRIES               256u

@@ -1,6 +1,6 @@
 // latency of each build
-localparam int unsigned LatencyEstimator = 311;
-localparam int unsigned LatencyLine = 295;
+localparam int unsigned LatencyEstimator = 313;
+localparam int unsigned LatencyLine = 297;
 localparam int unsigned MaxLatency = 320;
 
 localparam int unsigned PeriodCycles = 36;

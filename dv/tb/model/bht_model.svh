@@ -120,7 +120,7 @@ class bht_model;
   endfunction
 
   function int latency();
-    return estimator_en ? 311 : 295;
+    return estimator_en ? 313 : 297;
   endfunction
 
   static function bit [31:0] stage_reset(int index);

@@ -41,6 +41,7 @@ package assoc_tb_pkg;
       int hi;
       stub.valid = 1'b1;
       stub.link = LinkIdWidth'($urandom_range(NumLinks - 1));
+      stub.index = SlotIndexWidth'($urandom_range(StubsPerFrame - 1));
       stub.layer = 3'($urandom_range(NumLayers - 1));
       stub.radius = RadiusWidth'($urandom_range(4095, 300));
       stub.phi = LocalPhiWidth'($urandom);
@@ -153,7 +154,8 @@ package assoc_tb_pkg;
             expected[k].stubs[stub.layer][kept[k][stub.layer]] = '{
                 valid: 1'b1,
                 residual: ResidualWidth'(residual),
-                z: stub.z
+                z: stub.z,
+                id: '{link: stub.link, index: stub.index}
             };
             kept[k][stub.layer]++;
           end

@@ -75,6 +75,7 @@ package geom_tb_pkg;
 
       stub.valid = usable;
       stub.link = lane.link;
+      stub.index = lane.index;
       stub.layer = 3'(field(entry, 62, 60));
       stub.radius = RadiusWidth'(field(entry, 59, 48));
       stub.phi = PhiWidth'(phi);

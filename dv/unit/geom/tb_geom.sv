@@ -214,6 +214,7 @@ module tb_geom;
     value.slot = 1'b1;
     value.valid = 1'($urandom_range(0, 7) != 0);
     value.link = LinkIdWidth'(2 * Pair + $urandom_range(0, 1));
+    value.index = SlotIndexWidth'($urandom_range(StubsPerFrame - 1));
     value.word = stub_word_t'({$urandom, $urandom});
     value.word.valid = 1'($urandom_range(0, 7) != 0);
     value.word.module_id = 7'($urandom_range(0, module_limit));
@@ -311,6 +312,7 @@ module tb_geom;
           slot: 1'b1,
           valid: 1'b1,
           link: LinkIdWidth'(2 * Pair + cases[i].index / 128),
+          index: '0,
           word: '0
       };
       value.word.valid = 1'b1;
