@@ -59,6 +59,12 @@ Units
      - 4
      - track parameters without the estimator
      - flops
+   * - ``bht_estimator``
+     - 4
+     - first estimate, best stub per layer, residual cut, linear regression
+       in r-phi and r-z, chi2 and quality (``bht_estimator_select``,
+       ``bht_estimator_regress``, ``bht_estimator_mul``)
+     - flops, constant tables indexed by the layer pattern
    * - ``bht_merger``
      - 1
      - ownership, ranking by counting sort

@@ -17,6 +17,10 @@ rtl/bht_peak_finder.sv
 rtl/bht_associator.sv
 rtl/bht_sector.sv
 rtl/bht_track_line.sv
+rtl/bht_estimator_mul.sv
+rtl/bht_estimator_select.sv
+rtl/bht_estimator_regress.sv
+rtl/bht_estimator.sv
 rtl/bht_merger.sv
 rtl/bht_egress.sv
 rtl/bht_regfile.sv

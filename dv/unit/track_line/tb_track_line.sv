@@ -90,8 +90,12 @@ module tb_track_line;
 
   function automatic string show(track_lane_t lane);
     track_t track = lane.track;
+    string ids = "";
+    for (int layer = NumLayers - 1; layer >= 0; layer--) begin
+      ids = {ids, $sformatf(" %0d.%0d", lane.stub_id[layer].link, lane.stub_id[layer].index)};
+    end
     return $sformatf(
-        "s%0d k%0d v%0d qpt %0d phi0 %0d tanl %0d z0 %0d mask %h q%0d n%0d",
+        "s%0d k%0d v%0d qpt %0d phi0 %0d tanl %0d z0 %0d mask %h q%0d n%0d ids%s",
         lane.sector,
         lane.cand,
         track.valid,
@@ -101,7 +105,8 @@ module tb_track_line;
         track.z0,
         track.mask,
         track.quality,
-        track.count
+        track.count,
+        ids
     );
   endfunction
 
@@ -184,7 +189,9 @@ module tb_track_line;
     assoc_cand_t cand = '0;
     cand.bin = '{valid: 1'b1, row: 5'(row), col: 5'(col), mask: '1, count: 3'(layers.size())};
     foreach (layers[n]) begin
-      cand.stubs[layers[n]][0] = '{valid: 1'b1, residual: 12'($urandom), z: 14'(z[n])};
+      cand.stubs[layers[n]][0] = line_event::random_stub(0);
+      cand.stubs[layers[n]][0].residual = 12'($urandom);
+      cand.stubs[layers[n]][0].z = 14'(z[n]);
       if (n % 2 == 1) cand.stubs[layers[n]][1] = line_event::random_stub(8000);
     end
     return cand;

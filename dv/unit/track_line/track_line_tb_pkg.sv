@@ -25,6 +25,8 @@ package track_line_tb_pkg;
       stub.valid = 1'b1;
       stub.residual = ResidualWidth'($urandom);
       stub.z = ZWidth'($urandom_range(2 * z_span) - z_span);
+      stub.id = '{link: LinkIdWidth'($urandom_range(NumLinks - 1)),
+                  index: SlotIndexWidth'($urandom_range(StubsPerFrame - 1))};
       return stub;
     endfunction
 
@@ -111,6 +113,9 @@ package track_line_tb_pkg;
       lane.track.mask = mask;
       lane.track.quality = QualityWidth'(layers);
       lane.track.count = cand.bin.count;
+      for (int layer = 0; layer < NumLayers; layer++) begin
+        if (mask[layer]) lane.stub_id[layer] = cand.stubs[layer][0].id;
+      end
       reject = cand.bin.valid && (layers == 0 || layers < min_layers);
     endfunction
   endclass

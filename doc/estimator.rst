@@ -1,0 +1,299 @@
+Track estimator
+===============
+
+In the default build, four track estimators (``bht_estimator``) turn the
+associated candidates into fitted tracks. Pipe q serves sectors 2q and 2q + 1,
+reads one candidate per cycle from the two candidate-stub buffers and hands
+one track slot per cycle to the merger, with no stall. Each pipe computes the
+arithmetic of the Track estimator section of the interface specification bit
+for bit. It takes a first estimate from the single-stub layers, keeps the
+best stub of every layer within the residual cut, fits a line in r-phi and in
+r-z with pattern-indexed reciprocal tables, and grades the track from its
+layer count and chi2.
+
+The estimator has the ports and the read protocol of the track line
+(``bht_track_line``, see Stub association and track line) and replaces it when
+``EstimatorEnable`` is 1. T is the track start ``T0 + OfsTrack``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``bht_estimator``
+     - read sequencer, configuration per parity, control pipeline, chi2,
+       q/pt, phi0, quality and the output slot
+   * - ``bht_estimator_select``
+     - first estimate, stub distances, selection and residual cut
+   * - ``bht_estimator_regress``
+     - pattern tables, sums, numerators and the products with DR[F]
+   * - ``bht_estimator_mul``
+     - multiplier split into 16-bit slices over three stages
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``sched_track_i``
+     - in
+     - start pulse at T and the event's index
+   * - ``sched_track_cfg_i``
+     - in
+     - configuration. ``min_layers``, ``residual_cut``, ``chi2_cut``,
+       ``qpt_gain`` and ``phi_origin`` are sampled at T.
+   * - ``line_sector_rd_parity_o``, ``line_sector_rd_cand_o``
+     - out
+     - buffer read addresses of sectors 2q and 2q + 1
+   * - ``sector_line_rd_data_i``
+     - in
+     - candidates, the cycle after the address
+   * - ``line_merge_track_o``
+     - out
+     - one track slot per cycle
+   * - ``line_reg_reject_o``
+     - out
+     - one pulse per fit reject
+
+The module parameters are ``PipeIndex`` and ``Cands`` (candidates per sector,
+16).
+
+Schedule
+--------
+
+Candidate i of sector 2q + j is read at T + 2i + j and its slot leaves at
+T + ``LatEstimator`` + 2i + j, with ``LatEstimator`` = 24, for i = 0 to 15
+and j = 0, 1. Both sectors are given the same candidate number in every cycle,
+and only the sector whose turn it is uses the data. Every slot carries the
+sector and the candidate number. ``track.valid`` is set for a valid candidate
+that passes both fit-reject tests, and ``line_reg_reject_o`` is asserted in
+the slot of a valid candidate that fails one of them. A candidate whose bin
+is not valid gives neither. Both are 0 outside the 32 slots.
+
+The last candidate of an event is graded at T + 53, after the next
+event has started at T + 36. The fields sampled at T are therefore held in two
+copies, selected by the event parity, and every candidate carries its parity
+down the pipeline. The next event of the same parity starts at T + 72.
+
+Pipeline
+--------
+
+Stage k is the register written k + 1 cycles after the read address, and
+its row names the logic in front of it. Stage 0 registers the read address,
+so the read data is present while stage 0 holds the slot, and stage 23 is the
+output register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - side select, single-stub layers U, sum of y over U, ``RC[n_U]``
+   * - 2
+     - first estimate ``m = (sum * RC[n_U]) >>> 16``
+   * - 3
+     - distance ``|y - m|`` of every stub
+   * - 4
+     - best stub per layer (slot 0 on a tie), residual cut, pattern F. The
+       residual, z and stub identity of a layer outside F are set to 0.
+   * - 5
+     - n and the first fit-reject test, ``S1[F]``, ``S2[F]`` and ``DR[F]``
+       looked up, products ``R y`` and ``R z`` per layer
+   * - 6
+     - sums over layers 0 to 3 and 4 to 6
+   * - 7
+     - Sy, Sry, Sz and Srz
+   * - 8 to 10
+     - products ``S2 Sy``, ``S1 Sry``, ``n Sry``, ``S1 Sy`` and the same four
+       in z
+   * - 11
+     - numerators ``S2 Sy - S1 Sry``, ``n Sry - S1 Sy``, ``S2 Sz - S1 Srz``
+       and ``n Srz - S1 Sz``
+   * - 12 to 14
+     - products with ``DR[F]`` and their shifts, giving a, b and the
+       unsaturated z0 and tanl
+   * - 15
+     - z0 and tanl saturated, ``(b R) >>> 10`` per layer, ``b * qpt_gain``,
+       bin centre of q/pt and phi0
+   * - 16
+     - fit residual ``y - a - ((b R) >>> 10)`` per layer, q/pt sum, phi0
+   * - 17
+     - residual magnitude, clamped and masked by F, q/pt saturated
+   * - 18
+     - squares
+   * - 19
+     - sums of the squares over layers 0 to 3 and 4 to 6
+   * - 20
+     - chi2
+   * - 21
+     - chi2 cut, quality
+   * - 22
+     - delay
+   * - 23
+     - output register
+
+Every multiply is at most 17 by 17 bits, apart from the products with the
+constant radii, and no stage holds more than one multiply or one wide add.
+The last stage of a product with three slices of a adds three rows, which is
+the deepest adder of the pipeline. The multiplier module takes a signed operand a and an unsigned operand b, cuts
+both into 16-bit slices (only the top slice of a is signed, up to 17 bits),
+registers the partial products, adds each row of slices, and adds the rows
+with the final shift. Its stage 3 register holds only the shifted result,
+truncated to a width that the bounds below guarantee.
+
+Stage 22 is a plain delay that brings the pipeline to ``LatEstimator``. A
+``LatEstimator`` below 23 stops the elaboration with an error.
+
+Tables
+------
+
+The tables are constants computed by SystemVerilog constant functions from
+``bht_pkg::LayerRadius``. Rounding is half up.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Index
+     - Contents
+     - Range
+     - Width
+   * - ``RC``
+     - n_U, 0 to 7
+     - ``round(2^16 / n)``, 0 for n = 0
+     - 0 to 65536
+     - 17, unsigned
+   * - ``S1``
+     - F
+     - sum of R over F
+     - 0 to 8360
+     - 14, unsigned
+   * - ``S2``
+     - F
+     - sum of R^2 over F
+     - 0 to 12,459,200
+     - 24, unsigned
+   * - ``DR``
+     - F
+     - ``round(2^40 / (n S2 - S1^2))``, 0 for n < 2
+     - 63,465 (all seven layers) to 27,487,791 (layers 0 and 1)
+     - 25, unsigned
+
+Widths
+------
+
+Every intermediate is exact. Its range below is the largest over all 128
+patterns with residuals from -2048 to 2047 and z from -8192 to 8191. Where a
+value is a linear form in y or z, the range is the exact extreme of that form
+over the input box, found per pattern. A range given as "within" is a bound
+from the ranges of the operands, not an extreme. Products are formed at their
+full width and only the final results are truncated, to widths that hold
+their ranges.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Range
+     - Width (signed)
+   * - m
+     - -2049 to 2047
+     - 13
+   * - ``|y - m|``
+     - 0 to 4096
+     - 13, unsigned
+   * - Sy, Sz
+     - -14,336 to 14,329, -57,344 to 57,337
+     - 15, 17
+   * - Sry, Srz
+     - -17,121,280 to 17,112,920, -68,485,120 to 68,476,760
+     - 26, 28
+   * - ``S2 Sy``, ``S1 Sry``
+     - within -1.79e11 to 1.79e11
+     - 39
+   * - ``S2 Sy - S1 Sry``
+     - -69,007,774,400 to 68,990,449,600
+     - 38
+   * - ``n Sry``, ``S1 Sy``
+     - within -1.2e8 to 1.2e8
+     - 28
+   * - ``n Sry - S1 Sy``
+     - -52,088,400 to 52,088,400
+     - 27
+   * - ``S2 Sz``, ``S1 Srz``
+     - within -7.15e11 to 7.15e11
+     - 41
+   * - ``S2 Sz - S1 Srz``
+     - -276,055,659,200 to 276,038,334,400
+     - 40
+   * - ``n Srz``, ``S1 Sz``
+     - within -4.8e8 to 4.8e8
+     - 30
+   * - ``n Srz - S1 Sz``
+     - -208,391,760 to 208,391,760
+     - 29
+   * - a
+     - -22,523 to 22,521
+     - 16
+   * - b
+     - -20,967 to 20,966
+     - 16
+   * - z0 before saturation
+     - -90,107 to 90,105
+     - 18
+   * - tanl before saturation
+     - -41,941 to 41,940
+     - 17
+   * - ``(b R) >>> 10``
+     - -44,228 to 44,225
+     - 17
+   * - ``(b * qpt_gain) >>> 19``
+     - -2621 to 2620
+     - 13
+   * - fit residual
+     - within -68,799 to 68,799
+     - 18
+   * - phi0
+     - -5376 to 21,758
+     - 16
+
+The widest product with ``DR[F]`` is ``(S2 Sz - S1 Srz) DR[F]``, which needs
+58 bits. The multiplier forms it from three slices of the numerator and two of
+``DR[F]``.
+
+A fit residual of magnitude 1024 or more gives a square of at least 2^20 and
+saturates chi2 at 4095 on its own. The magnitude is therefore clamped to 1024
+before squaring, so the squares are 11 by 11 bits and their sum fits 23 bits.
+The result equals ``min(4095, sum >> 8)`` for every input. phi0 uses
+``(2048 + a) >>> 4 = 128 + (a >>> 4)``, and the constant 128 is folded into the
+bin centre.
+
+Reset and flush
+---------------
+
+The read sequencer and the control pipeline (slot valid, parity, side,
+candidate number, fit and reject flags) are reset by ``rst_ni`` and cleared by
+``flush_i``, so no track or reject leaves for a candidate read before either.
+Data registers have no reset. Each is written only when its stage holds a
+slot, and it holds its value otherwise. ``track.valid``, ``sector``, ``cand``
+and ``line_reg_reject_o`` come from the control pipeline, so they are known
+from reset on.
+
+Verification
+------------
+
+The bound checker ``bht_estimator_chk`` asserts that the reads follow the
+schedule, that a track or a reject appears only in the slot of its candidate
+at ``LatEstimator`` with the right sector and candidate number, that a track
+and a reject never come together, that the control outputs are never unknown
+after reset, and that a track has at least two layers and ``min_layers``
+layers, a quality from its layer count less two up to its layer count, and no
+stub identity outside its mask.
+
+The unit testbench (``dv/unit/estimator``) compares every slot with the
+estimator arithmetic of the reference model.

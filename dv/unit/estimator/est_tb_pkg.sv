@@ -1,0 +1,329 @@
+package est_tb_pkg;
+  import bht_pkg::*;
+
+  `include "model/bht_model.svh"
+
+  // nominal radii, used to place stubs on a line
+  localparam int Radius[NumLayers] = '{400, 600, 840, 1120, 1440, 1800, 2160};
+  localparam int ResidualMin = -(1 << (ResidualWidth - 1));
+  localparam int ResidualMax = (1 << (ResidualWidth - 1)) - 1;
+  localparam int CutMax = (1 << 12) - 1;
+
+  typedef struct {
+    track_lane_t lane;
+    bit reject;
+    string label;
+    assoc_cand_t cand;
+    cfg_t cfg;
+  } est_expect_t;
+
+  // stub choice of one candidate under the selection rule
+  typedef struct {
+    int estimate;
+    int kept[NumLayers];
+    int best[NumLayers];
+    int distance[NumLayers];
+    logic [NumLayers-1:0] set;
+  } est_choice_t;
+
+  function automatic int clamp_residual(int value);
+    if (value > ResidualMax) return ResidualMax;
+    if (value < ResidualMin) return ResidualMin;
+    return value;
+  endfunction
+
+  function automatic stub_id_t random_id();
+    return '{link: LinkIdWidth'($urandom_range(NumLinks - 1)),
+             index: SlotIndexWidth'($urandom_range(StubsPerFrame - 1))};
+  endfunction
+
+  // stubs of one layer get different ids, so the check sees which one was kept
+  function automatic void put_stub(ref assoc_cand_t cand, input int layer, input int slot,
+                                   input int y, input int z);
+    stub_id_t id = random_id();
+    if (slot == 1) begin
+      while (id == cand.stubs[layer][0].id) id = random_id();
+    end
+    cand.stubs[layer][slot] = '{valid: 1'b1, residual: ResidualWidth'(y), z: ZWidth'(z), id: id};
+  endfunction
+
+  function automatic assoc_cand_t empty_cand(int row, int col);
+    assoc_cand_t cand = '0;
+    cand.bin = '{
+        valid: 1'b1,
+        row: RowWidth'(row),
+        col: ColWidth'(col),
+        mask: NumLayers'($urandom),
+        count: CountWidth'($urandom)
+    };
+    return cand;
+  endfunction
+
+  function automatic assoc_cand_t random_bin_cand();
+    return empty_cand($urandom_range(NumRows - 1), $urandom_range(NumCols - 1));
+  endfunction
+
+  // stubs on the line y = offset + slope R / 1024 and z = z0 + tanl R / 512, with noise
+  function automatic assoc_cand_t line_cand(logic [NumLayers-1:0] layers, int offset, int slope,
+                                            int noise, int z0, int tanl);
+    assoc_cand_t cand = random_bin_cand();
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      int y;
+      int z;
+      if (!layers[layer]) continue;
+      y = offset + (slope * Radius[layer]) / 1024 + int'($urandom_range(2 * noise)) - noise;
+      z = z0 + (tanl * Radius[layer]) / 512 + int'($urandom_range(2 * noise)) - noise;
+      if (z > 8191) z = 8191;
+      if (z < -8192) z = -8192;
+      put_stub(cand, layer, 0, clamp_residual(y), z);
+    end
+    return cand;
+  endfunction
+
+  // a second stub in a layer, before or after the one it already holds
+  function automatic void add_second(ref assoc_cand_t cand, input int layer, input int y,
+                                     input int z, input bit first);
+    assoc_stub_t held = cand.stubs[layer][0];
+    if (first) begin
+      put_stub(cand, layer, 0, y, z);
+      while (cand.stubs[layer][0].id == held.id) cand.stubs[layer][0].id = random_id();
+      cand.stubs[layer][1] = held;
+    end else begin
+      put_stub(cand, layer, 1, y, z);
+    end
+  endfunction
+
+  function automatic assoc_cand_t random_cand(int z_span);
+    assoc_cand_t cand = random_bin_cand();
+    cand.bin.valid = $urandom_range(5) != 0;
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      int kept = $urandom_range(2);
+      if ($urandom_range(3) == 0) kept = 0;
+      for (int slot = 0; slot < kept; slot++) begin
+        put_stub(cand, layer, slot, int'($signed(ResidualWidth'($urandom))),
+                 int'($urandom_range(2 * z_span)) - z_span);
+      end
+    end
+    return cand;
+  endfunction
+
+  // a track with a noise stub or two, the usual shape of a real candidate
+  function automatic assoc_cand_t random_track_cand();
+    logic [NumLayers-1:0] layers = NumLayers'($urandom);
+    int noise = ($urandom_range(3) == 0) ? $urandom_range(400) : $urandom_range(40);
+    assoc_cand_t cand;
+    cand = line_cand(layers, int'($urandom_range(3000)) - 1500, int'($urandom_range(2400)) - 1200,
+                     noise, int'($urandom_range(4000)) - 2000, int'($urandom_range(3000)) - 1500);
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      if (layers[layer] && $urandom_range(3) == 0) begin
+        add_second(cand, layer, int'($signed(ResidualWidth'($urandom))),
+                   int'($urandom_range(16383)) - 8192, $urandom_range(1) == 1);
+      end
+    end
+    cand.bin.valid = $urandom_range(9) != 0;
+    return cand;
+  endfunction
+
+  function automatic cfg_t random_cfg();
+    cfg_t cfg = CfgReset;
+    cfg.k_field = KWidth'($urandom);
+    cfg.min_layers = 3'($urandom_range(7));
+    if ($urandom_range(2) != 0) cfg.min_layers = 3'($urandom_range(4));
+    cfg.phi_origin = {PhiWidth'($urandom), PhiWidth'($urandom)};
+    cfg.residual_cut = 12'($urandom);
+    if ($urandom_range(1) == 0) cfg.residual_cut = 12'($urandom_range(1500, 100));
+    cfg.chi2_cut = 12'($urandom);
+    if ($urandom_range(3) == 0) cfg.chi2_cut = 12'(CutMax);
+    cfg.qpt_gain = ($urandom_range(1) == 0) ? 16'($urandom) : CfgReset.qpt_gain;
+    return cfg;
+  endfunction
+
+  // reference arithmetic, through the model's fit and an own copy of the stub choice
+  class est_model;
+    static bht_model_engine engine;
+
+    static function bht_model_engine get_engine();
+      if (engine == null) engine = new(1'b1, 1'b1);
+      return engine;
+    endfunction
+
+    // staging words of a configuration, as the register map holds them
+    static function bht_model_cfg model_cfg(cfg_t cfg);
+      bit [31:0] word[16];
+      bht_model_cfg result;
+      foreach (word[n]) word[n] = '0;
+      word[0][17:0] = cfg.link_enable;
+      word[1] = {1'b0, cfg.min_layers, 1'b0, cfg.peak_threshold, cfg.bend_tol, cfg.k_field};
+      word[2] = {4'b0, cfg.phi_margin, 2'b0, cfg.phi_boundary};
+      word[3] = {2'b0, cfg.phi_origin[1], 2'b0, cfg.phi_origin[0]};
+      word[4] = {4'b0, cfg.eta_boundary[1], 4'b0, cfg.eta_boundary[0]};
+      word[5] = {4'b0, cfg.eta_margin, 4'b0, cfg.eta_boundary[2]};
+      word[6] = {4'b0, cfg.chi2_cut, 4'b0, cfg.residual_cut};
+      word[7] = {8'b0, cfg.vertex_window, cfg.qpt_gain};
+      for (int i = 0; i < NumWeights; i++) word[8+i/4][8*(i%4)+:8] = cfg.vertex_weight[i];
+      result = new(word);
+      return result;
+    endfunction
+
+    static function int stubs_in(assoc_cand_t cand, int layer);
+      return int'(cand.stubs[layer][0].valid) + int'(cand.stubs[layer][1].valid);
+    endfunction
+
+    static function void load(assoc_cand_t cand);
+      bht_model_engine model = get_engine();
+      model.peaks.delete();
+      model.peaks.push_back(NumCols * int'(cand.bin.row) + int'(cand.bin.col));
+      for (int layer = 0; layer < NumLayers; layer++) begin
+        model.kept_n[0][layer] = stubs_in(cand, layer);
+        for (int slot = 0; slot < StubsPerLayer; slot++) begin
+          model.kept_y[0][layer][slot] = int'(cand.stubs[layer][slot].residual);
+          model.kept_z[0][layer][slot] = int'(cand.stubs[layer][slot].z);
+          model.kept_id[0][layer][slot] = cand.stubs[layer][slot].id;
+        end
+      end
+    endfunction
+
+    static function bit fit(assoc_cand_t cand, cfg_t cfg, int sector,
+                            output bht_model_track_t track);
+      bht_model_cfg model_set = model_cfg(cfg);
+      bht_model_engine model = get_engine();
+      track = '{default: 0};
+      load(cand);
+      return model.fit_track(model_set, sector, 0, track);
+    endfunction
+
+    // smallest chi2_cut that passes the candidate, which is its chi2; -1 when it never fits
+    static function int chi2_of(assoc_cand_t cand, cfg_t cfg);
+      bht_model_track_t track;
+      cfg_t trial = cfg;
+      int low = 0;
+      int high = CutMax;
+      trial.min_layers = '0;
+      trial.chi2_cut = 12'(CutMax);
+      if (!fit(cand, trial, 0, track)) return -1;
+      while (low < high) begin
+        int middle = (low + high) / 2;
+        trial.chi2_cut = 12'(middle);
+        if (fit(cand, trial, 0, track)) high = middle;
+        else low = middle + 1;
+      end
+      return low;
+    endfunction
+
+    // first estimate and stub choice, steps 1 and 2 of the estimator
+    static function est_choice_t choose(assoc_cand_t cand, int residual_cut);
+      est_choice_t choice;
+      longint sum = 0;
+      int singles = 0;
+      longint recip;
+      for (int layer = 0; layer < NumLayers; layer++) begin
+        choice.kept[layer] = stubs_in(cand, layer);
+        if (choice.kept[layer] == 1) begin
+          singles++;
+          sum += longint'(cand.stubs[layer][0].residual);
+        end
+      end
+      recip = (singles == 0) ? 0 : (2 * 65536 + longint'(singles)) / (2 * singles);
+      choice.estimate = int'((sum * recip) >>> 16);
+      choice.set = '0;
+      for (int layer = 0; layer < NumLayers; layer++) begin
+        int first;
+        int second;
+        choice.best[layer] = 0;
+        choice.distance[layer] = -1;
+        if (choice.kept[layer] == 0) continue;
+        first = int'(cand.stubs[layer][0].residual) - choice.estimate;
+        first = first < 0 ? -first : first;
+        choice.distance[layer] = first;
+        if (choice.kept[layer] == 2) begin
+          second = int'(cand.stubs[layer][1].residual) - choice.estimate;
+          second = second < 0 ? -second : second;
+          if (second < first) begin
+            choice.best[layer] = 1;
+            choice.distance[layer] = second;
+          end
+        end
+        if (choice.distance[layer] <= residual_cut) choice.set[layer] = 1'b1;
+      end
+      return choice;
+    endfunction
+
+    static function void predict(assoc_cand_t cand, cfg_t cfg, int sector, int index,
+                                 output track_lane_t lane, output bit reject);
+      bht_model_track_t track;
+      est_choice_t choice;
+      bit fitted;
+      fitted = fit(cand, cfg, sector, track);
+      choice = choose(cand, int'(cfg.residual_cut));
+      lane = '0;
+      lane.sector = 3'(sector);
+      lane.cand = 4'(index);
+      reject = cand.bin.valid && !fitted;
+      if (!cand.bin.valid || !fitted) return;
+      if (NumLayers'(track.mask) != choice.set) begin
+        $fatal(1, "testbench: model layer set %h and stub choice %h disagree", track.mask,
+               choice.set);
+      end
+      lane.track = '{
+          valid: 1'b1,
+          qpt: QptWidth'(track.qpt),
+          phi0: TrackPhiWidth'(track.phi0),
+          tanl: TanlWidth'(track.tanl),
+          z0: Z0Width'(track.z0),
+          mask: NumLayers'(track.mask),
+          quality: QualityWidth'(track.quality),
+          count: cand.bin.count
+      };
+      for (int layer = 0; layer < NumLayers; layer++) begin
+        if (choice.set[layer]) lane.stub_id[layer] = cand.stubs[layer][choice.best[layer]].id;
+      end
+      if (lane.stub_id != track.stub_id) begin
+        $fatal(1, "testbench: model stub ids %h and stub choice %h disagree", track.stub_id,
+               lane.stub_id);
+      end
+    endfunction
+  endclass
+
+  // candidates of one event for the two sectors of each pipe under test
+  class est_event;
+    int          id;
+    logic  [1:0] index;
+    cfg_t        cfg;
+    assoc_cand_t cands [2][2][NumCands];
+    string       labels[2][2][NumCands];
+    int          fill;
+
+    function new(int number, cfg_t event_cfg);
+      id = number;
+      index = 2'(number % StoreSlots);
+      cfg = event_cfg;
+      fill = 0;
+      foreach (cands[dut, side, k]) begin
+        cands[dut][side][k] = '0;
+        labels[dut][side][k] = "empty";
+      end
+    endfunction
+
+    function bit full();
+      return fill == 4 * NumCands;
+    endfunction
+
+    // slots fill side by side, then by candidate, then by pipe
+    function void add(assoc_cand_t cand, string label);
+      int dut = fill / (2 * NumCands);
+      int k = (fill % (2 * NumCands)) / 2;
+      int side = fill % 2;
+      cands[dut][side][k] = cand;
+      labels[dut][side][k] = label;
+      fill++;
+    endfunction
+
+    function void fill_random();
+      while (!full()) begin
+        if ($urandom_range(1) == 0) add(random_track_cand(), "random");
+        else add(random_cand(($urandom_range(3) == 0) ? 8191 : 600), "random");
+      end
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,9 @@
++incdir+dv/tb
+rtl/bht_pkg.sv
+rtl/bht_estimator_mul.sv
+rtl/bht_estimator_select.sv
+rtl/bht_estimator_regress.sv
+rtl/bht_estimator.sv
+dv/sva/bht_estimator_chk.sv
+dv/unit/estimator/est_tb_pkg.sv
+dv/unit/estimator/tb_estimator.sv
