@@ -53,7 +53,10 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
        the best-stub choice act on the wrong quantity.
      - missed requirement
      - Residuals are taken from a first estimate of the track.
-     - not built yet: the estimator is a later unit
+     - unit ``estimator`` (check "residual reference": a noise stub near the
+       bin centre on the layer of a true stub, where the first estimate keeps
+       the true stub). The efficiency run with the cut enabled on the
+       estimator build is not run yet.
    * - R6
      - Locking to the first header after reset locked up to D cycles late when
        reset was released inside a header cluster, and one early link made
@@ -120,9 +123,11 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
      - Two sectors with misaligned row grids can both drop a boundary track,
        or both keep it.
      - data loss
-     - Not fixed. The rule still compares each sector's own track with its
-       own boundaries. A cross-sector match in the merger is needed and is
-       listed as a known issue.
+     - The specification now defines the duplicate remover (tracks of
+       neighbouring sectors sharing two stubs, owned, guard band), and every
+       kept stub and track carries its stub identities. The merger still
+       applies the old rule, so the case stays open and listed as a known
+       issue.
      - still open, listed as a known issue. ``hough_peaks`` shows the current rule on straddling tracks.
    * - S5
      - A 64-bit table entry written as two 32-bit halves could be used half

@@ -240,6 +240,7 @@ class regfile_model;
   int bend_count;
   int reject_count;
   int owner_count;
+  int dup_count;
   int event_count;
   int resync_count;
   int lock_count;
@@ -277,6 +278,7 @@ class regfile_model;
     bend_count   = 0;
     reject_count = 0;
     owner_count  = 0;
+    dup_count    = 0;
     event_count  = 0;
     resync_count = 0;
     lock_count   = 0;
@@ -295,7 +297,7 @@ class regfile_model;
     if (a >= 'h100 && a < 'h140) return 2;
     if (a >= 'h200 && a < 'h240) return 1;
     if (a >= 'h400 && a < 'h400 + 32 * 18 && ((a - 'h400) % 32) < 20) return 1;
-    if (a >= 'h800 && a < 'h858) return 1;
+    if (a >= 'h800 && a < 'h85C) return 1;
     if (a >= 'h4000 && a < 'h4000 + 9 * 'h800) return ((a % 8) == 0) ? 3 : 4;
     return 0;
   endfunction
@@ -311,6 +313,7 @@ class regfile_model;
       'h840: return 32'(bend_count);
       'h844: return 32'(reject_count);
       'h848: return 32'(owner_count);
+      'h858: return 32'(dup_count);
       'h84C: return 32'(event_count);
       'h850: return 32'(resync_count);
       'h854: return 32'(lock_count);
@@ -443,6 +446,7 @@ module tb_backend;
   logic [NumSectors-1:0] overflow_inc;
   logic [NumPipes-1:0] reject;
   logic [2:0] owner_drop;
+  logic [2:0] dup_drop;
   cfg_t reg_cfg;
   logic relock;
   lut_req_t lut_req;
@@ -472,6 +476,7 @@ module tb_backend;
       .sector_reg_overflow_i   (overflow_inc),
       .line_reg_reject_i       (reject),
       .merge_reg_owner_drop_i  (owner_drop),
+      .merge_reg_dup_drop_i    (dup_drop),
       .reg_cfg_o               (reg_cfg),
       .reg_align_relock_o      (relock),
       .reg_geom_lut_o          (lut_req),
@@ -688,6 +693,7 @@ module tb_backend;
     overflow_inc = '0;
     reject = '0;
     owner_drop = '0;
+    dup_drop = '0;
     if (locked) begin
       period_phase = (period_phase + 1) % 36;
       period_start = (period_phase == 0);
@@ -712,12 +718,14 @@ module tb_backend;
       overflow_inc = 8'($urandom);
       reject = 4'($urandom);
       owner_drop = 3'($urandom_range(4));
+      dup_drop = 3'($urandom_range(4));
     end
     if (saturate_run) begin
       bend_drop = '1;
       for (int s = 0; s < 8; s++) trunc_inc[s] = 4'd9;
       reject = '1;
       owner_drop = 3'd4;
+      dup_drop = 3'd4;
     end
   end
 
@@ -828,6 +836,7 @@ module tb_backend;
         model.bend_count   = regfile_model::saturate(model.bend_count + $countones(bend_drop));
         model.reject_count = regfile_model::saturate(model.reject_count + $countones(reject));
         model.owner_count  = regfile_model::saturate(model.owner_count + owner_drop);
+        model.dup_count    = regfile_model::saturate(model.dup_count + dup_drop);
         model.event_count  = regfile_model::saturate(model.event_count + align_count.event_done);
         model.resync_count = regfile_model::saturate(model.resync_count + align_count.resync);
         model.lock_count   = regfile_model::saturate(model.lock_count + align_count.lock);

@@ -67,10 +67,13 @@ seed. Tests named in `dv/known_issues.list` run but do not fail the target.
 ## Builds
 
 `EstimatorEnable` and `VertexEnable` leave out the track estimator and the
-vertex histogrammer. Neither unit is built yet, so the only build at present,
-and the default of `bht_top`, is the one without both. In it the bin centre
-gives q/pt and phi0, the line through the innermost and outermost kept stubs
-gives tan lambda and z0, and tracks leave untagged.
+vertex histogrammer. The estimator (`rtl/bht_estimator.sv`) is built and
+passes its own unit testbench (`dv/unit/estimator`), but the vertex
+histogrammer is not built yet. The default of `bht_top` is therefore still the
+build without both, and `make lint`, `make elab` and the top-level tests run
+on that build only. In it the bin centre gives q/pt and phi0, the line through
+the innermost and outermost kept stubs gives tan lambda and z0, and tracks
+leave untagged.
 
 ## Results
 
@@ -92,22 +95,36 @@ synthesis and layout have not been run.
 
 ## Known issues
 
-- The track estimator and the vertex histogrammer are not built, so lint and
-  tests run on one of the three required builds, and the vertex target is not
-  measured (`vertex` reports itself skipped).
+- The vertex histogrammer is not built, and the estimator is not yet part of
+  the builds that `make ci` runs, so lint, elab and the top-level tests run on
+  one of the three required builds. The vertex target is not measured
+  (`vertex` reports itself skipped), and the efficiency target is measured
+  without the estimator.
 - A track on a sector boundary can be dropped by both sectors or kept by both,
   because each sector checks ownership against its own bins only (design
-  review case S4). A cross-sector match in the merger is still missing.
+  review case S4). The specification now defines the duplicate remover
+  (section Ownership and duplicates, with the duplicate removal counter at
+  0x0858), and every kept stub and track carries its stub identities, but the
+  merger still applies the old rule and the counter reads zero.
+- One track can give two peaks in one sector that are not adjacent (a broken
+  staircase), and both leave. The duplicate rule of the specification only
+  compares tracks of different sectors, so it will not remove them either.
 - Timing at 80 MHz has not been checked. The longest paths expected are the
   lock decision in the event timer, the intake stage of the distributor, the
   last stage of the bin function and the list append of the peak finder.
 - `make formal`, `make coverage`, `make synth` and `make pnr` do not exist yet.
+- The estimator has not been synthesized or timed. Its widest stage sums three
+  rows of a 58-bit partial product.
 - Mutants are not part of `make ci`. The 30 rows of `dv/mutants/mutants.tsv`
   were drawn and run with `make mutants` (27 minutes): 20 killed, 2 waived with
   their reasons, and 8 survivors. The 8 look equivalent on reading (reset
   values of flags that never reach an output, loop bounds one past an array,
   a default value that is never stored), but none is proved with eqy yet and
-  only two waivers are allowed, so `make mutants` fails.
+  only two waivers are allowed, so `make mutants` fails. Adding the stub
+  identities moved lines in the aligner, geometry, distributor, associator,
+  track line, merger and register file, so several rows no longer sit on their
+  line numbers, and the runner, which applies rows by line number, reports
+  them as gone until the table is relocated.
 - `make ci` takes longer than the ten minutes aimed at. On an 8-core machine
   its lint and 45 test runs took about 12 minutes, and the Yosys check of
   `make elab`, which runs alongside, takes longer still.
