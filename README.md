@@ -84,8 +84,8 @@ histogrammer, from the fixed seeds in `dv/tb/tests.list`, measured by
 | Requirement | Target | Measured |
 |---|---|---|
 | Consecutive full-occupancy events with no lost word and no skipped event (`full_occupancy`) | 2,000 | 2,000 events of 288 stubs, 8,008 frames and 272,336 words compared with the model, none lost or skipped |
-| Latency from the first input header to the last output word (`latency`, `full_occupancy`) | constant, at most 320 cycles | 295 cycles for every event, sparse and full |
-| Efficiency for tracks with 5 or more of 7 layers, 200 noise stubs (`efficiency`) | at least 95% | 99.5% (559 of 562) |
+| Latency from the first input header to the last output word (`latency`, `full_occupancy`) | constant, at most 320 cycles | 297 cycles for every event, sparse and full (the tests require the specification's figure exactly) |
+| Efficiency for tracks with 5 or more of 7 layers, 200 noise stubs (`efficiency`) | at least 95% | 99.5% (559 of 562), read before the stub identities were added and not re-read since |
 | Primary-vertex bin within 2 bins of truth (`vertex`) | 95% of events | not measured, no vertex histogrammer |
 
 `make lint` (Verilator `-Wall` and slang) is clean on the build, and
