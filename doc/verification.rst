@@ -48,8 +48,8 @@ checkers of ``dv/sva`` are bound through ``dv/tb/files.f``.
        word, is an error.
    * - Latency checker
      - Checks that every trailer leaves at T0 + L, with T0 taken from the
-       testbench's own schedule and L from the build (311 with the estimator,
-       295 without). It also checks the model's frames against the same L.
+       testbench's own schedule and L from the build (313 with the estimator,
+       297 without). It also checks the model's frames against the same L.
    * - Detector and event generator (``bht_detector``, ``bht_event_gen``)
      - A seven-layer barrel at the nominal radii, tiled in phi and z, with
        modules spread over the 18 links. From it the testbench computes the
@@ -240,7 +240,7 @@ histogrammer, the only build that exists at present.
    * - Latency over sparse and full events
      - ``latency``, ``full_occupancy``
      - equal, at most 320
-     - 295 cycles for every event
+     - 297 cycles for every event
    * - Track efficiency with 200 noise stubs
      - ``efficiency``
      - 95%
