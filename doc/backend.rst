@@ -1,13 +1,15 @@
-Back end: merger, egress and register file
-==========================================
+Back end: duplicate remover, merger, egress and register file
+=============================================================
 
-The back end takes the fitted tracks of an event from the four track pipelines,
-keeps those that their own sector owns, orders them by quality and sends them
-on the four output links. The register file beside it holds the configuration,
-the counters and the access path to the geometry tables. The three units
-follow the schedule pulses of ``bht_schedule`` and never wait on data. Their
-behaviour at the ports is defined in the Bodmin-HT interface specification
-(sections Ownership, Ranking, Output links and Registers).
+The back end takes the fitted tracks of an event from the four track
+pipelines. It removes the copies of a track that more than one sector found,
+or that one sector found twice, drops unique tracks that lie outside their
+sector's guard band, orders the rest by quality and sends them on the four
+output links. The register file beside it holds the configuration, the
+counters and the access path to the geometry tables. The units follow the
+schedule pulses of ``bht_schedule`` and never wait on data. Their behaviour at
+the ports is defined in the Bodmin-HT interface specification (sections
+Ownership and duplicates, Ranking, Output links and Registers).
 
 Merger
 ------
@@ -16,23 +18,222 @@ Merger
 N it fills the track buffer of parity N mod 2, and during the same cycles it
 ranks event N - 1 from the other buffer into the output buffer of parity
 (N - 1) mod 2. The egress reads event N - 2 from the remaining output buffer.
+Which tracks leave is decided by the duplicate remover ``bht_dup_remover``, an
+instance inside the merger, between the end of the intake and the rank start.
+
+.. list-table:: Merger ports, besides ``clk_i``, ``rst_ni`` and ``flush_i``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``sched_merge_i``
+     - in
+     - ``sched_t``
+     - intake start and event index
+   * - ``sched_merge_cfg_i``
+     - in
+     - ``cfg_t``
+     - configuration of the event, held through the intake
+   * - ``sched_rank_i``
+     - in
+     - ``sched_t``
+     - rank start, 36 cycles after the intake start
+   * - ``line_merge_track_i``
+     - in
+     - 4 x ``track_lane_t``
+     - one track per pipe and intake cycle, valid when fitted
+   * - ``sector_merge_flags_i``
+     - in
+     - 8 x 2 x ``sector_flags_t``
+     - truncation and overflow flags per sector and parity
+   * - ``egress_merge_rd_parity_i``, ``egress_merge_rd_slot_i``
+     - in
+     - 1, 5
+     - output buffer slot read by the egress
+   * - ``merge_egress_track_o``
+     - out
+     - 4 x ``track_lane_t``
+     - the slot read in the previous cycle, one track per link
+   * - ``merge_egress_summary_o``
+     - out
+     - 2 x ``merge_summary_t``
+     - track counts and sector flags per parity
+   * - ``merge_vertex_track_o``
+     - out
+     - 4 x ``vertex_track_t``
+     - kept tracks in address order during the ranking
+   * - ``merge_reg_owner_drop_o``, ``merge_reg_dup_drop_o``
+     - out
+     - 3 each
+     - ownership drops and duplicate removals in this cycle
 
 Intake
 ~~~~~~
 
 The intake period starts with ``sched_merge_i.start`` and lasts 32 cycles. In
 intake cycle 2i + j, pipe q delivers candidate i of sector 2q + j, so the
-merger derives the sector and candidate from the cycle. The ownership rule is
-evaluated on the input word with the boundaries of the event's configuration.
-A dropped track is counted on ``merge_reg_owner_drop_o`` one cycle later. A
-kept track is written one cycle later to address 16 s + k of the track buffer,
-whose valid bits are cleared by the start pulse. Each pipe writes only its own
-32 addresses, so an entry has one write source and needs no arbitration.
+merger derives the sector and candidate from the cycle. Every fitted track is
+written one cycle later to address 16 s + k of the track buffer. Each pipe
+writes only its own 32 addresses, so an entry has one write source and needs
+no arbitration. The sector flags are sampled at the start pulse from
+``sector_merge_flags_i[s][index[0]]``.
 
-The quality histogram is kept as rank bases. ``base_q[l]`` counts the kept
-tracks of quality above l, so it is the first rank of quality l. Each kept
-track increments every base below its quality and the total. The sector flags
-are sampled at the start pulse from ``sector_merge_flags_i[s][index[0]]``.
+Duplicate remover
+~~~~~~~~~~~~~~~~~
+
+The remover holds one intake bank of 128 entries at the track buffer
+addresses. It is not double-buffered, because the stub identities are needed
+only until the decision, which comes two cycles before the next intake starts.
+
+.. list-table:: Duplicate remover ports, besides ``clk_i``, ``rst_ni`` and ``flush_i``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``sched_dup_cfg_i``
+     - in
+     - ``cfg_t``
+     - phi and eta boundaries and margins
+   * - ``merge_dup_clear_i``
+     - in
+     - 1
+     - intake start, clears the bank
+   * - ``merge_dup_last_i``
+     - in
+     - 1
+     - last intake step
+   * - ``merge_dup_phi_i``, ``merge_dup_cand_i``
+     - in
+     - 1, 4
+     - phi sector and candidate of the arrivals of this step
+   * - ``merge_dup_take_i``
+     - in
+     - 4
+     - arrival per pipe
+   * - ``line_dup_track_i``
+     - in
+     - 4 x ``track_lane_t``
+     - arriving tracks, of which phi0, tan lambda, mask and stub identities
+       are used
+   * - ``dup_merge_done_o``
+     - out
+     - 1
+     - decision cycle, three cycles after the last step
+   * - ``dup_merge_kept_o``, ``dup_merge_owner_drop_o``,
+       ``dup_merge_dup_drop_o``
+     - out
+     - 128 each
+     - outcome per entry, valid in the decision cycle
+
+.. list-table:: Intake bank, per entry
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Written
+   * - present
+     - 1
+     - set on arrival, cleared by the start pulse
+   * - owned, guard
+     - 2
+     - on arrival
+   * - layer mask
+     - 7
+     - on arrival
+   * - stub identity per layer
+     - 7 x 9
+     - on arrival
+   * - has duplicate, beaten
+     - 2
+     - set by the comparisons, cleared by the start pulse
+
+In the arrival cycle the owned and guard flags are evaluated on the input word
+with the boundaries and margins of ``sched_merge_cfg_i``, and the entry is
+written. Phi is compared in 18 and tan lambda in 14 signed bits, so the
+moved boundaries never wrap.
+
+One cycle later each of the four arrivals is compared in parallel with every
+present entry of its own eta sector and of the eta sectors next to it. Only
+the arrival's own entry is left out. The other candidates of its own sector
+are compared too, because one track can give two peaks in one sector that are
+not adjacent in the Hough array. Because the bank is written in the arrival
+cycle, it already holds every earlier step and the other arrivals of the same
+step. Every pair is thus compared when its later member arrives. A pair that
+arrives in one step always comes from two eta sectors, and it is compared from
+both sides with the same result.
+
+Pipes 0 and 3 compare with 64 entries and pipes 1 and 2 with 96, which gives
+320 track comparators. Each
+consists of seven 9-bit identity compares, each masked by both layer masks,
+and a test for at least ``DupMinShared`` (2) matches, so the remover holds
+2,240 identity compares with 20,160 XOR bits in all. The comparison within
+one sector needs no comparator of its own. Both phi sectors of an eta sector
+share one set of comparators, because the phi sector of an arrival is known
+only at run time. Leaving out the arrival's own entry takes a 5-bit address
+match on each of the 32 entries of its eta sector, and within one sector the
+winner of a pair is decided by the 4-bit candidate index.
+
+The comparison results are registered and applied in the next cycle. For a
+duplicate pair, both entries get their has-duplicate bit and the entry that
+loses gets its beaten bit. The addresses of a pair always differ, so exactly
+one of the two beats the other. The earlier member is updated from its column
+of the result matrix and the arrival from the OR of its row, so the bank is
+never searched. The compare stage thus holds the identity compares and the
+two-of-seven test, and the update stage the beats test and an OR over at most
+96 results.
+
+Three cycles after the last intake step the decision is made for all 128
+entries at once:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Condition
+   * - kept
+     - present, and not beaten if it has a duplicate, or inside its guard band if not
+   * - ownership drop
+     - present, no duplicate, outside its guard band
+   * - duplicate removal
+     - present, has a duplicate and is beaten
+
+The outcome bits are written into a double-buffered copy of parity N mod 2,
+which the ranking reads. The kept bits are the track buffer's valid bits.
+
+Rank bases
+~~~~~~~~~~
+
+``base_q[l]`` counts the kept tracks of quality above l, so it is the first
+rank of quality l. In the decision cycle one popcount per sector and quality
+level counts the kept tracks of that quality or above among the 16 entries of
+the sector. The next cycle sums the eight sectors into the rank bases and the
+total, so both are ready at the rank start and ``LatDedup`` is 0.
+
+.. list-table:: Merger pipeline, cycles after the start pulse
+   :header-rows: 1
+
+   * - Stage
+     - Intake
+     - Ranking
+   * - track arrives and bank entry written, or buffer read
+     - 0 to 31
+     - 0 to 31
+   * - track buffer written and pairs compared, or rank computed
+     - 1 to 32
+     - 1 to 32
+   * - duplicate bits updated, or output buffer written
+     - 2 to 33
+     - 2 to 33
+   * - decision, outcome bits written, sector popcounts
+     - 34
+     -
+   * - rank bases and total
+     - 35
+     -
 
 Ranking
 ~~~~~~~
@@ -47,21 +248,13 @@ counters advance. The third stage writes the track into the output buffer at
 link r mod 4, slot r div 4. The last write ends 34 cycles after the rank start,
 two cycles before the egress start.
 
-.. list-table:: Merger pipeline, cycles after the start pulse
-   :header-rows: 1
-
-   * - Stage
-     - Intake
-     - Ranking
-   * - input checked, buffer read
-     - 0 to 31
-     - 0 to 31
-   * - track buffer written, rank computed
-     - 1 to 32
-     - 1 to 32
-   * - output buffer written
-     -
-     - 2 to 33
+The second stage also drives the drop counts and the vertex lanes. In cycle
+1 + a after the rank start, ``merge_reg_owner_drop_o`` and
+``merge_reg_dup_drop_o`` carry the ownership drops and duplicate removals
+among entries 4a to 4a + 3, and lane l of ``merge_vertex_track_o`` carries
+entry 4a + l, valid when it is kept. The drops of an event are therefore
+counted in cycles 1 to 32 after its rank start, and both ports are zero
+outside that window.
 
 Output buffer and read port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -78,10 +271,13 @@ after the egress start.
 Flush
 ~~~~~
 
-``flush_i`` stops the intake and the ranking in progress. The buffers keep
-their contents, and the two ranking stages may still write the output buffer
-in the two cycles after the flush. Both are harmless, because every later
-event clears its own valid bits and carries its own track count.
+``flush_i`` stops the intake and the ranking in progress and cancels a
+pending decision, so the outcome bits and rank bases of a flushed event are
+never written. The buffers keep their contents, and the two ranking stages may
+still write the output buffer in the two cycles after the flush. Both are
+harmless, because no rank start follows for a flushed event, every later
+event writes all its outcome bits before its own rank start, and each event
+carries its own track count.
 
 Egress
 ------
@@ -116,8 +312,10 @@ cut and the links are idle from the next cycle.
 
 The header takes the event ID, the resynchronization flag and the link errors
 from ``sched_egress_desc_i`` and the sector flags from the merger summary. The
-vertex fields and the vertex flag are zero, because the histogrammer is not
-built yet, whatever ``VertexEnable`` says. Each link keeps its own CRC state,
+vertex tag and bin come from ``vertex_egress_result_i`` of the frame's parity,
+and every track word carries the vertex flag derived from its z0 (see Vertex
+histogrammer, Vertex flag). With ``VertexEnable`` = 0 the result is ignored and
+the vertex fields and flags are zero. Each link keeps its own CRC state,
 which starts from ``0xFFFFFFFF`` with the header and takes each track word
 through ``bht_pkg::crc32_update`` as the word is loaded. The trailer carries the
 state after slot 31.
@@ -213,6 +411,9 @@ cycle it arrives, so a read sees every increment up to the previous cycle.
    * - ownership drops
      - ``merge_reg_owner_drop_i``
      - 4
+   * - duplicate removals
+     - ``merge_reg_dup_drop_i``
+     - 4
 
 Storage
 -------
@@ -222,21 +423,32 @@ Storage
 
    * - Structure
      - Size
+   * - duplicate remover intake bank
+     - 128 x 75 flops
+   * - duplicate remover comparison stages
+     - about 630 flops
    * - merger track buffers
-     - 2 x 128 x 62 flops
+     - 2 x 128 x 61 flops
+   * - merger outcome bits
+     - 2 x 128 x 3 flops
    * - merger output buffers
      - 2 x 128 x 68 flops
    * - register file sets and counters
-     - 2 x 454 + 112 x 16 flops
+     - 2 x 454 + 113 x 16 flops
 
 Checks and tests
 ----------------
 
 The bound checkers assert that no two kept tracks share a rank, that ranks
 stay below the track count, that tracks arrive only in the intake window with
-the sector and candidate of their cycle, the frame timing and null slots of
-the output links, the APB response rules, a table response within one period,
-and that the active set changes only at a period start or while unlocked.
+the sector and candidate of their cycle, the frame timing, null slots and
+vertex fields of the output links, the APB response rules, a table response
+within one period, and that the active set changes only at a period start or
+while unlocked. For the duplicate remover they assert that every written
+entry gets exactly one outcome, that a beaten track is never kept, that two
+duplicates are never both kept, that only tracks at most one eta sector apart
+are compared, that no track is compared with its own entry, and that drops are
+reported only by the ranking read.
 
 The unit testbench ``tb_backend`` drives the merger and the egress with random
 events and the register file with random APB traffic, and compares them with
@@ -249,13 +461,23 @@ a model written from the interface specification.
      - Covered by
    * - ownership at the phi and eta boundaries, signed phi0
      - random events, drops checked per cycle
+   * - duplicates in two, three and four sectors, chains, eta sectors two
+       apart, one shared stub, stub identity zero
+     - directed events, the planned outcome of every track confirmed by the
+       model before the run
+   * - two tracks of one sector sharing stubs, the higher candidate owned or
+       not, two of one sector with an owned track of the next eta sector
+     - directed events as above
+   * - many duplicates at random
+     - random events with stub identities drawn from pools of 2 to 512 values
    * - ranking with many equal qualities, empty and full events
      - every output word and the bit-serial CRC of each frame
    * - flush in the middle of a frame, restart after it
      - idle links checked from the cycle after the flush
    * - commit and staging write at a period start, commits in consecutive
        periods, commit pending across an unlock
-     - configuration compared at every period start
+     - configuration compared at every period start while locked, and in
+       every cycle while unlocked
    * - table access with a busy table, held low word
      - ``PREADY`` and request compared every cycle
    * - counter saturation and clear

@@ -514,10 +514,11 @@ track carries the identity of one stub in each layer of its mask. In the
 estimator build it is the stub kept by the selection (step 2 of the
 estimator). Without the estimator it is the first kept stub of the layer.
 
-A fitted track is a candidate that is not a fit reject. Two fitted tracks are duplicates when they come from different sectors whose
-eta sectors differ by at most one, and at least two layers hold the same stub
-identity in both tracks. Tracks of one sector are never compared, so two
-candidates of one sector can both leave even when they share stubs.
+A fitted track is a candidate that is not a fit reject. Two fitted tracks are
+duplicates when their eta sectors differ by at most one and at least two
+layers hold the same stub identity in both tracks. Tracks of one sector are
+compared too, because one track can give two peaks in one sector that are
+not adjacent in the Hough array.
 
 A track from sector 2e + p is owned when its phi0 (signed, before wrapping)
 lies in its own phi sector, ``phi0 < phi_boundary`` for p = 0 and
@@ -532,7 +533,7 @@ for e <= 2. All these comparisons are exact and signed. The outer phi edges
 of the block are not checked.
 
 Track X beats track Y when X is owned and Y is not, or when both or neither
-are owned and the sector index of X is lower. A fitted track is kept, and
+are owned and the address of X (see Ranking) is lower. A fitted track is kept, and
 leaves the block, when
 
 * it has no duplicate and lies inside its guard band, or

@@ -1,10 +1,7 @@
 module bht_egress
   import bht_pkg::*;
 #(
-    // the histogrammer is not built yet, so every event leaves untagged
-    // verilator lint_off UNUSEDPARAM
     parameter bit VertexEnable = 1'b0,
-    // verilator lint_on UNUSEDPARAM
     parameter int unsigned OutLinks = bht_pkg::NumOutLinks,
     parameter int unsigned Slots = bht_pkg::OutSlots
 ) (
@@ -19,9 +16,7 @@ module bht_egress
     output logic           [$clog2(Slots)-1:0] egress_merge_rd_slot_o,
     input  track_lane_t    [     OutLinks-1:0] merge_egress_track_i,
     input  merge_summary_t [              1:0] merge_egress_summary_i,
-    // verilator lint_off UNUSEDSIGNAL
     input  vertex_result_t [              1:0] vertex_egress_result_i,
-    // verilator lint_on UNUSEDSIGNAL
 
     output logic [OutLinks-1:0]                tx_valid_o,
     output logic [OutLinks-1:0]                tx_ctrl_o,
@@ -66,10 +61,12 @@ module bht_egress
 
   // words
   merge_summary_t summary;
+  vertex_result_t vertex;
   out_header_t header;
   logic [NumLinks-1:0] link_error;
 
   assign summary = merge_egress_summary_i[parity_q];
+  assign vertex  = VertexEnable ? vertex_egress_result_i[parity_q] : '0;
 
   always_comb begin
     for (int link = 0; link < NumLinks; link++) begin
@@ -81,8 +78,8 @@ module bht_egress
   assign header = '{
           kind: KindHeader,
           event_id: sched_egress_desc_i.event_id,
-          vertex_tagged: 1'b0,
-          vertex_bin: '0,
+          vertex_tagged: vertex.found,
+          vertex_bin: vertex.bin,
           overflow: summary.overflow,
           truncated: summary.truncated,
           resync: sched_egress_desc_i.resync,
@@ -98,6 +95,29 @@ module bht_egress
       step_q < StepWidth'(StepTrailer);
   assign word_trailer = busy_q && step_q == StepWidth'(StepTrailer);
 
+  // primary window as bin bounds, taken with the header so the track words see no subtract
+  localparam int unsigned BinBits = $bits(vertex.bin);
+  localparam int unsigned BoundWidth = BinBits + 2;
+
+  logic vertex_found_q;
+  logic signed [BoundWidth-1:0] vertex_low_q;
+  logic signed [BoundWidth-1:0] vertex_high_q;
+
+  always_ff @(posedge clk_i) begin
+    if (word_header) begin
+      vertex_found_q <= vertex.found;
+      vertex_low_q   <= $signed({2'b00, vertex.bin}) - $signed({2'b00, vertex.window});
+      vertex_high_q  <= $signed({2'b00, vertex.bin}) + $signed({2'b00, vertex.window});
+    end
+  end
+
+  // bin (z0 + 1024) >> 3, where adding half the range flips the sign bit
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic signed [BoundWidth-1:0] track_bin_of(logic signed [Z0Width-1:0] z0);
+    return $signed({2'b00, ~z0[Z0Width-1], z0[Z0Width-2-:BinBits-1]});
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   logic [OutLinks-1:0][WordWidth-1:0] word;
   logic [OutLinks-1:0][31:0] crc_q;
   logic [OutLinks-1:0][31:0] crc_d;
@@ -106,8 +126,12 @@ module bht_egress
     track_word_t track_word;
     out_trailer_t trailer;
     track_t track;
+    logic signed [BoundWidth-1:0] track_bin;
+    logic primary;
 
     assign track = merge_egress_track_i[link].track;
+    assign track_bin = track_bin_of(track.z0);
+    assign primary = vertex_found_q && track_bin >= vertex_low_q && track_bin <= vertex_high_q;
 
     always_comb begin
       track_word = '0;
@@ -120,7 +144,7 @@ module bht_egress
             z0: track.z0,
             mask: track.mask,
             quality: track.quality,
-            vertex: 1'b0,
+            vertex: primary,
             sector: merge_egress_track_i[link].sector,
             count: track.count
         };

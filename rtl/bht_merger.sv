@@ -11,10 +11,7 @@ module bht_merger
     input logic flush_i,
 
     input sched_t sched_merge_i,
-    // only the sector boundaries are used here
-    // verilator lint_off UNUSEDSIGNAL
     input cfg_t   sched_merge_cfg_i,
-    // verilator lint_on UNUSEDSIGNAL
     input sched_t sched_rank_i,
 
     input track_lane_t   [  Pipes-1:0]      line_merge_track_i,
@@ -79,36 +76,6 @@ module bht_merger
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // ownership rule, phi0 signed before wrapping
-  function automatic logic owned(logic signed [TrackPhiWidth-1:0] phi0,
-                                 logic signed [TanlWidth-1:0] tanl, logic [SectorWidth-1:0] sector,
-                                 logic [PhiWidth-1:0] phi_boundary,
-                                 logic [NumEtaSectors-2:0][TanlWidth-1:0] eta_boundary);
-    logic phi_sector;
-    logic [SectorWidth-2:0] eta_sector;
-    logic signed [TrackPhiWidth:0] phi_wide;
-    logic signed [TrackPhiWidth:0] boundary;
-    logic phi_ok;
-    logic lower_ok;
-    logic upper_ok;
-    phi_sector = sector[0];
-    eta_sector = sector[SectorWidth-1:1];
-    phi_wide = {phi0[TrackPhiWidth-1], phi0};
-    boundary = {{(TrackPhiWidth + 1 - PhiWidth) {1'b0}}, phi_boundary};
-    phi_ok = phi_sector ? (phi_wide >= boundary) : (phi_wide < boundary);
-    lower_ok = 1'b1;
-    upper_ok = 1'b1;
-    for (int e = 0; e < NumEtaSectors - 1; e++) begin
-      if (int'(eta_sector) == e + 1) begin
-        lower_ok = tanl >= $signed(eta_boundary[e]);
-      end
-      if (int'(eta_sector) == e) begin
-        upper_ok = tanl < $signed(eta_boundary[e]);
-      end
-    end
-    return phi_ok && lower_ok && upper_ok;
-  endfunction
-
   // intake sequencing
   logic intake_busy_q;
   logic [IntakeWidth-1:0] intake_step_q;
@@ -135,54 +102,37 @@ module bht_merger
     end
   end
 
-  // ownership check, one stage
-  logic [Pipes-1:0] keep_s1;
+  // intake, one stage before the track buffer
+  logic [Pipes-1:0] take_s1;
   logic [Pipes-1:0][AddrWidth-1:0] addr_s1;
   body_t [Pipes-1:0] body_s1;
   logic parity_s1;
-  logic [2:0] drop_s1;
 
-  logic [Pipes-1:0] lane_keep;
-  logic [Pipes-1:0] lane_drop;
+  logic [Pipes-1:0] lane_take;
   logic [Pipes-1:0][AddrWidth-1:0] lane_addr;
-  logic [2:0] drop_count;
+  logic intake_clear;
+  logic intake_last;
 
-  always_comb begin
-    drop_count = '0;
-    for (int pipe = 0; pipe < Pipes; pipe++) begin
-      drop_count = drop_count + 3'(lane_drop[pipe]);
-    end
-  end
+  assign intake_clear = sched_merge_i.start & ~flush_i;
+  assign intake_last  = intake_live & ~flush_i & (intake_step == IntakeWidth'(IntakeCycles - 1));
 
   for (genvar pipe = 0; pipe < Pipes; pipe++) begin : g_intake
     logic [SectorWidth-1:0] sector;
-    logic [CandWidth-1:0] cand;
-    logic take;
+    logic [  CandWidth-1:0] cand;
 
     // a pipe alternates between its sectors, one candidate every two cycles
     assign sector = SectorWidth'(SectorsPerPipe * pipe) +
         SectorWidth'(intake_step[SectorSelWidth-1:0]);
     assign cand = intake_step[IntakeWidth-1:SectorSelWidth];
     assign lane_addr[pipe] = {sector, cand};
-
-    assign take = intake_live & ~flush_i & line_merge_track_i[pipe].track.valid;
-    assign lane_keep[pipe] = take & owned(
-        line_merge_track_i[pipe].track.phi0,
-        line_merge_track_i[pipe].track.tanl,
-        sector,
-        sched_merge_cfg_i.phi_boundary,
-        sched_merge_cfg_i.eta_boundary
-    );
-    assign lane_drop[pipe] = take & ~lane_keep[pipe];
+    assign lane_take[pipe] = intake_live & ~flush_i & line_merge_track_i[pipe].track.valid;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      keep_s1 <= '0;
-      drop_s1 <= '0;
+      take_s1 <= '0;
     end else begin
-      keep_s1 <= lane_keep;
-      drop_s1 <= drop_count;
+      take_s1 <= lane_take;
     end
   end
 
@@ -196,38 +146,41 @@ module bht_merger
     end
   end
 
-  assign merge_reg_owner_drop_o = drop_s1;
+  // ownership and duplicates, decided three cycles after the last intake step
+  logic dup_merge_done;
+  logic [NumTracks-1:0] dup_merge_kept;
+  logic [NumTracks-1:0] dup_merge_owner_drop;
+  logic [NumTracks-1:0] dup_merge_dup_drop;
 
-  // track buffers by event parity, each entry written only by its own pipe
+  bht_dup_remover #(
+      .Pipes     (Pipes),
+      .Candidates(Candidates)
+  ) u_dup_remover (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .flush_i               (flush_i),
+      .sched_dup_cfg_i       (sched_merge_cfg_i),
+      .merge_dup_clear_i     (intake_clear),
+      .merge_dup_last_i      (intake_last),
+      .merge_dup_phi_i       (intake_step[0]),
+      .merge_dup_cand_i      (intake_step[IntakeWidth-1:SectorSelWidth]),
+      .merge_dup_take_i      (lane_take),
+      .line_dup_track_i      (line_merge_track_i),
+      .dup_merge_done_o      (dup_merge_done),
+      .dup_merge_kept_o      (dup_merge_kept),
+      .dup_merge_owner_drop_o(dup_merge_owner_drop),
+      .dup_merge_dup_drop_o  (dup_merge_dup_drop)
+  );
+
+  // track buffers by event parity, each body written only by its own pipe
   localparam int unsigned EntriesPerPipe = NumTracks / Pipes;
 
-  logic [1:0][NumTracks-1:0] buffer_valid_q;
   body_t [1:0][NumTracks-1:0] buffer_body_q;
-  logic intake_clear;
-
-  assign intake_clear = sched_merge_i.start & ~flush_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      buffer_valid_q <= '0;
-    end else begin
-      for (int parity = 0; parity < 2; parity++) begin
-        for (int addr = 0; addr < NumTracks; addr++) begin
-          if (keep_s1[addr/EntriesPerPipe] && parity_s1 == parity[0] &&
-              addr_s1[addr/EntriesPerPipe] == AddrWidth'(addr)) begin
-            buffer_valid_q[parity][addr] <= 1'b1;
-          end else if (intake_clear && sched_merge_i.index[0] == parity[0]) begin
-            buffer_valid_q[parity][addr] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     for (int parity = 0; parity < 2; parity++) begin
       for (int addr = 0; addr < NumTracks; addr++) begin
-        if (keep_s1[addr/EntriesPerPipe] && parity_s1 == parity[0] &&
+        if (take_s1[addr/EntriesPerPipe] && parity_s1 == parity[0] &&
             addr_s1[addr/EntriesPerPipe] == AddrWidth'(addr)) begin
           buffer_body_q[parity][addr] <= body_s1[addr/EntriesPerPipe];
         end
@@ -235,36 +188,95 @@ module bht_merger
     end
   end
 
-  // quality histogram as rank bases
-  // base[q] counts the kept tracks of quality above q, so it is the first rank of quality q
-  logic [NumQuality-1:0][TallyWidth-1:0] base_q;
-  logic [NumQuality-1:0][TallyWidth-1:0] base_d;
-  logic [TallyWidth-1:0] total_q;
-  logic [TallyWidth-1:0] total_d;
-  sector_flags_t [Sectors-1:0] intake_flags_q;
+  // outcome of every entry, all written at once when the remover is done
+  logic [1:0][NumTracks-1:0] buffer_valid_q;
+  logic [1:0][NumTracks-1:0] buffer_owner_drop_q;
+  logic [1:0][NumTracks-1:0] buffer_dup_drop_q;
 
-  always_comb begin
-    for (int level = 0; level < NumQuality; level++) begin
-      base_d[level] = intake_clear ? '0 : base_q[level];
-      for (int pipe = 0; pipe < Pipes; pipe++) begin
-        if (keep_s1[pipe] && int'(body_s1[pipe].quality) > level) begin
-          base_d[level] = base_d[level] + 1'b1;
-        end
-      end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buffer_valid_q      <= '0;
+      buffer_owner_drop_q <= '0;
+      buffer_dup_drop_q   <= '0;
+    end else if (dup_merge_done) begin
+      buffer_valid_q[intake_parity_q]      <= dup_merge_kept;
+      buffer_owner_drop_q[intake_parity_q] <= dup_merge_owner_drop;
+      buffer_dup_drop_q[intake_parity_q]   <= dup_merge_dup_drop;
     end
-    total_d = intake_clear ? '0 : total_q;
-    for (int pipe = 0; pipe < Pipes; pipe++) begin
-      total_d = total_d + TallyWidth'(keep_s1[pipe]);
+  end
+
+  // quality histogram as rank bases, a popcount per sector and then a sum over sectors
+  // tally[level] counts the kept tracks of quality level or above
+  localparam int unsigned PartWidth = $clog2(Candidates + 1);
+
+  logic [NumQuality-1:0][Sectors-1:0][PartWidth-1:0] tally_part_d;
+  logic [NumQuality-1:0][Sectors-1:0][PartWidth-1:0] tally_part_s1;
+  logic [NumQuality-1:0][TallyWidth-1:0] tally;
+  logic tally_live_s1;
+
+  function automatic logic [PartWidth-1:0] popcount(logic [Candidates-1:0] bits);
+    logic [PartWidth-1:0] sum;
+    sum = '0;
+    for (int index = 0; index < Candidates; index++) begin
+      sum = sum + PartWidth'(bits[index]);
+    end
+    return sum;
+  endfunction
+
+  for (genvar sector = 0; sector < Sectors; sector++) begin : g_tally
+    logic [Candidates-1:0][QualityWidth-1:0] quality;
+
+    for (genvar cand = 0; cand < Candidates; cand++) begin : g_cand
+      assign quality[cand] = buffer_body_q[intake_parity_q][Candidates*sector+cand].quality;
+    end
+
+    for (genvar level = 0; level < NumQuality; level++) begin : g_level
+      logic [Candidates-1:0] counted;
+
+      for (genvar cand = 0; cand < Candidates; cand++) begin : g_cand
+        assign counted[cand] = dup_merge_kept[Candidates*sector+cand] &&
+            int'(quality[cand]) >= level;
+      end
+
+      assign tally_part_d[level][sector] = popcount(counted);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      tally_live_s1 <= 1'b0;
+    end else begin
+      tally_live_s1 <= dup_merge_done & ~flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dup_merge_done) begin
+      tally_part_s1 <= tally_part_d;
+    end
+  end
+
+  always_comb begin
+    for (int level = 0; level < NumQuality; level++) begin
+      tally[level] = '0;
+      for (int sector = 0; sector < Sectors; sector++) begin
+        tally[level] = tally[level] + TallyWidth'(tally_part_s1[level][sector]);
+      end
+    end
+  end
+
+  // base[q] counts the kept tracks of quality above q, so it is the first rank of quality q
+  logic [NumQuality-1:0][TallyWidth-1:0] base_q;
+  logic [TallyWidth-1:0] total_q;
+  sector_flags_t [Sectors-1:0] intake_flags_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       base_q  <= '0;
       total_q <= '0;
-    end else begin
-      base_q  <= base_d;
-      total_q <= total_d;
+    end else if (tally_live_s1) begin
+      base_q  <= {TallyWidth'(0), tally[NumQuality-1:1]};
+      total_q <= tally[0];
     end
   end
 
@@ -336,17 +348,40 @@ module bht_merger
   logic [ReadLanes-1:0] read_valid_s1;
   body_t [ReadLanes-1:0] read_body_s1;
 
+  logic [2:0] owner_drop_s1;
+  logic [2:0] dup_drop_s1;
+  logic [2:0] owner_drop_read;
+  logic [2:0] dup_drop_read;
+
+  always_comb begin
+    owner_drop_read = '0;
+    dup_drop_read   = '0;
+    for (int lane = 0; lane < ReadLanes; lane++) begin
+      owner_drop_read = owner_drop_read +
+          3'(buffer_owner_drop_q[rank_parity][ReadLanes*rank_step+lane]);
+      dup_drop_read = dup_drop_read + 3'(buffer_dup_drop_q[rank_parity][ReadLanes*rank_step+lane]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_live_s1  <= 1'b0;
       read_valid_s1 <= '0;
+      owner_drop_s1 <= '0;
+      dup_drop_s1   <= '0;
     end else begin
-      read_live_s1 <= rank_live;
+      read_live_s1  <= rank_live;
+      owner_drop_s1 <= rank_live ? owner_drop_read : '0;
+      dup_drop_s1   <= rank_live ? dup_drop_read : '0;
       for (int lane = 0; lane < ReadLanes; lane++) begin
         read_valid_s1[lane] <= rank_live & buffer_valid_q[rank_parity][ReadLanes*rank_step+lane];
       end
     end
   end
+
+  // drops are counted as the ranking reads them, at most four per cycle
+  assign merge_reg_owner_drop_o = owner_drop_s1;
+  assign merge_reg_dup_drop_o   = dup_drop_s1;
 
   always_ff @(posedge clk_i) begin
     if (rank_live) begin
@@ -368,8 +403,6 @@ module bht_merger
       };
     end
   end
-
-  assign merge_reg_dup_drop_o = '0;
 
   // rank by counting sort
   logic [NumQuality-1:0][TallyWidth-1:0] next_rank_q;

@@ -1,6 +1,7 @@
 module bht_egress_chk
   import bht_pkg::*;
 #(
+    parameter bit VertexEnable = 1'b0,
     parameter int unsigned OutLinks = bht_pkg::NumOutLinks,
     parameter int unsigned Slots = bht_pkg::OutSlots
 ) (
@@ -12,6 +13,9 @@ module bht_egress_chk
     // verilator lint_off UNUSEDSIGNAL
     input sched_t sched_egress_i,
     // verilator lint_on UNUSEDSIGNAL
+
+    input logic parity_q,
+    input vertex_result_t [1:0] vertex_egress_result_i,
 
     input logic [OutLinks-1:0]                tx_valid_o,
     input logic [OutLinks-1:0]                tx_ctrl_o,
@@ -61,7 +65,38 @@ module bht_egress_chk
       sched_egress_i.start |-> since_q >= SinceWidth'(LastWord))
   else $error("frame start before the previous trailer");
 
+  // vertex fields expected from the event's result, untagged without the histogrammer
+  logic expected_tagged;
+  logic [7:0] expected_bin;
+  vertex_result_t vertex;
+
+  assign vertex = vertex_egress_result_i[parity_q];
+  assign expected_tagged = VertexEnable && vertex.found;
+  assign expected_bin = expected_tagged ? vertex.bin : '0;
+
   for (genvar link = 0; link < OutLinks; link++) begin : g_link
+    logic expected_primary;
+
+    always_comb begin
+      int track_bin;
+      int distance;
+      track_bin = (int'($signed(tx_data_o[link][27:17])) + 1024) >>> 3;
+      distance  = track_bin - int'(vertex.bin);
+      if (distance < 0) distance = -distance;
+      expected_primary = expected_tagged && distance <= int'(vertex.window);
+    end
+
+    header_vertex :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        framing && since_q == SinceWidth'(FirstWord) |->
+        tx_data_o[link][43] == expected_tagged && tx_data_o[link][42:35] == expected_bin)
+    else $error("%m: header vertex fields differ from the event's vertex result");
+
+    track_vertex_flag :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        framing && !control_word && tx_data_o[link][63] |-> tx_data_o[link][6] == expected_primary)
+    else $error("%m: vertex flag differs from the distance to the vertex bin");
+
     header_kind :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         framing && since_q == SinceWidth'(FirstWord) |-> tx_data_o[link][63:60] == KindHeader)
@@ -81,6 +116,7 @@ module bht_egress_chk
 endmodule
 
 bind bht_egress bht_egress_chk #(
-    .OutLinks(OutLinks),
-    .Slots   (Slots)
+    .VertexEnable(VertexEnable),
+    .OutLinks    (OutLinks),
+    .Slots       (Slots)
 ) u_chk (.*);

@@ -17,10 +17,25 @@ module bht_merger_chk
     // verilator lint_on UNUSEDSIGNAL
     input track_lane_t [Pipes-1:0] line_merge_track_i,
     input logic [2:0] merge_reg_owner_drop_o,
+    input logic [2:0] merge_reg_dup_drop_o,
 
     input logic intake_live,
     input logic intake_busy_q,
     input logic [Pipes-1:0][$clog2(Sectors*Candidates)-1:0] lane_addr,
+    input logic [Pipes-1:0] lane_take,
+    input logic intake_clear,
+    input logic intake_last,
+    input logic dup_merge_done,
+    input logic [Sectors*Candidates-1:0] dup_merge_kept,
+    input logic [Sectors*Candidates-1:0] dup_merge_owner_drop,
+    input logic [Sectors*Candidates-1:0] dup_merge_dup_drop,
+    input logic [Sectors*Candidates-1:0] dup_has_dup,
+    input logic [Sectors*Candidates-1:0] dup_beaten,
+    input logic [Pipes-1:0][Sectors*Candidates-1:0] dup_pair_s2,
+    input logic [Pipes-1:0] dup_take_s2,
+    input logic dup_phi_s2,
+    input logic [$clog2(Candidates)-1:0] dup_cand_s2,
+    input logic read_live_s1,
     input logic rank_start,
     input logic rank_busy_q,
     input logic [OutLinks-1:0] rank_valid_s2,
@@ -93,9 +108,114 @@ module bht_merger_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) sched_rank_i.start |-> !rank_busy_q)
   else $error("rank start while the previous ranking runs");
 
-  owner_drops_per_cycle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(merge_reg_owner_drop_o) <= Pipes)
-  else $error("more ownership drops than pipes");
+  // drops are reported only by the ranking read, four entries per cycle
+  drops_per_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      int'(merge_reg_owner_drop_o) + int'(merge_reg_dup_drop_o) <= OutLinks)
+  else $error("more drops than entries read");
+
+  drops_only_in_rank_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (merge_reg_owner_drop_o != '0 || merge_reg_dup_drop_o != '0) |-> read_live_s1)
+  else $error("drop counted outside the ranking read");
+
+  // entries written in the current intake window
+  logic [NumTracks-1:0] written_q;
+  logic [NumTracks-1:0] written_now;
+
+  always_comb begin
+    written_now = '0;
+    for (int pipe = 0; pipe < Pipes; pipe++) begin
+      if (lane_take[pipe]) begin
+        written_now[lane_addr[pipe]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+    end else if (intake_clear) begin
+      written_q <= written_now;
+    end else begin
+      written_q <= written_q | written_now;
+    end
+  end
+
+  decision_after_last_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dup_merge_done |-> $past(intake_last, 3))
+  else $error("duplicate decision without a last intake step three cycles before");
+
+  one_outcome_per_written_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dup_merge_done |->
+      (dup_merge_kept | dup_merge_owner_drop | dup_merge_dup_drop) == written_q &&
+      (dup_merge_kept & dup_merge_owner_drop) == '0 &&
+      (dup_merge_kept & dup_merge_dup_drop) == '0 &&
+      (dup_merge_owner_drop & dup_merge_dup_drop) == '0)
+  else $error("an entry outside the intake set has an outcome, or an entry has two");
+
+  never_kept_and_beaten :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dup_merge_done |-> (dup_merge_kept & dup_beaten) == '0)
+  else $error("a track beaten by a duplicate is kept");
+
+  beaten_only_with_duplicate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (dup_beaten & ~dup_has_dup) == '0)
+  else $error("a track is beaten but has no duplicate");
+
+  // duplicate pairs of the current event, each recorded from its later member
+  function automatic logic [AddrWidth-1:0] arrival_entry(int unsigned pipe);
+    return AddrWidth'((2 * pipe + int'(dup_phi_s2)) * Candidates + int'(dup_cand_s2));
+  endfunction
+
+  logic [NumTracks-1:0][NumTracks-1:0] pair_q;
+  logic [NumTracks-1:0] pair_kept_clash;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int entry = 0; entry < NumTracks; entry++) begin
+        pair_q[entry] <= '0;
+      end
+    end else if (intake_clear) begin
+      for (int entry = 0; entry < NumTracks; entry++) begin
+        pair_q[entry] <= '0;
+      end
+    end else begin
+      for (int pipe = 0; pipe < Pipes; pipe++) begin
+        if (dup_take_s2[pipe]) begin
+          pair_q[arrival_entry(pipe)] <= pair_q[arrival_entry(pipe)] | dup_pair_s2[pipe];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < NumTracks; entry++) begin
+      pair_kept_clash[entry] = dup_merge_kept[entry] && (pair_q[entry] & dup_merge_kept) != '0;
+    end
+  end
+
+  duplicates_not_both_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dup_merge_done |-> pair_kept_clash == '0)
+  else $error("two duplicate tracks are both kept");
+
+  for (genvar pipe = 0; pipe < Pipes; pipe++) begin : g_pair
+    for (genvar entry = 0; entry < NumTracks; entry++) begin : g_entry
+      if (entry / Candidates / 2 + 1 < pipe || entry / Candidates / 2 > pipe + 1) begin : g_far
+        pair_only_adjacent_eta :
+        assert property (@(posedge clk_i) disable iff (!rst_ni) !dup_pair_s2[pipe][entry])
+        else $error("tracks more than one eta sector apart compared as duplicates");
+      end else if (entry / Candidates / 2 == pipe) begin : g_own
+        pair_not_own_entry :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            dup_pair_s2[pipe][entry] |-> AddrWidth'(entry) != arrival_entry(pipe))
+        else $error("a track compared with itself");
+      end
+    end
+  end
 
 endmodule
 
@@ -104,4 +224,12 @@ bind bht_merger bht_merger_chk #(
     .Sectors   (Sectors),
     .Candidates(Candidates),
     .OutLinks  (OutLinks)
-) u_chk (.*);
+) u_chk (
+    .dup_has_dup (u_dup_remover.has_dup_q),
+    .dup_beaten  (u_dup_remover.beaten_q),
+    .dup_pair_s2 (u_dup_remover.dup_s2),
+    .dup_take_s2 (u_dup_remover.take_s2),
+    .dup_phi_s2  (u_dup_remover.phi_s2),
+    .dup_cand_s2 (u_dup_remover.cand_s2),
+    .*
+);

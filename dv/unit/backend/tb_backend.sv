@@ -39,26 +39,34 @@ class track_item;
   int count;
   int sector;
   int cand;
+  int stub_id[7];
   bit kept;
+  bit owner_drop;
+  bit dup_drop;
+  bit primary;
   int rank;
 
-  function void draw(int phi_boundary, int t1, int t2, int t3, int fill_percent,
-                     int quality_levels);
+  function void draw(int phi_boundary, int phi_margin, int t1, int t2, int t3, int eta_margin,
+                     int fill_percent, int quality_levels, int id_pool);
     valid = $urandom_range(99) < fill_percent;
     qpt   = $urandom_range(511) - 256;
     case ($urandom_range(
-        3
+        4
     ))
       0: phi0 = $urandom_range(65535) - 32768;
       1: phi0 = phi_boundary + $urandom_range(400) - 200;
+      2: phi0 = phi_boundary + (($urandom_range(1) == 1) ? phi_margin : -phi_margin)
+          + $urandom_range(4) - 2;
       default: phi0 = $urandom_range(16383);
     endcase
     case ($urandom_range(
-        3
+        4
     ))
       0: tanl = $urandom_range(4095) - 2048;
       1: tanl = t1 + $urandom_range(8) - 4;
       2: tanl = t2 + $urandom_range(8) - 4;
+      3: tanl = (($urandom_range(1) == 1) ? t1 : t3) + (($urandom_range(1) == 1) ? eta_margin :
+          -eta_margin) + $urandom_range(4) - 2;
       default: tanl = t3 + $urandom_range(8) - 4;
     endcase
     if (tanl > 2047) tanl = 2047;
@@ -67,6 +75,7 @@ class track_item;
     mask = $urandom_range(127);
     quality = $urandom_range(quality_levels - 1);
     count = $urandom_range(7);
+    foreach (stub_id[l]) stub_id[l] = mask[l] ? $urandom_range(id_pool - 1) : 0;
   endfunction
 
   function logic [63:0] word();
@@ -79,19 +88,26 @@ class track_item;
     w[27:17] = 11'(z0);
     w[16:10] = 7'(mask);
     w[9:7] = 3'(quality);
-    w[6] = 1'b0;
+    w[6] = primary;
     w[5:3] = 3'(sector);
     w[2:0] = 3'(count);
     return w;
   endfunction
+
+  function int vertex_bin();
+    return (z0 + 1024) >> 3;
+  endfunction
 endclass
 
-// one event through merger and egress
+// one event through merger, vertex result and egress
 class event_item;
   int number;
   int intake_start;
   int phi_boundary;
+  int phi_margin;
   int eta[3];
+  int eta_margin;
+  int id_pool;
   track_item tracks[8][16];
   bit truncated[8];
   bit overflow[8];
@@ -99,21 +115,49 @@ class event_item;
   bit resync;
   int link_status[18];
   int kept_count;
-  int drops_by_step[32];
+  int owner_drops;
+  int dup_drops;
+  int owner_by_step[32];
+  int dup_by_step[32];
+  bit vertex_tagged;
+  int vertex_bin;
+  int vertex_window;
   logic [63:0] frame[4][34];
 
   function new(int event_number, int start);
     number = event_number;
     intake_start = start;
+    for (int s = 0; s < 8; s++) begin
+      for (int k = 0; k < 16; k++) begin
+        tracks[s][k] = new();
+        tracks[s][k].sector = s;
+        tracks[s][k].cand = k;
+      end
+    end
+  endfunction
+
+  function void draw_frame();
+    phi_boundary = 8192 + $urandom_range(2000) - 1000;
+    phi_margin = ($urandom_range(4) == 0) ? 0 : $urandom_range(1000);
+    eta[1] = $urandom_range(400) - 200;
+    eta[0] = eta[1] - 1 - $urandom_range(600);
+    eta[2] = eta[1] + 1 + $urandom_range(600);
+    eta_margin = ($urandom_range(4) == 0) ? 0 : $urandom_range(300);
+    for (int s = 0; s < 8; s++) begin
+      truncated[s] = $urandom_range(3) == 0;
+      overflow[s]  = $urandom_range(3) == 0;
+    end
+    event_id = $urandom_range(65535);
+    resync   = 1'($urandom_range(1));
+    foreach (link_status[l]) link_status[l] = ($urandom_range(3) == 0) ? $urandom_range(6) : 0;
+    vertex_window = ($urandom_range(3) == 0) ? $urandom_range(255) : $urandom_range(12);
   endfunction
 
   function void draw();
     int fill_percent;
     int quality_levels;
-    phi_boundary = 8192 + $urandom_range(2000) - 1000;
-    eta[1] = $urandom_range(400) - 200;
-    eta[0] = eta[1] - 1 - $urandom_range(600);
-    eta[2] = eta[1] + 1 + $urandom_range(600);
+    int pools[4] = '{2, 4, 16, 512};
+    draw_frame();
     case ($urandom_range(
         3
     ))
@@ -122,19 +166,13 @@ class event_item;
       default: fill_percent = $urandom_range(100);
     endcase
     quality_levels = ($urandom_range(1) == 1) ? 2 : 8;
+    id_pool = pools[$urandom_range(3)];
     for (int s = 0; s < 8; s++) begin
       for (int k = 0; k < 16; k++) begin
-        tracks[s][k] = new();
-        tracks[s][k].draw(phi_boundary, eta[0], eta[1], eta[2], fill_percent, quality_levels);
-        tracks[s][k].sector = s;
-        tracks[s][k].cand   = k;
+        tracks[s][k].draw(phi_boundary, phi_margin, eta[0], eta[1], eta[2], eta_margin,
+                          fill_percent, quality_levels, id_pool);
       end
-      truncated[s] = $urandom_range(3) == 0;
-      overflow[s]  = $urandom_range(3) == 0;
     end
-    event_id = $urandom_range(65535);
-    resync   = 1'($urandom_range(1));
-    foreach (link_status[l]) link_status[l] = ($urandom_range(3) == 0) ? $urandom_range(6) : 0;
   endfunction
 
   function bit owned(track_item t);
@@ -154,19 +192,79 @@ class event_item;
     return phi_ok && eta_ok;
   endfunction
 
-  // ownership, ranking and the four frames
+  // the same test with every boundary moved out by the margin, outer edges unchecked
+  function bit in_guard(track_item t);
+    int p;
+    int e;
+    bit phi_ok;
+    bit eta_ok;
+    p = t.sector % 2;
+    e = t.sector / 2;
+    phi_ok = (p == 0) ? (t.phi0 < phi_boundary + phi_margin) :
+        (t.phi0 >= phi_boundary - phi_margin);
+    eta_ok = (e == 0 || t.tanl >= eta[e-1] - eta_margin) &&
+        (e == 3 || t.tanl < eta[e] + eta_margin);
+    return phi_ok && eta_ok;
+  endfunction
+
+  static function bit duplicates(track_item a, track_item b);
+    int shared;
+    int eta_distance;
+    if (!a.valid || !b.valid || (a.sector == b.sector && a.cand == b.cand)) return 0;
+    eta_distance = a.sector / 2 - b.sector / 2;
+    if (eta_distance > 1 || eta_distance < -1) return 0;
+    shared = 0;
+    for (int l = 0; l < 7; l++) begin
+      if (a.mask[l] && b.mask[l] && a.stub_id[l] == b.stub_id[l]) shared++;
+    end
+    return shared >= 2;
+  endfunction
+
+  function bit beats(track_item x, track_item y);
+    if (owned(x) != owned(y)) return owned(x);
+    return 16 * x.sector + x.cand < 16 * y.sector + y.cand;
+  endfunction
+
+  // duplicate rule, ranking, vertex and the four frames
   function void predict();
     track_item ordered[$];
     logic [63:0] header;
     logic [31:0] crc;
     int on_link;
-    foreach (drops_by_step[i]) drops_by_step[i] = 0;
+    int histogram[256];
+    int best;
+    int window;
+    int weight;
+    foreach (owner_by_step[i]) begin
+      owner_by_step[i] = 0;
+      dup_by_step[i] = 0;
+    end
     kept_count = 0;
+    owner_drops = 0;
+    dup_drops = 0;
     for (int s = 0; s < 8; s++) begin
       for (int k = 0; k < 16; k++) begin
         track_item t = tracks[s][k];
-        t.kept = t.valid && owned(t);
-        if (t.valid && !t.kept) drops_by_step[2*k+(s%2)]++;
+        bit has_duplicate;
+        bit beaten;
+        has_duplicate = 0;
+        beaten = 0;
+        for (int s2 = 0; s2 < 8; s2++) begin
+          for (int k2 = 0; k2 < 16; k2++) begin
+            if (duplicates(t, tracks[s2][k2])) begin
+              has_duplicate = 1;
+              if (beats(tracks[s2][k2], t)) beaten = 1;
+            end
+          end
+        end
+        t.owner_drop = t.valid && !has_duplicate && !in_guard(t);
+        t.dup_drop = t.valid && has_duplicate && beaten;
+        t.kept = t.valid && !t.owner_drop && !t.dup_drop;
+        t.primary = 0;
+        owner_by_step[(16*s+k)/4] += int'(t.owner_drop);
+        dup_by_step[(16*s+k)/4] += int'(t.dup_drop);
+        owner_drops += int'(t.owner_drop);
+        dup_drops += int'(t.dup_drop);
         if (t.kept) begin
           ordered.push_back(t);
           kept_count++;
@@ -183,9 +281,37 @@ class event_item;
         end
       end
     end
+
+    // vertex with the reset weights, lowest bin on a tie
+    foreach (histogram[b]) histogram[b] = 0;
+    foreach (ordered[i]) begin
+      int magnitude = ordered[i].qpt < 0 ? -ordered[i].qpt : ordered[i].qpt;
+      weight = 32 - ((magnitude >> 3) > 31 ? 31 : (magnitude >> 3));
+      histogram[ordered[i].vertex_bin()] += weight;
+      if (histogram[ordered[i].vertex_bin()] > 65535) histogram[ordered[i].vertex_bin()] = 65535;
+    end
+    vertex_tagged = kept_count > 0;
+    vertex_bin = 0;
+    best = -1;
+    if (vertex_tagged) begin
+      for (int b = 0; b < 256; b++) begin
+        window = histogram[b] + (b > 0 ? histogram[b-1] : 0) + (b < 255 ? histogram[b+1] : 0);
+        if (window > best) begin
+          best = window;
+          vertex_bin = b;
+        end
+      end
+    end
+    foreach (ordered[i]) begin
+      int distance = ordered[i].vertex_bin() - vertex_bin;
+      ordered[i].primary = vertex_tagged && (distance < 0 ? -distance : distance) <= vertex_window;
+    end
+
     header = '0;
     header[63:60] = 4'hA;
     header[59:44] = 16'(event_id);
+    header[43] = vertex_tagged;
+    header[42:35] = 8'(vertex_bin);
     for (int s = 0; s < 8; s++) begin
       header[27+s] = overflow[s];
       header[19+s] = truncated[s];
@@ -391,6 +517,9 @@ module tb_backend;
   track_lane_t [NumOutLinks-1:0] merge_egress_track;
   merge_summary_t [1:0] merge_egress_summary;
   logic [2:0] merge_reg_owner_drop;
+  logic [2:0] merge_reg_dup_drop;
+  vertex_track_t [NumOutLinks-1:0] merge_vertex_track;
+  vertex_result_t [1:0] vertex_result;
   logic [NumOutLinks-1:0] tx_valid;
   logic [NumOutLinks-1:0] tx_ctrl;
   logic [NumOutLinks-1:0][WordWidth-1:0] tx_data;
@@ -408,10 +537,15 @@ module tb_backend;
       .egress_merge_rd_slot_i  (egress_merge_rd_slot),
       .merge_egress_track_o    (merge_egress_track),
       .merge_egress_summary_o  (merge_egress_summary),
-      .merge_reg_owner_drop_o  (merge_reg_owner_drop)
+      .merge_vertex_track_o    (merge_vertex_track),
+      .merge_reg_owner_drop_o  (merge_reg_owner_drop),
+      .merge_reg_dup_drop_o    (merge_reg_dup_drop)
   );
 
-  bht_egress u_egress (
+  // the vertex results come from the testbench model, so the egress is built with them
+  bht_egress #(
+      .VertexEnable(1'b1)
+  ) u_egress (
       .clk_i                   (clk),
       .rst_ni                  (rst_n),
       .flush_i                 (flush),
@@ -421,6 +555,7 @@ module tb_backend;
       .egress_merge_rd_slot_o  (egress_merge_rd_slot),
       .merge_egress_track_i    (merge_egress_track),
       .merge_egress_summary_i  (merge_egress_summary),
+      .vertex_egress_result_i  (vertex_result),
       .tx_valid_o              (tx_valid),
       .tx_ctrl_o               (tx_ctrl),
       .tx_data_o               (tx_data)
@@ -501,6 +636,17 @@ module tb_backend;
     return at < reset_cycle || reset_cycle < 0 || ev.intake_start > reset_cycle;
   endfunction
 
+  function automatic int rank_start(event_item ev);
+    return ev.intake_start + Period;
+  endfunction
+
+  function automatic int egress_start(event_item ev);
+    return ev.intake_start + 2 * Period + LatVertex;
+  endfunction
+
+  // the vertex unit writes the result of its parity at the end of cycle 38 after the rank start
+  localparam int VertexReady = 39;
+
   task automatic drive_pipeline(int at);
     int step;
     event_item ev;
@@ -513,9 +659,11 @@ module tb_backend;
       ev = events[i];
       if (at == ev.intake_start && issued(ev, at) && !flush) begin
         sched_merge = '{start: 1'b1, index: 2'(ev.number)};
-        sched_merge_cfg = '0;
+        sched_merge_cfg = $bits(cfg_t)'({15{$urandom}});
         sched_merge_cfg.phi_boundary = 14'(ev.phi_boundary);
+        sched_merge_cfg.phi_margin = 12'(ev.phi_margin);
         for (int e = 0; e < 3; e++) sched_merge_cfg.eta_boundary[e] = 12'(ev.eta[e]);
+        sched_merge_cfg.eta_margin = 12'(ev.eta_margin);
         for (int s = 0; s < 8; s++) begin
           sector_merge_flags[s][ev.number%2] = '{
               truncated: ev.truncated[s],
@@ -524,10 +672,17 @@ module tb_backend;
           sector_merge_flags[s][1-ev.number%2] = sector_flags_t'($urandom_range(3));
         end
       end
-      if (at == ev.intake_start + 36 && issued(ev, at) && !flush) begin
+      if (at == rank_start(ev) && issued(ev, at) && !flush) begin
         sched_rank = '{start: 1'b1, index: 2'(ev.number)};
       end
-      if (at == ev.intake_start + 72 && issued(ev, at) && !flush) begin
+      if (at == rank_start(ev) + VertexReady && issued(ev, at) && !flush) begin
+        vertex_result[ev.number%2] = '{
+            found: ev.vertex_tagged,
+            bin: 8'(ev.vertex_bin),
+            window: 8'(ev.vertex_window)
+        };
+      end
+      if (at == egress_start(ev) && issued(ev, at) && !flush) begin
         sched_egress = '{start: 1'b1, index: 2'(ev.number)};
         sched_egress_desc.event_id = 16'(ev.event_id);
         sched_egress_desc.resync = ev.resync;
@@ -547,6 +702,7 @@ module tb_backend;
             line_merge_track[q].track.mask = 7'(t.mask);
             line_merge_track[q].track.quality = 3'(t.quality);
             line_merge_track[q].track.count = 3'(t.count);
+            for (int l = 0; l < 7; l++) line_merge_track[q].stub_id[l] = stub_id_t'(t.stub_id[l]);
             line_merge_track[q].sector = 3'(t.sector);
             line_merge_track[q].cand = 4'(t.cand);
           end else begin
@@ -557,10 +713,31 @@ module tb_backend;
     end
   endtask
 
-  // expected link words and owner drops by cycle
+  // expected link words, drops and vertex lanes by cycle
   logic [3:0][63:0] expected_word[int];
   bit [3:0] expected_ctrl[int];
   int expected_drop[int];
+  int expected_dup[int];
+  bit ignore_drops[int];
+  track_item expected_vertex[int][4];
+  int vertex_tracks = 0;
+
+  function automatic void show_step(int at);
+    foreach (events[i]) begin
+      if (at - 1 >= rank_start(events[i]) && at - 1 < rank_start(events[i]) + 32) begin
+        automatic int step = at - 1 - rank_start(events[i]);
+        $display("event %0d rank step %0d boundary %0d margin %0d eta %0d %0d %0d margin %0d",
+                 events[i].number, step, events[i].phi_boundary, events[i].phi_margin,
+                 events[i].eta[0], events[i].eta[1], events[i].eta[2], events[i].eta_margin);
+        for (int n = 0; n < 4; n++) begin
+          automatic track_item t = events[i].tracks[(4*step+n)/16][(4*step+n)%16];
+          $display("  s%0d k%0d valid %0d phi0 %0d tanl %0d mask %b ids %p owned %0d guard %0d kept %0d",
+                   t.sector, t.cand, t.valid, t.phi0, t.tanl, 7'(t.mask), t.stub_id,
+                   events[i].owned(t), events[i].in_guard(t), t.kept);
+        end
+      end
+    end
+  endfunction
 
   task automatic check_pipeline(int at);
     if (expected_word.exists(at)) begin
@@ -574,38 +751,349 @@ module tb_backend;
     end else if (tx_valid !== '0 || tx_ctrl !== '0 || tx_data !== '0) begin
       $fatal(1, "output link not idle at cycle %0d", at);
     end
-    if (merge_reg_owner_drop !== 3'(expected_drop.exists(at) ? expected_drop[at] : 0)) begin
-      foreach (events[i]) begin
-        if (at - 1 >= events[i].intake_start && at - 1 < events[i].intake_start + 32) begin
-          automatic int step = at - 1 - events[i].intake_start;
-          $display("event %0d step %0d boundary %0d eta %0d %0d %0d", events[i].number, step,
-                   events[i].phi_boundary, events[i].eta[0], events[i].eta[1], events[i].eta[2]);
-          for (int q = 0; q < 4; q++) begin
-            automatic track_item t = events[i].tracks[2*q+step%2][step/2];
-            $display("  sector %0d valid %0d phi0 %0d tanl %0d owned %0d", t.sector, t.valid,
-                     t.phi0, t.tanl, events[i].owned(t));
-          end
-        end
+    if (!ignore_drops.exists(at)) begin
+      int want_owner = expected_drop.exists(at) ? expected_drop[at] : 0;
+      int want_dup = expected_dup.exists(at) ? expected_dup[at] : 0;
+      if (merge_reg_owner_drop !== 3'(want_owner) || merge_reg_dup_drop !== 3'(want_dup)) begin
+        show_step(at);
+        $fatal(1, "drops at cycle %0d: ownership %0d duplicate %0d, want %0d and %0d", at,
+               merge_reg_owner_drop, merge_reg_dup_drop, want_owner, want_dup);
       end
-      $fatal(1, "owner drop %0d at cycle %0d, want %0d", merge_reg_owner_drop, at,
-             expected_drop.exists(at) ? expected_drop[at] : 0);
+    end
+    if (expected_vertex.exists(at)) begin
+      for (int lane = 0; lane < 4; lane++) begin
+        track_item t = expected_vertex[at][lane];
+        if (merge_vertex_track[lane].valid !== t.kept || (t.kept && (
+            merge_vertex_track[lane].qpt !== 9'(t.qpt) || merge_vertex_track[lane].z0 !== 11'(t.z0)))) begin
+          show_step(at);
+          $fatal(1, "vertex lane %0d at cycle %0d: valid %b qpt %0d z0 %0d, want s%0d k%0d kept %0d",
+                 lane, at, merge_vertex_track[lane].valid, merge_vertex_track[lane].qpt,
+                 merge_vertex_track[lane].z0, t.sector, t.cand, t.kept);
+        end
+        vertex_tracks += int'(t.kept);
+      end
     end
   endtask
 
+  int planned_events = 0;
+  int planned_kept = 0;
+  int planned_owner = 0;
+  int planned_dup = 0;
+
   function automatic void expect_event(event_item ev);
-    int egress_start;
     int at;
-    egress_start = ev.intake_start + 72;
+    planned_events++;
+    planned_kept += ev.kept_count;
+    planned_owner += ev.owner_drops;
+    planned_dup += ev.dup_drops;
     for (int step = 0; step < 32; step++) begin
-      at = ev.intake_start + step + 1;
-      if (issued(ev, at - 1) && before_reset(ev, at)) expected_drop[at] = ev.drops_by_step[step];
+      at = rank_start(ev) + step + 1;
+      if (issued(ev, at - 1) && before_reset(ev, at)) begin
+        expected_drop[at] = ev.owner_by_step[step];
+        expected_dup[at] = ev.dup_by_step[step];
+        for (int lane = 0; lane < 4; lane++) begin
+          expected_vertex[at][lane] = ev.tracks[(4*step+lane)/16][(4*step+lane)%16];
+        end
+      end
     end
     for (int w = 0; w < 34; w++) begin
-      at = egress_start + LatEgress + w;
-      if (!issued(ev, egress_start) || !issued(ev, at - 1) || !before_reset(ev, at)) continue;
+      at = egress_start(ev) + LatEgress + w;
+      if (!issued(ev, egress_start(ev)) || !issued(ev, at - 1) || !before_reset(ev, at)) continue;
       for (int l = 0; l < 4; l++) expected_word[at][l] = ev.frame[l][w];
       expected_ctrl[at] = (w == 0 || w == 33) ? 4'hF : 4'h0;
     end
+  endfunction
+
+  // the ranking stages may still run for two cycles after a flush
+  function automatic void mark_flush(int at);
+    for (int n = 1; n <= 2; n++) ignore_drops[at+n] = 1;
+  endfunction
+
+  // directed duplicate constellations
+  int next_stub = 256;
+  int constellations = 0;
+  int directed_tracks[3];
+
+  localparam int Owned = 0;
+  localparam int GuardOnly = 1;
+  localparam int Outside = 2;
+  localparam int Kept = 0;
+  localparam int OwnerDrop = 1;
+  localparam int DupDrop = 2;
+
+  function automatic int fresh_stub();
+    next_stub = (next_stub == 511) ? 256 : next_stub + 1;
+    return next_stub;
+  endfunction
+
+  // a track of a sector with the given layers, stub ids and position against its boundaries
+  function automatic track_item place(event_item ev, int sector, int ids[7], int position);
+    track_item t;
+    int p = sector % 2;
+    int e = sector / 2;
+    int k = 0;
+    while (ev.tracks[sector][k].valid) k++;
+    t = ev.tracks[sector][k];
+    t.valid = 1;
+    t.mask = 0;
+    foreach (ids[l]) begin
+      t.stub_id[l] = (ids[l] >= 0) ? ids[l] : 0;
+      if (ids[l] >= 0) t.mask |= 1 << l;
+    end
+    t.qpt = $urandom_range(511) - 256;
+    t.z0 = $urandom_range(2047) - 1024;
+    t.quality = $urandom_range(7);
+    t.count = $urandom_range(7);
+    if (e == 0) t.tanl = ev.eta[0] - 1 - $urandom_range(50);
+    else if (e == 3) t.tanl = ev.eta[2] + $urandom_range(50);
+    else t.tanl = ev.eta[e-1] + (ev.eta[e] - ev.eta[e-1]) / 2;
+    case (position)
+      Owned: t.phi0 = (p == 0) ? ev.phi_boundary - 1 - $urandom_range(200) :
+          ev.phi_boundary + $urandom_range(200);
+      GuardOnly: t.phi0 = (p == 0) ? ev.phi_boundary + $urandom_range(ev.phi_margin - 1) :
+          ev.phi_boundary - 1 - $urandom_range(ev.phi_margin - 1);
+      default: t.phi0 = (p == 0) ? ev.phi_boundary + ev.phi_margin + $urandom_range(200) :
+          ev.phi_boundary - ev.phi_margin - 1 - $urandom_range(200);
+    endcase
+    return t;
+  endfunction
+
+  // stub ids of a track, -1 where the layer is not in the mask
+  function automatic void ids_of(output int ids[7], input int mask, input int shared[7]);
+    foreach (ids[l]) ids[l] = mask[l] ? ((shared[l] >= 0) ? shared[l] : fresh_stub()) : -1;
+  endfunction
+
+  typedef struct {
+    track_item track;
+    int fate;
+    string what;
+  } planned_t;
+
+  planned_t planned[$];
+
+  function automatic void plan(track_item t, int fate, string what);
+    planned.push_back('{track: t, fate: fate, what: what});
+  endfunction
+
+  function automatic void directed_event(event_item ev, int variant);
+    int none[7] = '{-1, -1, -1, -1, -1, -1, -1};
+    int shared[7];
+    int ids[7];
+    track_item x;
+    track_item y;
+    track_item z;
+    track_item w;
+    ev.draw_frame();
+    ev.phi_margin = 100 + $urandom_range(600);
+    ev.eta_margin = 20 + $urandom_range(100);
+    planned.delete();
+    if (variant == 0) begin
+      // two shared stubs, neither owned, the lower sector stays
+      shared = none;
+      shared[0] = fresh_stub();
+      shared[1] = fresh_stub();
+      ids_of(ids, 'b0001111, shared);
+      x = place(ev, 2, ids, GuardOnly);
+      ids_of(ids, 'b0011011, shared);
+      y = place(ev, 3, ids, GuardOnly);
+      plan(x, Kept, "two shared stubs, lower sector");
+      plan(y, DupDrop, "two shared stubs, higher sector");
+
+      // one shared stub is no duplicate, so each track is judged by its guard band
+      shared = none;
+      shared[3] = fresh_stub();
+      ids_of(ids, 'b0111000, shared);
+      x = place(ev, 4, ids, GuardOnly);
+      ids_of(ids, 'b1001100, shared);
+      y = place(ev, 5, ids, Outside);
+      plan(x, Kept, "one shared stub, inside the guard band");
+      plan(y, OwnerDrop, "one shared stub, outside the guard band");
+
+      // three sectors, the owned one stays
+      shared = none;
+      for (int l = 2; l < 5; l++) shared[l] = fresh_stub();
+      ids_of(ids, 'b0011100, shared);
+      x = place(ev, 0, ids, GuardOnly);
+      ids_of(ids, 'b0111100, shared);
+      y = place(ev, 1, ids, Owned);
+      ids_of(ids, 'b1011110, shared);
+      z = place(ev, 2, ids, GuardOnly);
+      plan(x, DupDrop, "three sectors, not owned");
+      plan(y, Kept, "three sectors, owned");
+      plan(z, DupDrop, "three sectors, not owned");
+
+      // chain: x beats y, y beats z, x and z share one stub only
+      shared = none;
+      shared[0] = fresh_stub();
+      shared[1] = fresh_stub();
+      shared[6] = fresh_stub();
+      ids_of(ids, 'b1000011, shared);
+      x = place(ev, 0, ids, GuardOnly);
+      shared[6] = -1;
+      shared[4] = fresh_stub();
+      shared[5] = fresh_stub();
+      ids_of(ids, 'b1110011, shared);
+      y = place(ev, 1, ids, GuardOnly);
+      shared[6] = x.stub_id[6];
+      shared[0] = -1;
+      shared[1] = -1;
+      ids_of(ids, 'b1110000, shared);
+      z = place(ev, 3, ids, GuardOnly);
+      plan(x, Kept, "chain head");
+      plan(y, DupDrop, "chain middle");
+      plan(z, DupDrop, "chain tail");
+
+      // layers outside a mask hold zero ids and never match
+      shared = none;
+      shared[2] = fresh_stub();
+      ids_of(ids, 'b0000111, shared);
+      x = place(ev, 6, ids, GuardOnly);
+      ids_of(ids, 'b0011100, shared);
+      y = place(ev, 7, ids, GuardOnly);
+      plan(x, Kept, "one shared stub and zero ids outside the masks");
+      plan(y, Kept, "one shared stub and zero ids outside the masks");
+
+      // two of one sector and one owned track of the next eta sector
+      shared = none;
+      for (int l = 0; l < 3; l++) shared[l] = fresh_stub();
+      ids_of(ids, 'b0000111, shared);
+      x = place(ev, 4, ids, Owned);
+      y = place(ev, 4, ids, GuardOnly);
+      z = place(ev, 6, ids, Owned);
+      x.tanl = ev.eta[2];
+      plan(x, DupDrop, "one sector, lower candidate, beaten by a higher sector");
+      plan(y, DupDrop, "one sector, higher candidate");
+      plan(z, Kept, "owned, beats two tracks of one sector");
+    end else if (variant == 1) begin
+      // the owned track beats a lower sector
+      shared = none;
+      shared[5] = fresh_stub();
+      shared[6] = fresh_stub();
+      ids_of(ids, 'b1110000, shared);
+      x = place(ev, 2, ids, GuardOnly);
+      ids_of(ids, 'b1100001, shared);
+      y = place(ev, 3, ids, Owned);
+      plan(x, DupDrop, "beaten by an owned higher sector");
+      plan(y, Kept, "owned, beats a lower sector");
+
+      // four sectors, all outside their guard bands, the lowest stays
+      shared = none;
+      for (int l = 0; l < 7; l++) shared[l] = fresh_stub();
+      ids_of(ids, 'b1111111, shared);
+      x = place(ev, 4, ids, Outside);
+      y = place(ev, 5, ids, Outside);
+      z = place(ev, 6, ids, Outside);
+      w = place(ev, 7, ids, Outside);
+      plan(x, Kept, "four sectors, lowest, outside its guard band");
+      plan(y, DupDrop, "four sectors");
+      plan(z, DupDrop, "four sectors");
+      plan(w, DupDrop, "four sectors");
+
+      // eta sectors two apart are never compared
+      shared = none;
+      for (int l = 0; l < 7; l++) shared[l] = fresh_stub();
+      ids_of(ids, 'b0111110, shared);
+      x = place(ev, 0, ids, GuardOnly);
+      y = place(ev, 5, ids, GuardOnly);
+      plan(x, Kept, "eta two apart");
+      plan(y, Kept, "eta two apart");
+
+      // tracks of one sector are compared, the lower candidate stays
+      shared = none;
+      for (int l = 0; l < 7; l++) shared[l] = fresh_stub();
+      ids_of(ids, 'b1111110, shared);
+      x = place(ev, 1, ids, GuardOnly);
+      y = place(ev, 1, ids, GuardOnly);
+      plan(x, Kept, "one sector, lower candidate");
+      plan(y, DupDrop, "one sector, higher candidate");
+
+      // one sector, the owned higher candidate beats the lower one
+      shared = none;
+      shared[1] = fresh_stub();
+      shared[4] = fresh_stub();
+      ids_of(ids, 'b0010011, shared);
+      x = place(ev, 3, ids, GuardOnly);
+      ids_of(ids, 'b1011010, shared);
+      y = place(ev, 3, ids, Owned);
+      plan(x, DupDrop, "one sector, lower candidate not owned");
+      plan(y, Kept, "one sector, higher candidate owned");
+
+      // one sector, one shared stub is no duplicate
+      shared = none;
+      shared[2] = fresh_stub();
+      ids_of(ids, 'b0000111, shared);
+      x = place(ev, 7, ids, GuardOnly);
+      ids_of(ids, 'b1100100, shared);
+      y = place(ev, 7, ids, Owned);
+      plan(x, Kept, "one sector, one shared stub, lower candidate");
+      plan(y, Kept, "one sector, one shared stub, higher candidate");
+
+      // stub id zero is an id like any other
+      shared = none;
+      shared[0] = 0;
+      shared[3] = 0;
+      ids_of(ids, 'b0001001, shared);
+      x = place(ev, 2, ids, Owned);
+      y = place(ev, 1, ids, Owned);
+      plan(x, DupDrop, "shared stub id zero, both owned, higher sector");
+      plan(y, Kept, "shared stub id zero, both owned, lower sector");
+    end else begin
+      // guard band edges of tracks with no duplicate
+      for (int s = 0; s < 8; s++) begin
+        for (int side = 0; side < 2; side++) begin
+          int p = s % 2;
+          ids_of(ids, 'b0010110, none);
+          x = place(ev, s, ids, Owned);
+          if (p == 0) x.phi0 = ev.phi_boundary + ev.phi_margin - 1 + side;
+          else x.phi0 = ev.phi_boundary - ev.phi_margin - side;
+          plan(x, side == 1 ? OwnerDrop : Kept, "phi guard edge");
+          ids_of(ids, 'b1100010, none);
+          y = place(ev, s, ids, Owned);
+          if (s / 2 != 0) begin
+            y.tanl = ev.eta[s/2-1] - ev.eta_margin - side;
+            plan(y, side == 1 ? OwnerDrop : Kept, "lower eta guard edge");
+          end
+          ids_of(ids, 'b0001011, none);
+          z = place(ev, s, ids, Owned);
+          if (s / 2 != 3) begin
+            z.tanl = ev.eta[s/2] + ev.eta_margin - 1 + side;
+            plan(z, side == 1 ? OwnerDrop : Kept, "upper eta guard edge");
+          end
+        end
+      end
+
+      // both ends of the ownership test inside a duplicate pair
+      shared = none;
+      shared[1] = fresh_stub();
+      shared[2] = fresh_stub();
+      ids_of(ids, 'b0000110, shared);
+      x = place(ev, 6, ids, Owned);
+      x.phi0 = ev.phi_boundary - 1;
+      y = place(ev, 7, ids, Owned);
+      y.phi0 = ev.phi_boundary;
+      plan(x, Kept, "owned at the phi boundary, lower sector");
+      plan(y, DupDrop, "owned at the phi boundary, higher sector");
+      shared[1] = fresh_stub();
+      shared[2] = fresh_stub();
+      ids_of(ids, 'b0000110, shared);
+      x = place(ev, 4, ids, Owned);
+      x.phi0 = ev.phi_boundary;
+      y = place(ev, 5, ids, Owned);
+      y.phi0 = ev.phi_boundary;
+      plan(x, DupDrop, "just outside its own phi sector");
+      plan(y, Kept, "owned at the phi boundary beats a lower sector");
+    end
+    ev.predict();
+    foreach (planned[n]) begin
+      track_item t = planned[n].track;
+      int fate = t.kept ? Kept : t.owner_drop ? OwnerDrop : t.dup_drop ? DupDrop : -1;
+      if (fate != planned[n].fate) begin
+        $fatal(1, "setup: %s, s%0d k%0d fate %0d, planned %0d", planned[n].what, t.sector, t.cand,
+               fate, planned[n].fate);
+      end
+      directed_tracks[fate]++;
+    end
+    constellations += planned.size();
   endfunction
 
   initial begin : pipeline
@@ -622,19 +1110,25 @@ module tb_backend;
     sched_egress_desc = '0;
     line_merge_track = '0;
     sector_merge_flags = '0;
+    vertex_result = '0;
 
     if (crc_model::check_value() !== 32'h0376_E6E7) $fatal(1, "crc model check value");
 
     first_start = 20;
     for (int n = 0; n < NumEvents; n++) begin
       automatic event_item ev = new(n, first_start + 36 * n);
-      ev.draw();
-      ev.predict();
+      if (n % 4 == 1) begin
+        directed_event(ev, (n / 4) % 3);
+      end else begin
+        ev.draw();
+        ev.predict();
+      end
       events.push_back(ev);
     end
 
     // cut event FlushEvent mid-frame and restart later
-    flush_cycle = events[FlushEvent].intake_start + 72 + LatEgress + 10;
+    flush_cycle = egress_start(events[FlushEvent]) + LatEgress + 10;
+    mark_flush(flush_cycle);
     restart = flush_cycle + 45;
     for (int n = 0; n < RestartEvents; n++) begin
       automatic event_item ev = new(NumEvents + n, restart + 36 * n);
@@ -643,7 +1137,7 @@ module tb_backend;
       events.push_back(ev);
     end
     foreach (events[i]) expect_event(events[i]);
-    last_cycle = events[$].intake_start + 72 + LatEgress + 40;
+    last_cycle = egress_start(events[$]) + LatEgress + 40;
 
     wait (rst_n === 1'b1);
     while (cycle < last_cycle) begin
@@ -753,7 +1247,9 @@ module tb_backend;
       if (pslverr !== (expect_ready && error)) $fatal(1, "pslverr at cycle %0d", cycle);
 
       // configuration for an event starting now
-      if (period_start) begin
+      // the timer stand-in can still raise a period start in the cycle the lock drops, and an
+      // unlocked timer starts no event, so that cycle is checked as unlocked below
+      if (period_start && locked) begin
         bht_pkg::cfg_t want;
         if (model.pending) want = regfile_model::to_cfg(model.staging);
         else want = regfile_model::to_cfg(model.active);
@@ -1008,10 +1504,12 @@ module tb_backend;
     for (int s = 0; s < 8; s++) apb(0, 16'h0800 + 16'(4 * s), 0);
     apb(0, 16'h0840, 0);
     apb(0, 16'h0848, 0);
+    apb(0, 16'h0858, 0);
     apb(1, 16'h0008, 32'h4);
     saturate_run = 0;
     apb(0, 16'h0840, 0);
     apb(0, 16'h0800, 0);
+    apb(0, 16'h0858, 0);
 
     // the commit left pending applies at the first period start after the next lock
     apb(0, 16'h000C, 0);
@@ -1041,6 +1539,7 @@ module tb_backend;
         sched_rank = '0;
         sched_egress = '0;
         line_merge_track = '0;
+        vertex_result = '0;
         flush = 1'b0;
       end
       @(negedge clk);
@@ -1057,6 +1556,9 @@ module tb_backend;
     expected_word.delete();
     expected_ctrl.delete();
     expected_drop.delete();
+    expected_dup.delete();
+    expected_vertex.delete();
+    ignore_drops.delete();
     flush_cycle = -1;
     first_start = cycle + 10;
     for (int n = 0; n < 5; n++) begin
@@ -1065,7 +1567,7 @@ module tb_backend;
       ev.predict();
       events.push_back(ev);
     end
-    reset_cycle = events[2].intake_start + 72 + LatEgress + 17;
+    reset_cycle = egress_start(events[2]) + LatEgress + 17;
     restart = reset_cycle + 40;
     for (int n = 0; n < 4; n++) begin
       automatic event_item ev = new(5 + n, restart + 36 * n);
@@ -1074,7 +1576,7 @@ module tb_backend;
       events.push_back(ev);
     end
     foreach (events[i]) expect_event(events[i]);
-    last_cycle = events[$].intake_start + 72 + LatEgress + 40;
+    last_cycle = egress_start(events[$]) + LatEgress + 40;
 
     fork
       run_pipeline(last_cycle);
@@ -1105,6 +1607,11 @@ module tb_backend;
   initial begin
     wait (pipe_done && reg_done);
     reset_in_traffic();
+    $display("backend: %0d events, %0d kept, %0d ownership drops, %0d duplicate removals, %0d kept tracks on the vertex lanes",
+             planned_events, planned_kept, planned_owner, planned_dup, vertex_tracks);
+    $display("  directed duplicate cases: %0d tracks, %0d kept, %0d ownership drops, %0d duplicate removals",
+             constellations, directed_tracks[Kept], directed_tracks[OwnerDrop],
+             directed_tracks[DupDrop]);
     $display("TEST PASSED");
     $finish;
   end

@@ -1,0 +1,316 @@
+module bht_dup_remover
+  import bht_pkg::*;
+#(
+    parameter int unsigned Pipes = bht_pkg::NumPipes,
+    parameter int unsigned Candidates = bht_pkg::NumCands
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i,
+
+    // only the boundaries and margins are used here
+    // verilator lint_off UNUSEDSIGNAL
+    input cfg_t                                 sched_dup_cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                                 merge_dup_clear_i,
+    input logic                                 merge_dup_last_i,
+    input logic                                 merge_dup_phi_i,
+    input logic        [$clog2(Candidates)-1:0] merge_dup_cand_i,
+    input logic        [             Pipes-1:0] merge_dup_take_i,
+    // only phi0, tanl, the layer mask and the stub ids are used
+    // verilator lint_off UNUSEDSIGNAL
+    input track_lane_t [             Pipes-1:0] line_dup_track_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    output logic                                      dup_merge_done_o,
+    output logic [NumPhiSectors*Pipes*Candidates-1:0] dup_merge_kept_o,
+    output logic [NumPhiSectors*Pipes*Candidates-1:0] dup_merge_owner_drop_o,
+    output logic [NumPhiSectors*Pipes*Candidates-1:0] dup_merge_dup_drop_o
+);
+
+  localparam int unsigned Sectors = NumPhiSectors * Pipes;
+  localparam int unsigned NumTracks = Sectors * Candidates;
+  localparam int unsigned EntriesPerPipe = NumPhiSectors * Candidates;
+  localparam int unsigned CandWidth = $clog2(Candidates);
+  localparam int unsigned PhiBoundWidth = TrackPhiWidth + 2;
+  localparam int unsigned TanlBoundWidth = TanlWidth + 2;
+  localparam int unsigned SharedWidth = $clog2(NumLayers + 1);
+
+  // entry 16 s + k holds candidate k of sector s, and pipe q delivers eta sector q
+  function automatic int unsigned sector_of(int unsigned entry);
+    return entry / Candidates;
+  endfunction
+
+  function automatic int unsigned pipe_of(int unsigned entry);
+    return entry / EntriesPerPipe;
+  endfunction
+
+  function automatic logic phi_of(int unsigned entry);
+    return 1'(sector_of(entry) % NumPhiSectors);
+  endfunction
+
+  function automatic logic [CandWidth-1:0] cand_of(int unsigned entry);
+    return CandWidth'(entry % Candidates);
+  endfunction
+
+  // only eta sectors at most one apart are compared
+  function automatic logic eta_neighbour(int unsigned pipe, int unsigned entry);
+    return (pipe_of(entry) + 1 >= pipe) && (pipe_of(entry) <= pipe + 1);
+  endfunction
+
+  function automatic logic duplicate(logic [NumLayers-1:0] mask_a, stub_id_t [NumLayers-1:0] id_a,
+                                     logic [NumLayers-1:0] mask_b, stub_id_t [NumLayers-1:0] id_b);
+    logic [SharedWidth-1:0] shared;
+    shared = '0;
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      if (mask_a[layer] && mask_b[layer] && id_a[layer] == id_b[layer]) begin
+        shared = shared + 1'b1;
+      end
+    end
+    return int'(shared) >= DupMinShared;
+  endfunction
+
+  // X beats Y when owned against not owned, otherwise on the lower address
+  function automatic logic beats(logic owned_x, int unsigned entry_x, logic owned_y,
+                                 int unsigned entry_y);
+    return (owned_x && !owned_y) || (owned_x == owned_y && entry_x < entry_y);
+  endfunction
+
+  // ownership and guard band of each arrival
+  logic [Pipes-1:0] lane_owned;
+  logic [Pipes-1:0] lane_guard;
+
+  logic signed [PhiBoundWidth-1:0] phi_boundary;
+  logic signed [PhiBoundWidth-1:0] phi_margin;
+  logic signed [TanlBoundWidth-1:0] eta_margin;
+
+  assign phi_boundary = PhiBoundWidth'(sched_dup_cfg_i.phi_boundary);
+  assign phi_margin   = PhiBoundWidth'(sched_dup_cfg_i.phi_margin);
+  assign eta_margin   = TanlBoundWidth'(sched_dup_cfg_i.eta_margin);
+
+  for (genvar pipe = 0; pipe < Pipes; pipe++) begin : g_region
+    logic signed [PhiBoundWidth-1:0] phi0;
+    logic signed [TanlBoundWidth-1:0] tanl;
+    logic owned_phi;
+    logic guard_phi;
+    logic owned_lower;
+    logic guard_lower;
+    logic owned_upper;
+    logic guard_upper;
+
+    assign phi0 = PhiBoundWidth'(line_dup_track_i[pipe].track.phi0);
+    assign tanl = TanlBoundWidth'(line_dup_track_i[pipe].track.tanl);
+
+    assign owned_phi = merge_dup_phi_i ? phi0 >= phi_boundary : phi0 < phi_boundary;
+    assign guard_phi = merge_dup_phi_i ? phi0 >= phi_boundary - phi_margin :
+        phi0 < phi_boundary + phi_margin;
+
+    if (pipe > 0) begin : g_lower
+      logic signed [TanlBoundWidth-1:0] bound;
+      assign bound = TanlBoundWidth'($signed(sched_dup_cfg_i.eta_boundary[pipe-1]));
+      assign owned_lower = tanl >= bound;
+      assign guard_lower = tanl >= bound - eta_margin;
+    end else begin : g_no_lower
+      assign owned_lower = 1'b1;
+      assign guard_lower = 1'b1;
+    end
+
+    if (pipe < Pipes - 1) begin : g_upper
+      logic signed [TanlBoundWidth-1:0] bound;
+      assign bound = TanlBoundWidth'($signed(sched_dup_cfg_i.eta_boundary[pipe]));
+      assign owned_upper = tanl < bound;
+      assign guard_upper = tanl < bound + eta_margin;
+    end else begin : g_no_upper
+      assign owned_upper = 1'b1;
+      assign guard_upper = 1'b1;
+    end
+
+    assign lane_owned[pipe] = owned_phi & owned_lower & owned_upper;
+    assign lane_guard[pipe] = guard_phi & guard_lower & guard_upper;
+  end
+
+  // intake bank, written as the tracks arrive
+  logic [NumTracks-1:0] entry_write;
+  logic [NumTracks-1:0] present_q;
+  logic [NumTracks-1:0] owned_q;
+  logic [NumTracks-1:0] guard_q;
+  logic [NumTracks-1:0][NumLayers-1:0] mask_q;
+  stub_id_t [NumTracks-1:0][NumLayers-1:0] id_q;
+
+  always_comb begin
+    for (int entry = 0; entry < NumTracks; entry++) begin
+      entry_write[entry] = merge_dup_take_i[pipe_of(entry)] && phi_of(entry) == merge_dup_phi_i &&
+          cand_of(entry) == merge_dup_cand_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      present_q <= '0;
+    end else begin
+      for (int entry = 0; entry < NumTracks; entry++) begin
+        if (entry_write[entry]) begin
+          present_q[entry] <= 1'b1;
+        end else if (merge_dup_clear_i) begin
+          present_q[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int entry = 0; entry < NumTracks; entry++) begin
+      if (entry_write[entry]) begin
+        owned_q[entry] <= lane_owned[pipe_of(entry)];
+        guard_q[entry] <= lane_guard[pipe_of(entry)];
+        mask_q[entry]  <= line_dup_track_i[pipe_of(entry)].track.mask;
+        id_q[entry]    <= line_dup_track_i[pipe_of(entry)].stub_id;
+      end
+    end
+  end
+
+  // at s1 the bank holds every earlier step and the other lanes of this step, so a pair that
+  // arrives in one step is compared from both sides
+  // the arrival's own entry is already written and is masked out by its address
+  logic [Pipes-1:0] take_s1;
+  logic last_s1;
+  logic phi_s1;
+  logic [CandWidth-1:0] cand_s1;
+  logic [Pipes-1:0] owned_s1;
+  logic [Pipes-1:0][NumLayers-1:0] mask_s1;
+  stub_id_t [Pipes-1:0][NumLayers-1:0] id_s1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_s1 <= '0;
+      last_s1 <= 1'b0;
+    end else begin
+      take_s1 <= merge_dup_take_i;
+      last_s1 <= merge_dup_last_i & ~flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (merge_dup_take_i != '0) begin
+      phi_s1  <= merge_dup_phi_i;
+      cand_s1 <= merge_dup_cand_i;
+    end
+    for (int pipe = 0; pipe < Pipes; pipe++) begin
+      if (merge_dup_take_i[pipe]) begin
+        owned_s1[pipe] <= lane_owned[pipe];
+        mask_s1[pipe]  <= line_dup_track_i[pipe].track.mask;
+        id_s1[pipe]    <= line_dup_track_i[pipe].stub_id;
+      end
+    end
+  end
+
+  logic [Pipes-1:0][NumTracks-1:0] dup_d;
+
+  always_comb begin
+    for (int pipe = 0; pipe < Pipes; pipe++) begin
+      for (int entry = 0; entry < NumTracks; entry++) begin
+        dup_d[pipe][entry] = 1'b0;
+        if (eta_neighbour(pipe, entry)) begin
+          dup_d[pipe][entry] = take_s1[pipe] && present_q[entry] &&
+              entry != Candidates * (NumPhiSectors * pipe + int'(phi_s1)) + int'(cand_s1) &&
+              duplicate(mask_s1[pipe], id_s1[pipe], mask_q[entry], id_q[entry]);
+        end
+      end
+    end
+  end
+
+  // comparison result registered before the bit update
+  logic [Pipes-1:0][NumTracks-1:0] dup_s2;
+  logic [Pipes-1:0] take_s2;
+  logic last_s2;
+  logic phi_s2;
+  logic [CandWidth-1:0] cand_s2;
+  logic [Pipes-1:0] owned_s2;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dup_s2  <= '0;
+      take_s2 <= '0;
+      last_s2 <= 1'b0;
+    end else begin
+      dup_s2  <= dup_d;
+      take_s2 <= take_s1;
+      last_s2 <= last_s1 & ~flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_s1 != '0) begin
+      phi_s2   <= phi_s1;
+      cand_s2  <= cand_s1;
+      owned_s2 <= owned_s1;
+    end
+  end
+
+  // bit update, the earlier member of a pair from the matrix column and the arrival from its row
+  logic [Pipes-1:0][NumTracks-1:0] arrival_wins;
+  logic [Pipes-1:0] arrival_dup;
+  logic [Pipes-1:0] arrival_beaten;
+  logic [NumTracks-1:0] has_dup_set;
+  logic [NumTracks-1:0] beaten_set;
+  logic [NumTracks-1:0] has_dup_q;
+  logic [NumTracks-1:0] beaten_q;
+
+  always_comb begin
+    for (int pipe = 0; pipe < Pipes; pipe++) begin
+      arrival_dup[pipe] = 1'b0;
+      arrival_beaten[pipe] = 1'b0;
+      for (int entry = 0; entry < NumTracks; entry++) begin
+        arrival_wins[pipe][entry] = beats(owned_s2[pipe],
+                                          Candidates * (NumPhiSectors * pipe + int'(phi_s2)) +
+                                          int'(cand_s2), owned_q[entry], entry);
+        arrival_dup[pipe] = arrival_dup[pipe] | dup_s2[pipe][entry];
+        arrival_beaten[pipe] = arrival_beaten[pipe] |
+            (dup_s2[pipe][entry] & ~arrival_wins[pipe][entry]);
+      end
+    end
+
+    for (int entry = 0; entry < NumTracks; entry++) begin
+      has_dup_set[entry] = 1'b0;
+      beaten_set[entry]  = 1'b0;
+      for (int pipe = 0; pipe < Pipes; pipe++) begin
+        has_dup_set[entry] = has_dup_set[entry] | dup_s2[pipe][entry];
+        beaten_set[entry]  = beaten_set[entry] | (dup_s2[pipe][entry] & arrival_wins[pipe][entry]);
+      end
+      if (take_s2[pipe_of(entry)] && phi_of(entry) == phi_s2 && cand_of(entry) == cand_s2) begin
+        has_dup_set[entry] = has_dup_set[entry] | arrival_dup[pipe_of(entry)];
+        beaten_set[entry]  = beaten_set[entry] | arrival_beaten[pipe_of(entry)];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      has_dup_q <= '0;
+      beaten_q  <= '0;
+    end else if (merge_dup_clear_i) begin
+      has_dup_q <= '0;
+      beaten_q  <= '0;
+    end else begin
+      has_dup_q <= has_dup_q | has_dup_set;
+      beaten_q  <= beaten_q | beaten_set;
+    end
+  end
+
+  // decision, valid in the cycle after the last update
+  logic done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= 1'b0;
+    end else begin
+      done_q <= last_s2 & ~flush_i;
+    end
+  end
+
+  assign dup_merge_done_o = done_q;
+  assign dup_merge_kept_o = present_q & ((has_dup_q & ~beaten_q) | (~has_dup_q & guard_q));
+  assign dup_merge_owner_drop_o = present_q & ~has_dup_q & ~guard_q;
+  assign dup_merge_dup_drop_o = present_q & has_dup_q & beaten_q;
+
+endmodule
