@@ -23,6 +23,7 @@ rtl/bht_estimator_regress.sv
 rtl/bht_estimator.sv
 rtl/bht_dup_remover.sv
 rtl/bht_merger.sv
+rtl/bht_vertex.sv
 rtl/bht_egress.sv
 rtl/bht_regfile.sv
 rtl/bht_top.sv

@@ -1,0 +1,278 @@
+Vertex histogrammer
+===================
+
+``bht_vertex`` finds the primary vertex of an event from its kept tracks. While
+the merger reads an event for ranking, every kept track adds a weight, taken
+from its q/pt, to the bin of its z0 in a histogram of 256 bins. Right after the
+last track the histogram is summed over windows of three bins and the window
+with the largest weight gives the vertex bin. The egress tags the event with
+that bin and marks each track primary when its own bin lies within
+``vertex_window`` bins of it. The rule at the ports is the Vertex section of
+the Bodmin-HT interface specification.
+
+The unit is built only when ``VertexEnable`` is 1. Without it ``bht_top`` ties
+the results to zero and the egress ignores them, so every event leaves
+untagged, with vertex bin 0 and every vertex flag 0.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - logic
+     - clock and asynchronous reset, active low
+   * - ``flush_i``
+     - in
+     - logic
+     - drops the event in progress
+   * - ``sched_rank_i``
+     - in
+     - ``sched_t``
+     - start pulse of the ranking pass and the event index, whose bit 0 is the
+       parity
+   * - ``sched_rank_cfg_i``
+     - in
+     - ``cfg_t``
+     - configuration of the event, held from the start pulse for one period.
+       Only ``vertex_weight`` and ``vertex_window`` are used.
+   * - ``merge_vertex_track_i``
+     - in
+     - ``vertex_track_t`` x 4
+     - kept tracks in address order, valid bit, q/pt and z0
+   * - ``vertex_egress_result_o``
+     - out
+     - ``vertex_result_t`` x 2
+     - result by parity: found, vertex bin and window
+
+The parameter ``FillCycles`` (32 by default) sets the number of cycles in which
+tracks are taken. Only the unit testbench builds it with another value.
+
+Operation
+---------
+
+All cycles below are counted from the start pulse of ``sched_rank_i`` (cycle
+0). Lane l carries entry 4a + l of the merger's track buffer in cycle 1 + a,
+for a from 0 to 31, with its valid bit set when the track is kept.
+
+.. list-table:: Pipeline
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - 0
+     - histogram cleared at the end of the cycle, tag flag cleared
+   * - 1 to 32
+     - bin ``(z0 + 1024) >> 3`` and weight ``vertex_weight[min(31, |qpt| >> 3)]``
+       of each lane registered
+   * - 2 to 33
+     - read-modify-write of the lane's bin
+   * - 34
+     - snapshot: the four lanes of every bin summed and saturated at 65535
+   * - 35
+     - window sums ``h[b - 1] + h[b] + h[b + 1]``, zero outside the range, and
+       argmax levels 1 and 2, 256 bins to 64
+   * - 36
+     - argmax levels 3 and 4, 64 to 16
+   * - 37
+     - argmax levels 5 and 6, 16 to 4
+   * - 38
+     - argmax levels 7 and 8, result written at the end of the cycle
+
+The result is on ``vertex_egress_result_o[parity]`` from cycle 39 and holds
+until the same parity is written again 72 cycles later, which covers the whole
+output frame of the event (cycles 40 to 73). The egress start pulse comes at
+cycle 36 + ``LatVertex`` = 38 and the egress takes the result in cycle 39, when
+it forms the header, so the pipeline fits the two cycles of ``LatVertex`` with
+no spare cycle.
+
+Histogram
+~~~~~~~~~
+
+The histogram is kept as one bank per merger lane, so each bank takes at most
+one track per cycle and the four tracks of a cycle never meet, even when all of
+them fall in one bin. A bank bin is read through a 256-to-1 multiplexer, the
+weight is added and the sum is written back in the same cycle, so two tracks of
+one lane in consecutive cycles need no forwarding.
+
+A lane takes at most 32 weights of 255 per event, so a lane bin is 13 bits wide
+and cannot wrap. The lane sum is saturated at 65535 as specified. With 8-bit
+weights and at most 128 tracks an event reaches at most 32,640 in one bin, so
+the saturation cannot occur in the default build.
+
+Every bin of the four banks is cleared in parallel by the start pulse, two
+cycles before the first write of the event. The snapshot in cycle 34 reads the
+whole histogram at once into the lane-sum register, and the next event's start
+pulse comes in cycle 36. One bank per lane therefore serves back-to-back
+events, and no copy by parity is needed. Because the clear is tied to the start
+pulse, a bank left part-filled by a flush or holding a random state after reset
+is cleared before it is used.
+
+Vertex search
+~~~~~~~~~~~~~
+
+The search is a tree over the 256 window sums of 18 bits with two compare
+levels per stage. At each node the entry of the upper bins wins only when its
+sum is strictly greater, so the lowest bin wins a tie and the tree gives the
+lowest b with the largest window sum.
+
+The first level compares the window sums of bins 2k and 2k + 1, which differ by
+``h[2k + 2] - h[2k - 1]``. That level therefore compares two bins of the
+snapshot and runs beside the window adders, and the stage in cycle 35 holds one
+adder and one compare level in series. The register after it keeps 64 entries
+instead of 256 window sums.
+
+The event is tagged when at least one kept track arrived in cycles 1 to 32,
+whatever its weight. An event whose kept tracks all have weight 0 is tagged
+with vertex bin 0, because every window sum is 0. An untagged event gets
+vertex bin 0. The window is taken from ``sched_rank_cfg_i`` at the snapshot and
+travels with the result, so the egress applies the window of the event itself.
+
+Note that the vertex bin is never 255. The window sum of bin 254 is never
+smaller than that of bin 255 and a tie goes to the lower bin. For the same
+reason a lone track in bin b gives vertex bin b - 1 when b > 0.
+
+Vertex flag
+~~~~~~~~~~~
+
+The egress selects ``vertex_egress_result_i[parity]`` of its event. At the
+header step it registers the bounds ``bin - window`` and ``bin + window`` as
+10-bit signed values together with the found bit. Each track word then takes
+its own bin from z0 and is primary when the event is tagged and the bin lies
+within the bounds, which is ``|bin(z0) - vertex bin| <= vertex_window``. Empty
+slots stay all zero.
+
+Flush and reset
+---------------
+
+``flush_i`` stops the fill sequence and empties the search pipeline, so no
+result is written for an event in flight. The results already written stay in
+place. A track that the merger still presents in the cycle after a flush is
+ignored, because tracks are taken only in cycles 1 to 32 of a running
+sequence. Reset clears the control state and both results. The banks and the
+search registers are not reset, because the start pulse clears the banks and
+each search register is written before it is read.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Structure
+     - Flops
+   * - lane banks, 4 x 256 x 13
+     - 13,312
+   * - lane sums, 256 x 16
+     - 4,096
+   * - first search stage, 64 x 26
+     - 1,664
+   * - argmax stages, (16 + 4) x 26
+     - 520
+   * - fill stage, control and results
+     - about 120
+
+Timing
+------
+
+The unit is timed with the whole block by ``make synth`` (see the Synthesis
+and timing section of the architecture document). The read-modify-write is
+the deepest stage and the one most exposed to wire delay, because its read
+multiplexer gathers the 256 bins of a bank. Should it fail after placement,
+the read can be registered with the write data forwarded to a track of the
+same bin in the next cycle, which adds one fill cycle and leaves the search
+one stage fewer.
+
+Checks
+------
+
+``bht_vertex_chk`` asserts that:
+
+* a track arrives only in cycles 1 to 32 of a running sequence, or in the
+  cycle after a flush
+* no lane bin wraps, and no track is written in the cycle of a clear or a
+  snapshot
+* the lane sums equal a shadow histogram that adds the weights of the kept
+  tracks by the specified rule, with saturation
+* the tag equals the presence of a kept track
+* each of the 64 entries after the first search stage holds the lowest bin of
+  the largest window sum in its group of four bins, with that sum
+* no window sum exceeds that of the written vertex bin, and no lower bin has an
+  equal one
+* an untagged result has bin 0
+
+``bht_egress_chk`` asserts that the header carries the tag and the bin of the
+event's result (both zero without the histogrammer) and that the vertex flag
+of every track word follows the distance of the word's z0 bin to the vertex
+bin.
+
+Unit testbench
+--------------
+
+``dv/unit/vertex`` drives ``bht_vertex`` and two ``bht_egress``, one built with
+the histogrammer and one without, as the schedule and the merger do. Its own
+model of the Vertex section predicts every result and every output word, and
+the testbench compares them in every cycle. A result must change exactly in
+cycle 39 of its event (``FillCycles`` + 7), and the output frames must match
+word for word, apart from the trailer CRC, which is not checked here. A second
+histogrammer, built with ``FillCycles`` = 144, takes up to 576 tracks, so a
+bin can reach the saturation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Outcome checked
+   * - weight table
+     - each of the 32 weight indices, with a q/pt of either sign in its range
+       (-256 included), against a track of equal, one lower and one higher
+       weight
+     - the heavier bin wins, the lower bin on a tie
+   * - bin edges
+     - zero-weight tracks at the first and last z0 of the bins at the window
+       bounds and one bin past them, windows 0, 1, 2 to 12 and 100 to 255,
+       z0 of -1024 and 1023
+     - every vertex flag
+   * - range ends
+     - tracks in bins 0 to 3 and 252 to 255, and bins 255 and 0 loaded so
+       that a wrapped window would win
+     - bins outside the range count as zero
+   * - ties
+     - equal clusters at separate bins, plateaus, all weights zero
+     - lowest bin, tagged with bin 0
+   * - untagged
+     - events with no kept track after tagged events of the same parity
+     - untagged, bin 0, old results replaced
+   * - one bin
+     - 128 tracks in two bins, four lanes in one bin in one cycle or one lane
+       in one bin in consecutive cycles, sums equal or one apart, and 128
+       tracks of weight 255 in one bin
+     - exact sums up to 32,640
+   * - configuration change
+     - the same tracks under weights and windows that alternate between
+       events, back to back and with gaps, random configuration between events
+     - each event uses its own configuration
+   * - saturation
+     - a bin of 258 or 259 tracks of weight 255 against three bins of 65,534
+       to 65,536, and 576 tracks in one bin (long fill)
+     - the bin saturates at 65535 before the window sum
+   * - random
+     - about 300 events of 0 to 128 tracks around a vertex and spread over the
+       range,
+       default, small and random weights, back to back and with gaps
+     - results and output words
+   * - flush
+     - a flush 1 to 73 cycles into an event, in the fill, at the snapshot, in
+       the search, at the result write and in the frame
+     - no result for the events in flight, older results kept, frames cut
+   * - reset
+     - reset of 1 to 6 cycles in mid-traffic, then a start pulse in the first
+       cycle out of reset
+     - results zero, links idle, the next event correct

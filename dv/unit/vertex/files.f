@@ -1,0 +1,7 @@
+rtl/bht_pkg.sv
+rtl/bht_vertex.sv
+rtl/bht_egress.sv
+dv/sva/bht_vertex_chk.sv
+dv/sva/bht_egress_chk.sv
+dv/unit/vertex/vertex_tb_pkg.sv
+dv/unit/vertex/tb_vertex.sv
