@@ -140,11 +140,21 @@ output register.
 Every multiply is at most 17 by 17 bits, apart from the products with the
 constant radii, and no stage holds more than one multiply or one wide add.
 The last stage of a product with three slices of a adds three rows, which is
-the deepest adder of the pipeline. The multiplier module takes a signed operand a and an unsigned operand b, cuts
-both into 16-bit slices (only the top slice of a is signed, up to 17 bits),
-registers the partial products, adds each row of slices, and adds the rows
-with the final shift. Its stage 3 register holds only the shifted result,
-truncated to a width that the bounds below guarantee.
+the deepest adder of the pipeline. The multiplier module takes a signed
+operand a and an unsigned operand b, cuts both into 16-bit slices (only the
+top slice of a is signed, up to 17 bits), registers the partial products, adds
+each row of slices, and adds the rows with the final shift. Its stage 3
+register holds only the shifted result, truncated to a width that the bounds
+below guarantee.
+
+The side select of stage 1 steers every bit of the read data, about 520
+multiplexer inputs. It is therefore held in one flop per stub slot, next to
+the side bit of the control pipeline, which selects only the bin. The copies
+carry the ``keep`` attribute, because synthesis would otherwise merge them
+back into one flop. Before placement abc buffers a net of that fanout as a
+long chain of small buffers, which would take most of the period. The sum of y over U adds
+seven masked terms in one multi-operand add, so that no adder waits on the
+choice of another layer.
 
 Stage 22 is a plain delay that brings the pipeline to ``LatEstimator``. A
 ``LatEstimator`` below 23 stops the elaboration with an error.
@@ -276,13 +286,23 @@ bin centre.
 Reset and flush
 ---------------
 
-The read sequencer and the control pipeline (slot valid, parity, side,
-candidate number, fit and reject flags) are reset by ``rst_ni`` and cleared by
-``flush_i``, so no track or reject leaves for a candidate read before either.
+The read sequencer, the copies of the side select and the control pipeline
+(slot valid, parity, side, candidate number, fit and reject flags) are reset
+by ``rst_ni`` and cleared by ``flush_i``, so no track or reject leaves for a
+candidate read before either.
 Data registers have no reset. Each is written only when its stage holds a
 slot, and it holds its value otherwise. ``track.valid``, ``sector``, ``cand``
 and ``line_reg_reject_o`` come from the control pipeline, so they are known
 from reset on.
+
+Timing
+------
+
+The estimator is timed with the whole block by ``make synth`` (see the
+Synthesis and timing section of the architecture document). Stage 15, the
+product ``b * qpt_gain`` behind the ``qpt_gain`` select, and the partial
+products of stages 8 and 12 are the deepest stages by design. Hold timing and
+the fast corner are not checked.
 
 Verification
 ------------

@@ -34,6 +34,7 @@ module bht_estimator_select
   localparam logic [NumLayers:0][CountRecipWidth-1:0] CountRecip = count_recip_table();
 
   logic        [      NumLayers-1:0]                                   single;
+  logic        [      NumLayers-1:0][     SumWidth-1:0]                single_residual;
   logic signed [       SumWidth-1:0]                                   single_sum;
   assoc_stub_t [      NumLayers-1:0][StubsPerLayer-1:0]                stubs_s1;
   logic signed [       SumWidth-1:0]                                   single_sum_s1;
@@ -56,14 +57,20 @@ module bht_estimator_select
   stub_id_t    [      NumLayers-1:0]                                   stub_id_s4;
 
   // single-stub layers
+  // The terms are masked first, so that synthesis builds one adder tree rather than seven
+  // chained adds, each behind its own select.
   always_comb begin
     single_sum = '0;
     for (int layer = 0; layer < NumLayers; layer++) begin
       single[layer] = stubs_i[layer][0].valid ^ stubs_i[layer][1].valid;
+      single_residual[layer] = '0;
       if (single[layer]) begin
-        single_sum += SumWidth'(stubs_i[layer][0].valid ? stubs_i[layer][0].residual
+        single_residual[layer] = SumWidth'(stubs_i[layer][0].valid ? stubs_i[layer][0].residual
             : stubs_i[layer][1].residual);
       end
+    end
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      single_sum += signed'(single_residual[layer]);
     end
   end
 
