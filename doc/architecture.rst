@@ -67,8 +67,13 @@ Units
      - flops, constant tables indexed by the layer pattern
    * - ``bht_merger``
      - 1
-     - ownership, ranking by counting sort
-     - flops, double-buffered
+     - duplicate removal across sectors (``bht_dup_remover``), ranking by
+       counting sort
+     - flops, track buffers double-buffered, one duplicate bank
+   * - ``bht_vertex``
+     - 1
+     - pt-weighted z0 histogram of the kept tracks and the vertex search
+     - flops, one histogram bank per merger lane
    * - ``bht_egress``
      - 1
      - output framing and CRC
@@ -146,14 +151,18 @@ at which a unit touches the state it hands on, not only where it starts.
    * - merger intake
      - 188 to 219 (204 to 235)
      - 32
-     - ownership rule, address 16 s + k
+     - address 16 s + k, duplicate comparisons on arrival
+   * - duplicate decision
+     - 222 (238)
+     - 2
+     - kept bits, then rank bases at 223 (239)
    * - ranking
      - 224 to 259 (240 to 275)
      - 36
      - four entries per cycle
    * - vertex search
-     - 257 to 262 (273 to 278)
-     - 6
+     - 258 to 262 (274 to 278)
+     - 5
      - after the last fill of the ranking pass
    * - egress
      - 262 to 297 (278 to 313)
@@ -205,6 +214,14 @@ last reader.
      - 188 to 219
      - 224 to 259
      - 260 (event N + 2)
+   * - duplicate remover bank
+     - 188 to 221
+     - 222 (decision)
+     - 224 (event N + 1)
+   * - vertex histogram
+     - 226 to 257
+     - 258 (snapshot)
+     - 260 (event N + 1, cleared at 260)
    * - output buffer N mod 2
      - 224 to 263
      - 262 to 296
@@ -224,6 +241,170 @@ one period. A unit whose work on one event runs past the next start pulse
 carries the fields it needs down its pipeline. A re-lock or a reset drops
 every event in flight: the schedule stops issuing their pulses and every unit
 clears its control state.
+
+Synthesis and timing
+--------------------
+
+``make synth`` maps the full-size design to the IHP SG13G2 standard cells at
+the slow corner (1.08 V, 125 C) and times the netlist with OpenSTA at 80 MHz.
+It runs outside ``make ci``. ``SYNTH_BUILD`` selects the build as an
+``EstimatorEnable-VertexEnable`` word and defaults to ``1-1``. Results are
+written to ``$(BUILD)/synth/<build>``, and the target fails when a figure is
+missing from the report or the worst slack is negative.
+
+Yosys reads the RTL with ``read_slang`` and keeps the hierarchy. The SRAM
+macros are black boxes, and OpenSTA takes their timing from the macros' own
+slow-corner Liberty files. The eight sectors are one module, read on their own
+because ``bht_sector`` takes no parameters, and the 18 link receivers and the
+eight intake FIFOs are each merged into one module once their black-boxed
+instances show identical parameters. The geometry units and the track
+pipelines take their index as a parameter, so each instance is mapped
+separately. Adders are parallel-prefix, multipliers Booth-encoded, and ABC
+maps, buffers and sizes each module against the clock period. The run writes
+a checkpoint after the generic mapping and resumes from it.
+
+Constraints
+~~~~~~~~~~~
+
+.. list-table:: Constraints
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - clock period
+     - 12.5 ns
+   * - clock uncertainty
+     - 0.25 ns setup, 0.10 ns hold
+   * - input delay
+     - 4.0 ns maximum, 1.0 ns minimum, driven by ``sg13g2_buf_4``
+   * - output delay
+     - 4.0 ns maximum, 0.5 ns minimum, 10 fF load
+   * - false paths
+     - from ``rst_ni`` into the reset synchronizer
+   * - wire load
+     - library model ``1k``, set by the timing script
+
+The same constraints serve the layout flow, so they contain no pre-placement
+model. Register-to-register, input and output paths are all timed, and so is
+the synchronized reset where it gates ``pready_o``.
+
+High-fanout nets
+~~~~~~~~~~~~~~~~
+
+Hierarchy is kept, so ABC cannot buffer a net that leaves its module, and a
+flop output reaches ABC only as a module input. Before placement such nets are
+single unbuffered wires. The flush flop of the event timer, for example,
+drives 241 pins across the block. Unbuffered, its 7.4 ns slew puts -3.9 ns on
+the intake FIFO paths of the distributor, which keep more than 1.5 ns of
+slack once the net has a tree.
+
+Placement builds a buffer tree on every net of more than 16 loads. The timing
+script stands in for that tree: it puts a chain of ``sg13g2_buf_4`` behind the
+driver of each such net, one buffer per factor of 16 in fanout, and gives
+every net of the chain the load of 16 pins (83 fF). Each load then sees the
+delay and slew of its path through a balanced tree. The model adds only
+buffers, so every logic cell of a path and its depth stay visible in the
+reports, where the buffers are named ``fanout_tree_<n>_<level>``. Input ports
+keep their nets, because the outside drives them. The synchronized reset is
+one of these nets, so the recovery checks of the flops and the path through
+which the reset gates ``pready_o`` are timed as well.
+
+Replicated units
+~~~~~~~~~~~~~~~~
+
+OpenSTA needs more than 11 GB for the whole netlist, more than the build
+machine can give it. The eight sectors are one module, and so are the eight
+intake FIFOs, and every copy has the same neighbours. The timing script
+therefore links copy 0 of each in full and turns copies 1 to 7 into black
+boxes, so every distinct path is still timed once. A net that enters a black
+box counts the loads of copy 0 behind the same port when its buffer tree is
+sized. Paths that start or end in copies 1 to 7 are not reported, and the
+cell and flop counts of the synthesis report cover all eight copies.
+
+Not covered
+~~~~~~~~~~~
+
+Hold, the fast corner, clock skew, placement and routed wires are not covered
+by ``make synth``. The layout flow checks all of these.
+
+Results
+~~~~~~~
+
+The figures below come from ``make synth`` with ``SYNTH_BUILD=1-1`` and, for
+build 0-0, from the same scripts run step by step on an earlier tree. Areas
+exclude the SRAM macros, whose Liberty files give none.
+
+.. list-table:: Synthesis and setup timing at the slow corner
+   :header-rows: 1
+
+   * - Build
+     - WNS (ns)
+     - TNS (ns)
+     - Cells
+     - Flops
+     - SRAM macros
+     - Area (mm2)
+     - Yosys
+     - OpenSTA
+   * - 1-1
+     - -0.051
+     - -1.499
+     - 4,066,528
+     - 574,229
+     - 41
+     - 65.1
+     - 105 min, 3.7 GB
+     - 8.3 min, 5.7 GB
+   * - 0-0
+     - 0.207
+     - 0
+     - 3,562,269
+     - 521,453
+     - 41
+     - 57.9
+     - 45 min, 2.2 GB
+     - 9.3 min, 3.9 GB
+
+In build 1-1 the tree model treated 305 nets with 613 buffers, the largest
+being the synchronized reset. Every endpoint within 1.5 ns of failing is
+listed below by the units its worst path starts and ends in.
+
+.. list-table:: Endpoints within 1.5 ns of failing, build 1-1
+   :header-rows: 1
+
+   * - From
+     - To
+     - Endpoints
+     - Worst slack (ns)
+   * - ``PADDR``
+     - ``PRDATA``
+     - 34
+     - -0.051
+   * - ``bht_estimator``
+     - ``bht_estimator_select``
+     - 16
+     - 0.566
+   * - ``bht_ram_1p`` (geometry LUT)
+     - ``bht_geom``
+     - 37
+     - 0.769
+   * - input port
+     - ``bht_event_timer``
+     - 2
+     - 1.370
+
+The only failing paths in this run are the 30 APB reads from ``PADDR`` to
+``PRDATA`` through the read multiplexer of ``bht_regfile``. They are
+combinational between two ports, so they have 4.25 ns of the period. The
+worst of them selects among the per-link error counters (18 links by 7 kinds)
+and is 13 cells deep. Build 0-0 meets the same path with 0.207 ns to spare.
+
+The register file now takes its read select from the setup phase of the APB
+transfer, in which ``PADDR`` already holds the address of the access phase,
+and gates ``PRDATA`` without the address decode. The response is unchanged
+for every transfer that follows the APB protocol. The full build has not been
+synthesized again with this change, so the figures above are the last ones
+measured by ``make synth``.
 
 Memories
 --------

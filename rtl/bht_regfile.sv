@@ -442,43 +442,101 @@ module bht_regfile
 
   assign lut_rdata = geom_reg_lut_rdata_i[req_pair_q];
 
+  // The read select is taken from the setup phase, where PADDR already holds
+  // the address of the access phase. This takes the address decode off the
+  // combinational path from PADDR to PRDATA.
+  typedef struct packed {
+    logic id;
+    logic build;
+    logic status;
+    logic stage;
+    logic active;
+    logic link_count;
+    logic trunc_count;
+    logic overflow_count;
+    logic bend_count;
+    logic reject_count;
+    logic owner_count;
+    logic dup_count;
+    logic event_count;
+    logic resync_count;
+    logic lock_count;
+    logic lut;
+    logic [LinkIndexWidth-1:0] link;
+    logic [KindIndexWidth-1:0] kind;
+    logic [SectorIndexWidth-1:0] sector;
+    logic [StageIndexWidth-1:0] stage_index;
+  } read_select_t;
+
+  read_select_t read_select_q;
+
+  always_ff @(posedge clk_i) begin
+    if (psel_i && !penable_i) begin
+      read_select_q <= '{
+          id: hit_id,
+          build: hit_build,
+          status: hit_status,
+          stage: hit_stage,
+          active: hit_active,
+          link_count: hit_link_count,
+          trunc_count: hit_trunc_count,
+          overflow_count: hit_overflow_count,
+          bend_count: hit_bend_count,
+          reject_count: hit_reject_count,
+          owner_count: hit_owner_count,
+          dup_count: hit_dup_count,
+          event_count: hit_event_count,
+          resync_count: hit_resync_count,
+          lock_count: hit_lock_count,
+          lut: hit_lut,
+          link: link_index,
+          kind: kind_index,
+          sector: sector_index,
+          stage_index: stage_index
+      };
+    end
+  end
+
   always_comb begin
     read_word = '0;
-    if (hit_id) begin
+    if (read_select_q.id) begin
       read_word = IdValue;
-    end else if (hit_build) begin
+    end else if (read_select_q.build) begin
       read_word = BuildValue;
-    end else if (hit_status) begin
+    end else if (read_select_q.status) begin
       read_word = {event_id_q, 14'b0, pending_q, align_reg_locked_i};
-    end else if (hit_stage) begin
-      read_word = stage_read(staging_q, stage_index);
-    end else if (hit_active) begin
-      read_word = stage_read(active_q, stage_index);
-    end else if (hit_link_count) begin
-      read_word = 32'(link_count_q[link_index][kind_index]);
-    end else if (hit_trunc_count) begin
-      read_word = 32'(trunc_count_q[sector_index]);
-    end else if (hit_overflow_count) begin
-      read_word = 32'(overflow_count_q[sector_index]);
-    end else if (hit_bend_count) begin
+    end else if (read_select_q.stage) begin
+      read_word = stage_read(staging_q, read_select_q.stage_index);
+    end else if (read_select_q.active) begin
+      read_word = stage_read(active_q, read_select_q.stage_index);
+    end else if (read_select_q.link_count) begin
+      read_word = 32'(link_count_q[read_select_q.link][read_select_q.kind]);
+    end else if (read_select_q.trunc_count) begin
+      read_word = 32'(trunc_count_q[read_select_q.sector]);
+    end else if (read_select_q.overflow_count) begin
+      read_word = 32'(overflow_count_q[read_select_q.sector]);
+    end else if (read_select_q.bend_count) begin
       read_word = 32'(bend_count_q);
-    end else if (hit_reject_count) begin
+    end else if (read_select_q.reject_count) begin
       read_word = 32'(reject_count_q);
-    end else if (hit_owner_count) begin
+    end else if (read_select_q.owner_count) begin
       read_word = 32'(owner_count_q);
-    end else if (hit_dup_count) begin
+    end else if (read_select_q.dup_count) begin
       read_word = 32'(dup_count_q);
-    end else if (hit_event_count) begin
+    end else if (read_select_q.event_count) begin
       read_word = 32'(event_count_q);
-    end else if (hit_resync_count) begin
+    end else if (read_select_q.resync_count) begin
       read_word = 32'(resync_count_q);
-    end else if (hit_lock_count) begin
+    end else if (read_select_q.lock_count) begin
       read_word = 32'(lock_count_q);
-    end else if (hit_lut) begin
+    end else if (read_select_q.lut) begin
       read_word = req_high_q ? lut_rdata[63:32] : lut_rdata[31:0];
     end
   end
 
-  assign prdata_o = (done && !pwrite_i && !error) ? read_word : '0;
+  // Every mapped read returns its window and an unmapped one selects none, so
+  // only the table wait gates the data.
+  assign prdata_o = (rst_ni && access && !pwrite_i && (!read_select_q.lut || table_done)) ?
+      read_word : '0;
 
 endmodule
