@@ -49,7 +49,7 @@ checkers of ``dv/sva`` are bound through ``dv/tb/files.f``.
    * - Latency checker
      - Checks that every trailer leaves at T0 + L, with T0 taken from the
        testbench's own schedule and L from the build (313 with the estimator,
-       297 without). It also checks the model's frames against the same L.
+       297 without).
    * - Detector and event generator (``bht_detector``, ``bht_event_gen``)
      - A seven-layer barrel at the nominal radii, tiled in phi and z, with
        modules spread over the 18 links. From it the testbench computes the
@@ -59,7 +59,10 @@ checkers of ``dv/sva`` are bound through ``dv/tb/files.f``.
 
 With ``+LOOPBACK`` the monitor and the tests read the model's frames and
 register values instead of the design's, which checks a new test and the
-generator against the specification before the design is run.
+generator against the specification before the design is run. In a loopback
+run ``+MODEL_ESTIMATOR`` and ``+MODEL_VERTEX`` select the build that the model
+and the tests assume, so the targets of a build can be measured on the model
+before its units exist.
 
 Detector
 ~~~~~~~~
@@ -100,29 +103,105 @@ column-value units.
 
 Modules alternate 6 radius units inside and outside the nominal radius, and
 their bend scale alternates between +31 and -31. Module n goes to link n mod 18
-as local module n div 18. The beam spot has a z spread of 50 radius units. The
-configuration uses a bend tolerance of 40, a phi margin of 2200, an eta margin
-of 128 and the reset values elsewhere. Tracks are drawn with ``|eta|`` up to 1.4 and
-a layer efficiency of 97%.
+as local module n div 18. A module has 32 columns in z with an even pitch, and
+its table entry holds the z of the centre of column 0, so the looked-up z of a
+stub is the centre of its column. The beam spot has a z spread of 50 radius
+units. The configuration uses a bend tolerance of 40, a phi margin of 2200, an
+eta margin of 128 and the reset values elsewhere. Tracks are drawn with
+``|eta|`` up to 1.4 and a layer efficiency of 97%.
 
 Directed Hough stimulus inverts the bin function: for a wanted sector, row,
 column and layer the generator picks a module and a strip whose only copy votes
 in that bin.
 
-Tests
------
+Bench table
+~~~~~~~~~~~
 
-Each test is a class selected by ``+TEST`` and listed in ``dv/tb/tests.list``
-with a fixed seed. Every test checks all output words against the model. The
-outcomes that the specification states are also checked by the test itself.
+The directed fit and vertex tests replace the detector with a table of
+made-up modules and run with K = 0, so every layer of a track has the same
+local phi and a stub can be put on any row and residual. Each module type is
+loaded on every link, which lets a case spread its stubs over the links as it
+needs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - Layer and radius
+     - every layer at its nominal radius
+   * - Phi
+     - origin 0 (phi sector 0) or 8192 (phi sector 1), pitch 4 phi units,
+       which covers rows 0 to 15 of the sector at residuals that are
+       multiples of 64
+   * - Z
+     - origin -1020 + 256 j for block j = 0 to 7, pitch 8, so column w gives
+       vertex bin 32 j + w
+   * - Bend scale
+     - 16, so bend 2c - 31 reaches only column c (c = 8 to 23) at a bend
+       tolerance of 8; 31 and -31 in z block 4 of phi sector 1 reach columns
+       0 and 31
+
+The bench configuration has K = 0, a bend tolerance of 8, a peak threshold
+of 4, a minimum of 5 layers, no phi or eta margin and eta boundaries of -2048,
+2047 and 2047, so every stub goes to sector 2 or 3. Residual and chi-square
+cuts are open unless a case sets them. A case is one event with its own
+configuration. Cases run every other period with empty events between them,
+and the configuration of a case is committed in the period before it.
+
+The ``hunt_`` tests of the duplicate remover use the same table and start from
+the same configuration, and then set their own eta boundaries, margins and
+thresholds.
+
+Builds
+------
+
+A build is named by its ``EstimatorEnable`` and ``VertexEnable`` values, so
+1-1 is the default build. ``make test`` builds the testbench once for each
+build in ``BUILDS`` (1-1, 0-1, 1-0 and 0-0 unless set otherwise) and runs
+every test of ``dv/tb/tests.list`` on each, with the seed given there. A test that
+needs a unit the build does not contain prints the reason and ``TEST
+SKIPPED``, never ``TEST PASSED``, and is reported as SKIP.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
+     - Builds without the unit
+     - Outcome there
+   * - ``vertex``, ``vertex_cases``, ``vertex_config``
+     - 1-0, 0-0
+     - skipped, no vertex histogrammer
+   * - ``fit_residual_cut``, ``fit_chi2``
+     - 0-1, 0-0
+     - skipped, no track estimator
+
+Every other test runs in full on every build. Two of them check less with the
+estimator, because a fitted q/pt and phi0 can stray into the next bin when the
+stubs are spread over their bins. ``hough_peaks`` then checks one output track
+per specified peak but not its bin, and ``hough_fill`` accepts the row-0 track
+within one row. Both open the residual cut in that build. The ``hunt_`` tests
+work out the tan lambda of a track by the rule of the build (the regression,
+or the line through the outermost layers).
+
+Tests
+-----
+
+Every test compares all output words and register reads with the model, so
+the model is the reference for every bit that leaves the block. The column
+"Own checks" lists what a test checks besides, either against the generator's
+truth or against an outcome that the test works out from the specification
+without the model. The last column names the design review cases that the test
+covers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 36 36 14
+
+   * - Test
      - Stimulus
      - Own checks
-     - Findings
+     - Review
    * - ``geometry``
      - 2,000 single tracks through the generator and the testbench's own bin
        function, without the design
@@ -132,59 +211,94 @@ outcomes that the specification states are also checked by the test itself.
    * - ``smoke``
      - Reset, table and configuration over APB, lock, ten events with three
        tracks each
-     - ID and BUILD registers, one output event per input event, lock status
+     - ID and BUILD registers, one output event per input event, lock status.
+       Found tracks are printed, not judged.
      -
    * - ``random``
-     - 200 events with a primary vertex, pile-up vertices and noise
-     - Every event leaves once, in order, without link errors
+     - 200 events with up to ten tracks, up to three pile-up vertices and up
+       to 80 noise stubs
+     - Every event leaves once, in order, one period apart, without link
+       errors or resynchronization
      - R3, R10
    * - ``full_occupancy``
      - 2,000 consecutive events with 16 valid stubs on every link
-     - No lost word, one frame per link per period, constant latency
+     - Every event leaves, no lost word, one frame per link per period,
+       constant latency
      - R1, R3
    * - ``latency``
-     - Empty, sparse and full events interleaved
-     - Equal latency for every event, at most 320 cycles
+     - 60 events that cycle through empty, full and sparse
+     - The same latency for every event, equal to the build's L and at most
+       320 cycles
      -
    * - ``efficiency``
-     - 100 events with six tracks and 200 noise stubs
-     - Efficiency for tracks with 5 or more of 7 layers, at least 95%
-     - R5
+     - 100 events with six tracks and 200 noise stubs, half of the tracks
+       within three rows of the phi boundary or 0.1 of an eta boundary
+     - At least 95% of the truth tracks with 5 or more of 7 layers are found,
+       list of misses
+     - R5, S4
    * - ``vertex``
-     - Events with a 20-track primary vertex and pile-up
-     - Vertex bin within 2 bins of truth in 95% of events. Prints
-       ``TEST SKIPPED`` in builds without the vertex histogrammer.
+     - 100 events with a 20-track primary vertex, two pile-up vertices of
+       four tracks and 30 noise stubs
+     - Vertex bin within 2 bins of the truth in 95% of events, list of
+       misses
      - R9
    * - ``link_errors``
      - One fault per event with clean events around it: CRC error, missing
-       frame, late inside and just outside the skew budget, timeout, both
-       framing faults, misaligned event ID, wrong link ID, disabled link
-     - Link error bits per event and the per-link error counters
+       frame, late just outside the skew budget and at the budget, timeout,
+       both framing faults, misaligned event ID, wrong link ID, disabled link
+     - Link error bits of every event and the per-link error counters
+     -
+   * - ``link_faults``
+     - 60 events with none, one or two random faults of every kind, on random
+       links and words
+     - Error counters read back (model only)
      -
    * - ``lock``
-     - Reset released at every phase of a skewed header cluster, one link 12
-       cycles early, one link at phase 30 against 36 and 40, one slipped link,
-       all links jumping ID, ten silent links masked while unlocked, re-lock in
-       mid-traffic
+     - Reset released at every one of the 36 phases of a skewed header
+       cluster, one link 12 cycles early, one link at phase 30 against 36 and
+       40, one slipped link, all links jumping ID, ten silent links masked
+       while unlocked, re-lock in mid-traffic
      - Latency and link status of every event after each lock, resync flag
        and counter, lock counter, output idle after a re-lock
      - R6, R7
+   * - ``relock``
+     - 50 events with re-lock requests at random phases, one of them together
+       with a commit, then a re-lock together with a counter clear
+     - Counters and active set read back (model only). Frames cut by a
+       re-lock are allowed.
+     -
    * - ``reset``
      - Reset while frames leave, then an APB access and a header cluster in
        the first cycle out of reset
      - The pending access completes in the first cycle out of reset, the
        cluster at that cycle is not processed
      -
+   * - ``reset_traffic``
+     - 40 events with two resets of one to six cycles at random phases, each
+       ending with a STATUS read pending
+     - Counters and active set read back after the resets (model only)
+     -
    * - ``config``
      - Commits in eight consecutive periods that change K, the thresholds and
        the bend tolerance, and a table entry rewritten twice under full
        traffic
-     - Table read-back, every event processed with its own set (model)
-     - R8
+     - Table read-back. Every event is processed with its own set (model).
+     - R8, S5
+   * - ``config_traffic``
+     - 25 commits at random phases, each changing one of K, the bend
+       tolerance, the peak threshold, the minimum layer count, a link enable,
+       a margin or the vertex window, with a table entry rewritten before a
+       quarter of them
+     - Counters read back (model only)
+     - R8, S5
    * - ``counters``
      - 240 full events whose stubs all fail the bend filter, then a counter
        clear under traffic
      - Bend-filter drops saturate at 65535, the event counter restarts
+     -
+   * - ``saturation``
+     - 260 full events at a bend tolerance of 0
+     - Bend-filter drops saturate at 65535 and read 0 after a clear
      -
    * - ``apb``
      - Reads of every readable register, unmapped addresses, writes to
@@ -197,33 +311,162 @@ outcomes that the specification states are also checked by the test itself.
        of the next event, 73 copies, 144 copies in mid-event, a row-0 track
        voted by the last copies of a full window
      - No truncation up to 72, exactly one truncated copy of 73, truncation
-       flags and counter
+       flags and counter, the row-0 track
      - R1, R2
    * - ``hough_peaks``
      - Plateaus of one bin, two bins in a row, a column and a diagonal, a
        2 x 2 square, the falling staircase, the crossing plateau, peaks in
        consecutive events, tracks straddling the eta and the phi boundary,
        24 tracks in one event
-     - One peak per plateau, the two documented peaks of the crossing plateau,
+     - One peak per plateau, the two specified peaks of the crossing plateau,
        one output track per straddling track
      - R3, R4, R9, R10
+   * - ``plateau``
+     - The staircase, the crossing plateau and the 2 x 2 square in each of
+       the eight sectors
+     - One output event per input event, peaks and tracks by the model
+     - S3
+   * - ``dup_sweep``
+     - One track per event with every layer hit, swept across the phi
+       boundary in each eta sector, across each eta boundary in both phi
+       sectors and over the corners where four sectors meet. The phi origins
+       are drawn so that the row grids of the two phi sectors do not line up.
+     - Each track leaves exactly once and no other track leaves
+     - S4
+   * - ``dup_truncated``
+     - Tracks in the overlap of two or more sectors, one of which is
+       truncated by noise copies ahead of the track after 0, 3 or 5 of its
+       copies
+     - The track leaves exactly once, truncation flags and the truncation
+       counter of every sector
+     - S4
+   * - ``dup_overflow``
+     - Tracks in the overlap, with one of the finding sectors overfilled by
+       20 three-layer peaks before or after the track's row (threshold and
+       minimum layer count 3)
+     - The track leaves exactly once, overflow flags and the overflow counter
+       of every sector
+     - S4
+   * - ``dup_counter``
+     - Tracks in the phi overlap, and tracks at tan lambda 1.45 that eta
+       sector 2 fits outside its guard band while sector 3 sees four layers
+       only, then a counter clear and a second round
+     - The tracks outside the guard band never leave, duplicate removals and
+       ownership drops are counted and read 0 after the clear
+     - S4
+   * - ``hunt_eta_chain``
+     - A narrow middle eta sector with wide margins, so a track reaches three
+       eta sectors whose outer two are not duplicates of each other
+     - Every output track, rank by rank, and the drop and reject counters
+       against the fate of each candidate worked out from the specification
+     - S4
+   * - ``hunt_same_sector``
+     - Two peaks of one track in one sector that share stubs through a wide
+       bend tolerance
+     - As ``hunt_eta_chain``
+     - S4
+   * - ``hunt_fit_reject``
+     - A track in both phi sectors, one of which misses a layer and rejects
+       its fit
+     - As ``hunt_eta_chain``. The other copy has no duplicate left and must
+       leave.
+     - S4
+   * - ``hunt_full_merger``
+     - Events of 128 kept tracks back to back with small events that reuse
+       their stub identities, equal qualities across all sectors
+     - As ``hunt_eta_chain``
+     -
+   * - ``hunt_dup_saturate``
+     - Every track reaches two phi and two eta sectors, 96 removals per
+       event, until the counter passes 65535
+     - As ``hunt_eta_chain``, the duplicate removal counter saturates
+     -
+   * - ``hunt_config_between``
+     - Phi boundary, phi margin and eta margin committed in every period
+     - As ``hunt_eta_chain``, each event with its own set
+     - R8
+   * - ``hunt_wide_margins``
+     - Margins wider than half a sector, so a stub reaches up to eight
+       sectors
+     - As ``hunt_config_between``
+     -
+   * - ``hunt_flush``
+     - A re-lock and a reset while the duplicate remover and the ranking hold
+       a full event, each followed by events that reuse its stub identities
+     - As ``hunt_eta_chain`` for the events after each flush
+     -
+   * - ``vertex_cases``
+     - Bench cases: equal window sums in two places, a vertex at bin 0 and at
+       bin 255, tracks at exactly the vertex window and one bin past it with
+       windows 4 and 0, four tracks of one merger read group in one bin
+       against a competitor one weight below and one above, a candidate that
+       fails the minimum layer count, an empty event, weight index 31 with
+       weights 9 and 0, and 128 tracks of weight 255 in one bin
+     - Vertex bin, tag and every vertex flag recomputed from the output
+       tracks, the vertex bin that each case expects, fit-reject counter
+     -
+   * - ``vertex_config``
+     - 48 bench events in consecutive periods, with the vertex window and
+       weights committed at random phases in about two periods of three
+     - Every event tagged and flagged with the set committed before its
+       period start
+     - R8
+   * - ``fit_residual_cut``
+     - Bench candidates whose every stub lies outside the residual cut (single
+       stubs, and two stubs per layer), two layers and one layer outside, one
+       layer exactly at the cut, and a noise stub at the bin centre beside the
+       true stub of a track 640 residual units off centre, then the same
+       candidates with the cut one lower
+     - Rejects, mask, quality and phi0 of every candidate from the
+       testbench's own estimator arithmetic, fit-reject counter
+     - R5
+   * - ``fit_chi2``
+     - Bench candidates with alternating residuals of 64 to 256 and a
+       chi-square cut equal to that of the third, then residuals of 1024
+       (chi-square 4095) at a cut of 4095
+     - Rejects and quality steps at cut / 4 and cut / 2, fit-reject counter
+     -
 
-Cover points
-~~~~~~~~~~~~
+A truth track is found when exactly one output track lies within 24 q/pt units
+(1.5 columns) and 384 phi units (1.5 rows) of it. In ``efficiency`` each output
+track counts for the nearest truth track in q/pt, phi0 and tan lambda, so a
+second output track of the same track, from a neighbouring sector or a second
+peak in one sector, makes it a miss. The duplicate tests use the same window
+on their single track. ``dup_truncated`` and ``dup_overflow`` allow other
+output tracks, which come from the noise and the extra peaks they add.
 
-Every link status on a link with clean events around it, each of the seven
-plateau shapes above, truncation at exactly 72 and 73 copies, a commit in each
-of eight consecutive periods, a reset released at each of the 36 phases of a
-period, an APB access completing in the first cycle out of reset, and counter
-saturation.
+Directed cases
+~~~~~~~~~~~~~~
+
+The directed tests reach every link status with clean events around it, each
+of the seven plateau shapes above, truncation at exactly 72 and 73 copies, a
+commit in each of eight consecutive periods, a reset released at each of the
+36 phases of a period, an APB access completing in the first cycle out of
+reset, and counter saturation. For the vertex histogrammer they reach a tie of
+window sums, vertex bins 0 and 254, a track at exactly the vertex window and
+one past it, four tracks of one read group in one bin, an event with
+candidates but no kept track, weight index 31, a zero weight, a window change
+and a weight change committed under traffic, and 128 tracks in one bin. For
+the estimator they reach a candidate rejected because every stub misses the
+cut, a layer exactly at the cut and one unit past it, the residual reference
+of a noise stub at the bin centre, a chi-square equal to the cut, a saturated
+chi-square and both quality steps. These are checked by the tests that build
+them. Functional coverage is not collected yet, so no figure is given for
+them.
+
+Some outcomes follow from the specification and are checked as such. A vertex
+at bin 255 is reported as bin 254, because the window sum of bin 254 is never
+smaller and ties go to the lower bin. An isolated bin b gives vertex bin
+b - 1 for the same reason. A bin can never saturate at 65535, because at most
+128 tracks of weight 255 reach it, which is 32,640.
 
 Measured targets
 ----------------
 
-``make test`` runs every test of ``dv/tb/tests.list`` in each build and prints
-the figures below in the test logs under ``build/test``. The figures are those
-of the listed seeds in the build without the estimator and the vertex
-histogrammer, the only build that exists at present.
+``make test`` prints the figures below in the test logs under
+``build/test``, for the seeds of ``dv/tb/tests.list``. The targets are those
+of the requirements and apply to every build that contains the units
+involved. A test that misses its target fails.
 
 .. list-table::
    :header-rows: 1
@@ -231,25 +474,73 @@ histogrammer, the only build that exists at present.
    * - Target
      - Test
      - Required
-     - Measured
+     - Build 1-1
+     - Build 0-1
    * - Full-occupancy events without a lost word or a skipped event
      - ``full_occupancy``
      - 2,000
-     - 2,000 events, 8,008 frames and 272,336 output words compared, none
-       lost or skipped, 1,054 events with truncation
+     - 2,000 events of 288 stubs, 8,008 frames and 272,336 words compared,
+       none lost or skipped, 1,065 events with truncation
+     - the same
    * - Latency over sparse and full events
      - ``latency``, ``full_occupancy``
      - equal, at most 320
+     - 313 cycles for every event
      - 297 cycles for every event
    * - Track efficiency with 200 noise stubs
      - ``efficiency``
      - 95%
-     - 99.5% (559 of 562 tracks)
+     - 98.4% (561 of 570 tracks), 9 lost and none duplicated, 7 of the 365
+       tracks near a boundary among them
+     - 98.6% (562 of 570 tracks), 8 lost and none duplicated, 7 of the 365
+       tracks near a boundary among them
    * - Vertex bin within 2 bins of truth
      - ``vertex``
      - 95% of events
-     - not measured, the build has no vertex histogrammer
+     - 97% (97 of 100 events)
+     - 92% (92 of 100 events), target missed
 
-The efficiency counts a track as found when an output track lies within 24
-q/pt units (1.5 columns) and 384 phi units (1.5 rows) of it. The misses are
-printed as a list in the test log.
+The misses of ``efficiency`` and ``vertex`` are printed as a list in the test
+log, each with its event and its truth.
+
+In build 1-1 the nine lost tracks are those of events 5, 16, 20, 22, 24, 32,
+39, 63 and 79 of the ``efficiency`` seed, seven of them within three rows of
+the phi boundary or 0.1 of an eta boundary. The three vertex misses are events
+30, 47 and 85, whose vertex bins lie 9, 3 and 3 bins from the truth.
+
+In build 0-1 the eight lost tracks are those of events 5, 16, 22, 24, 39, 59,
+63 and 79, seven of them near a boundary. Eight events miss the vertex, seven
+of them by 3 bins and one by 4, because z0 then comes from the line through
+two stubs. The ``vertex`` test therefore fails in that build and is listed in
+``dv/known_issues.list``.
+
+Runs
+----
+
+Every test of ``dv/tb/tests.list`` was run on builds 1-1 and 0-1 with the
+seeds listed there, and the design matched the model in every word of every
+run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Passed
+     - Skipped
+     - Failed
+   * - 1-1
+     - 35
+     - none
+     - ``dup_sweep`` (listed), ``hunt_flush``
+   * - 0-1
+     - 32
+     - ``fit_residual_cut``, ``fit_chi2``
+     - ``dup_sweep`` (listed), ``vertex``, ``hunt_flush``
+
+In build 1-1 ``dup_sweep`` loses two tracks that both of their sectors reject
+as fits, as the known-issues list explains. In build 0-1 it misses one track
+whose bin-centre q/pt lies 25 units from the truth, one unit outside the
+match window. In ``hunt_flush`` three events after the
+reset leave without tracks in the design and in the model, against the
+outcome that the test works out. Builds 1-0 and 0-0 were not run, so their
+figures are not given.

@@ -1,8 +1,8 @@
 module bht_top
   import bht_pkg::*;
 #(
-  parameter bit EstimatorEnable = 1'b0,
-  parameter bit VertexEnable = 1'b0
+  parameter bit EstimatorEnable = 1'b1,
+  parameter bit VertexEnable = 1'b1
 ) (
   input  logic                                clk,
   input  logic                                rst_ni,

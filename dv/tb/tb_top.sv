@@ -22,8 +22,8 @@ interface bht_tb_if (
 endinterface
 
 module tb_top #(
-    parameter bit EstimatorEnable = 1'b0,
-    parameter bit VertexEnable = 1'b0
+    parameter bit EstimatorEnable = 1'b1,
+    parameter bit VertexEnable = 1'b1
 );
   import bht_tb_pkg::*;
 

@@ -15,6 +15,23 @@ class bht_module;
   int bend_scale;
   bit enable = 1'b1;
 
+  // z_origin is the centre of column 0, as the table holds it
+  function int z_low();
+    return z_origin - z_pitch / 2;
+  endfunction
+
+  function int column_of(real z);
+    int column = int'($floor((z - z_low()) / z_pitch));
+    if (column < 0) column = 0;
+    if (column > 31) column = 31;
+    return column;
+  endfunction
+
+  function bit holds(real phi, real z);
+    return phi >= phi_origin && phi < phi_origin + phi_width && z >= z_low() &&
+        z < z_low() + 32 * z_pitch;
+  endfunction
+
   function word_t entry();
     word_t value = '0;
     value[63] = enable;
@@ -75,7 +92,9 @@ class bht_detector;
       z_half[layer] = radius * 22 / 10 + 400;
       if (z_half[layer] > 8000) z_half[layer] = 8000;
       z_count[layer] = (2 * z_half[layer] + 2015) / 2016;
-      z_pitch = (2 * z_half[layer] + 32 * z_count[layer] - 1) / (32 * z_count[layer]);
+
+      // an even pitch puts every column centre on a whole radius unit
+      z_pitch = 2 * ((2 * z_half[layer] + 64 * z_count[layer] - 1) / (64 * z_count[layer]));
       length = z_count[layer] * 32 * z_pitch;
       for (int i = 0; i < phi_count[layer]; i++) begin
         for (int j = 0; j < z_count[layer]; j++) begin
@@ -91,7 +110,7 @@ class bht_detector;
           m.phi_pitch = (m.phi_width * 16 + 1023) / 1024;
           m.strips = (m.phi_width * 16 + m.phi_pitch - 1) / m.phi_pitch;
           m.z_pitch = z_pitch;
-          m.z_origin = -length / 2 + j * 32 * z_pitch;
+          m.z_origin = -length / 2 + j * 32 * z_pitch + z_pitch / 2;
           m.bend_scale = ((i + j) % 2) ? -31 : 31;
           m.link = index % NumLinks;
           m.local_id = index / NumLinks;
@@ -134,10 +153,7 @@ class bht_detector;
 
   function bht_module find_module(int layer, real phi, real z);
     foreach (by_layer[layer][i]) begin
-      bht_module m = by_layer[layer][i];
-      if (phi >= m.phi_origin && phi < m.phi_origin + m.phi_width &&
-          z >= m.z_origin && z < m.z_origin + 32 * m.z_pitch)
-        return m;
+      if (by_layer[layer][i].holds(phi, z)) return by_layer[layer][i];
     end
     return null;
   endfunction
@@ -161,7 +177,7 @@ class bht_detector;
     stub.layer = layer;
     stub.strip = int'($floor((phi - m.phi_origin) * 16.0 / m.phi_pitch));
     if (stub.strip > m.strips - 1) stub.strip = m.strips - 1;
-    stub.column = int'($floor((z - m.z_origin) / m.z_pitch));
+    stub.column = m.column_of(z);
     bend = 16.0 * qpt_value / m.bend_scale + bend_noise * gauss();
     stub.bend = int'(bend);
     if (stub.bend > 15) stub.bend = 15;

@@ -34,10 +34,19 @@ class bht_env;
   int monitor_seen;
 
   function new(virtual bht_tb_if vif, bit estimator_en, bit vertex_en);
+    int option;
     this.vif = vif;
     this.estimator_en = estimator_en;
     this.vertex_en = vertex_en;
-    model = new(estimator_en, vertex_en);
+    loopback = $test$plusargs("LOOPBACK");
+
+    // a loopback run can model another build, because the design's words are not used
+    if (loopback && $value$plusargs("MODEL_ESTIMATOR=%d", option)) this.estimator_en = option != 0;
+    if (loopback && $value$plusargs("MODEL_VERTEX=%d", option)) this.vertex_en = option != 0;
+    if (this.estimator_en != estimator_en || this.vertex_en != vertex_en)
+      $display("loopback: model of the build with estimator %0d, vertex %0d", this.estimator_en,
+               this.vertex_en);
+    model = new(this.estimator_en, this.vertex_en);
     scoreboard = new(model);
     monitor = new();
     phy = new();
@@ -45,8 +54,7 @@ class bht_env;
     detector = new();
     gen = new(detector);
     active = new();
-    latency = estimator_en ? LatencyEstimator : LatencyLine;
-    loopback = $test$plusargs("LOOPBACK");
+    latency = this.estimator_en ? LatencyEstimator : LatencyLine;
     reset_from.push_back(1);
     reset_to.push_back(5);
   endfunction

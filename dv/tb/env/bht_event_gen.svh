@@ -5,6 +5,7 @@ class bht_event_gen;
   real qpt_fraction = 1.0;
   real bend_noise = 0.25;
   int phi0_guard = 0;
+  real boundary_fraction = 0.0;
   int track_count;
   bit [15:0] next_id;
 
@@ -30,7 +31,33 @@ class bht_event_gen;
     track.eta = uniform(-eta_max, eta_max);
     track.tanl = ($exp(track.eta) - $exp(-track.eta)) / 2.0;
     track.z0 = z0;
+    if (uniform(0.0, 1.0) < boundary_fraction) to_boundary(track);
     return track;
+  endfunction
+
+  // moves a track onto the phi boundary or one of the eta boundaries of the configuration
+  function void to_boundary(bht_track_truth track);
+    bht_config c = detector.cfg;
+    if ($urandom % 2) begin
+      track.phi0 = c.phi_boundary + uniform(-768.0, 768.0);
+    end else begin
+      track.tanl = c.eta_boundary[urange(1, 3)] / 512.0 + uniform(-0.1, 0.1);
+      track.eta = $ln(track.tanl + $sqrt(track.tanl * track.tanl + 1.0));
+    end
+  endfunction
+
+  // distance to the nearest sector boundary, in rows for phi and in units of 0.1 for tan lambda,
+  // below 1 for a track that to_boundary could have drawn
+  function real boundary_distance(bht_track_truth track);
+    bht_config c = detector.cfg;
+    real distance = (track.phi0 - c.phi_boundary) / 768.0;
+    if (distance < 0.0) distance = -distance;
+    for (int e = 1; e <= 3; e++) begin
+      real d = (track.tanl - c.eta_boundary[e] / 512.0) / 0.1;
+      if (d < 0.0) d = -d;
+      if (d < distance) distance = d;
+    end
+    return distance;
   endfunction
 
   // stubs of a track, one per layer crossed and kept
@@ -140,7 +167,7 @@ class bht_event_gen;
       if (phi < m.phi_origin || phi >= m.phi_origin + m.phi_width) continue;
       stub.strip = int'($floor((phi - m.phi_origin) * 16.0 / m.phi_pitch));
       if (stub.strip >= m.strips) continue;
-      stub.column = int'($floor((z - m.z_origin) / m.z_pitch));
+      stub.column = m.column_of(z);
       stub.bend   = int'($floor(16.0 * qv / m.bend_scale + 0.5));
       if (stub.bend > 15) stub.bend = 15;
       if (stub.bend < -16) stub.bend = -16;
@@ -157,5 +184,20 @@ class bht_event_gen;
       if (hit) return stub;
     end
     return null;
+  endfunction
+
+  // track with given parameters, for boundary sweeps
+  function bht_track_truth track_at(real phi0, real tanl, real z0, real qpt_value, int vertex = 0);
+    bht_track_truth track = new();
+    track.index = track_count++;
+    track.vertex = vertex;
+    track.qpt_value = qpt_value;
+    track.charge = (qpt_value >= 0.0) ? 1 : -1;
+    track.pt = 31.0 / (detector.qpt_max * ((qpt_value < 0.0) ? -qpt_value : qpt_value) + 1e-9);
+    track.phi0 = phi0;
+    track.tanl = tanl;
+    track.eta = $ln(tanl + $sqrt(tanl * tanl + 1.0));
+    track.z0 = z0;
+    return track;
   endfunction
 endclass

@@ -47,7 +47,7 @@ typedef enum int {
 class bht_model;
   localparam int Skew = int'(bht_pkg::SkewBudget);
   localparam int Period = int'(bht_pkg::Period);
-  localparam int NumCounters = 112;
+  localparam int NumCounters = BhtModelCounters;
   localparam int CounterMax = 65535;
 
   bit estimator_en;
@@ -102,6 +102,10 @@ class bht_model;
   bht_model_event sent_events[$];
   bht_out_frame frames[$];
   bht_out_frame on_air[$];
+
+  // computed events, kept for tests that look past the output words
+  bit keep_history;
+  bht_model_event history[$];
 
   function new(bit estimator, bit vertex);
     estimator_en = estimator;
@@ -362,6 +366,12 @@ class bht_model;
       frames.push_back(frame);
     end
     sent_events.push_back(ev);
+    if (keep_history) history.push_back(ev);
+  endfunction
+
+  function bht_model_event event_of(bit [15:0] event_id);
+    for (int i = history.size() - 1; i >= 0; i--) if (history[i].event_id == event_id) return history[i];
+    return null;
   endfunction
 
   // counters
@@ -387,6 +397,7 @@ class bht_model;
       if (ev.cfg.link_enable[link]) for (int k = 0; k < 5; k++) maybe[5*link+k] = 1'b1;
     end
     for (int i = 90; i <= 110; i++) maybe[i] = 1'b1;
+    maybe[112] = 1'b1;
   endfunction
 
   function bit counter_pending(int index);
@@ -516,7 +527,7 @@ class bht_model;
       if ((offset % 32) / 4 < 5) return 5 * (offset / 32) + (offset % 32) / 4;
       return -1;
     end
-    if (addr >= 16'h0800 && addr <= 16'h0854) return 90 + int'(addr - 16'h0800) / 4;
+    if (addr >= 16'h0800 && addr <= 16'h0858) return 90 + int'(addr - 16'h0800) / 4;
     return -1;
   endfunction
 

@@ -3,29 +3,6 @@
 // verilator lint_off WIDTHTRUNC
 // verilator lint_off UNUSEDSIGNAL
 // verilator lint_off UNDRIVEN
-typedef struct {
-  int phi;
-  int radius;
-  int z;
-  int layer;
-  int col_lo;
-  int col_hi;
-  int link;
-} bht_model_copy_t;
-
-typedef struct {
-  int qpt;
-  int phi0;
-  int tanl;
-  int z0;
-  int mask;
-  int quality;
-  int count;
-  int sector;
-  int cand;
-  bit primary;
-} bht_model_track_t;
-
 class bht_model_engine;
   bit estimator_en;
   bit vertex_en;
@@ -46,8 +23,13 @@ class bht_model_engine;
   int kept_n[16][7];
   int kept_y[16][7][2];
   int kept_z[16][7][2];
+  bit [8:0] kept_id[16][7][2];
 
-  // tracks of the event in address order
+  // fitted tracks of the event, and those that leave, in address order
+  bht_model_track_t fitted[$];
+  bht_model_fate_e fate[$];
+  int ownership_drops;
+  int duplicate_removals;
   bht_model_track_t kept[$];
   int rank_of[$];
   int vertex_bin;
@@ -242,9 +224,14 @@ class bht_model_engine;
         if (bin_row != row || kept_n[cand][layer] >= 2) continue;
         kept_y[cand][layer][kept_n[cand][layer]] = residual;
         kept_z[cand][layer][kept_n[cand][layer]] = copies[i].z;
+        kept_id[cand][layer][kept_n[cand][layer]] = stub_id(copies[i].link, copies[i].slot);
         kept_n[cand][layer]++;
       end
     end
+  endfunction
+
+  static function bit [8:0] stub_id(int link, int slot);
+    return {5'(link), 4'(slot)};
   endfunction
 
   // track from the bin centre and the line through the outer layers
@@ -280,6 +267,8 @@ class bht_model_engine;
     track.phi0 = cfg.phi_origin[sector%2] + 256 * (peaks[cand] / 32 - 16) + 128;
     track.mask = mask;
     track.quality = popcount(mask);
+    track.stub_id = '0;
+    for (int l = 0; l < 7; l++) if (mask[l]) track.stub_id[l] = kept_id[cand][l][0];
     return 1'b1;
   endfunction
 
@@ -294,8 +283,9 @@ class bht_model_engine;
     int distance;
     longint y[7];
     longint z[7];
+    bit [8:0] id[7];
     longint s1, s2, sy, sry, sz, srz, recip;
-    longint a, b, chi, chi2, fitted;
+    longint a, b, chi, chi2, deviation;
     int quality;
 
     // first estimate from single-stub layers
@@ -323,6 +313,7 @@ class bht_model_engine;
       set |= 1 << l;
       y[l] = kept_y[cand][l][best];
       z[l] = kept_z[cand][l][best];
+      id[l] = kept_id[cand][l][best];
     end
     count = popcount(set);
     if (count < 2 || count < cfg.min_layers) return 1'b0;
@@ -353,8 +344,8 @@ class bht_model_engine;
     chi = 0;
     for (int l = 0; l < 7; l++) begin
       if (!set[l]) continue;
-      fitted = y[l] - a - ((b * radius[l]) >>> 10);
-      chi += fitted * fitted;
+      deviation = y[l] - a - ((b * radius[l]) >>> 10);
+      chi += deviation * deviation;
     end
     chi2 = chi >> 8;
     if (chi2 > 4095) chi2 = 4095;
@@ -367,6 +358,8 @@ class bht_model_engine;
     if (chi2 > (cfg.chi2_cut >> 1)) quality--;
     track.quality = quality < 0 ? 0 : quality;
     track.mask = set;
+    track.stub_id = '0;
+    for (int l = 0; l < 7; l++) if (set[l]) track.stub_id[l] = id[l];
     return 1'b1;
   endfunction
 
@@ -379,6 +372,67 @@ class bht_model_engine;
     eta_ok = (eta == 0 || track.tanl >= cfg.eta_boundary[eta]) &&
              (eta == 3 || track.tanl < cfg.eta_boundary[eta+1]);
     return phi_ok && eta_ok;
+  endfunction
+
+  static function bit in_guard(bht_model_cfg cfg, bht_model_track_t track);
+    int eta;
+    bit phi_ok;
+    bit eta_ok;
+    eta = track.sector / 2;
+    phi_ok = track.sector % 2 == 0 ? track.phi0 < cfg.phi_boundary + cfg.phi_margin :
+        track.phi0 >= cfg.phi_boundary - cfg.phi_margin;
+    eta_ok = (eta == 0 || track.tanl >= cfg.eta_boundary[eta] - cfg.eta_margin) &&
+             (eta == 3 || track.tanl < cfg.eta_boundary[eta+1] + cfg.eta_margin);
+    return phi_ok && eta_ok;
+  endfunction
+
+  // tracks of one sector or of neighbouring sectors with two stubs in common layers
+  static function bit duplicates(bht_model_track_t a, bht_model_track_t b);
+    int shared;
+    if (abs_value(a.sector / 2 - b.sector / 2) > 1) return 1'b0;
+    shared = 0;
+    for (int l = 0; l < 7; l++) begin
+      if (a.mask[l] && b.mask[l] && a.stub_id[l] == b.stub_id[l]) shared++;
+    end
+    return shared >= 2;
+  endfunction
+
+  static function bit beats(bht_model_cfg cfg, bht_model_track_t x, bht_model_track_t y);
+    bit x_owned;
+    bit y_owned;
+    x_owned = owned(cfg, x);
+    y_owned = owned(cfg, y);
+    if (x_owned != y_owned) return x_owned;
+    return 16 * x.sector + x.cand < 16 * y.sector + y.cand;
+  endfunction
+
+  // fate of every fitted track, kept tracks stay in address order
+  function void remove_duplicates(bht_model_cfg cfg);
+    bit has_duplicate;
+    bit beaten;
+    fate.delete();
+    kept.delete();
+    ownership_drops = 0;
+    duplicate_removals = 0;
+    foreach (fitted[i]) begin
+      has_duplicate = 1'b0;
+      beaten = 1'b0;
+      foreach (fitted[j]) begin
+        if (j == i || !duplicates(fitted[i], fitted[j])) continue;
+        has_duplicate = 1'b1;
+        if (beats(cfg, fitted[j], fitted[i])) beaten = 1'b1;
+      end
+      if (!has_duplicate && !in_guard(cfg, fitted[i])) begin
+        fate.push_back(BhtModelOwnershipDrop);
+        ownership_drops++;
+      end else if (beaten) begin
+        fate.push_back(BhtModelDuplicateRemoval);
+        duplicate_removals++;
+      end else begin
+        fate.push_back(BhtModelKept);
+        kept.push_back(fitted[i]);
+      end
+    end
   endfunction
 
   function void rank_kept();
@@ -491,12 +545,12 @@ class bht_model_engine;
     int sector;
     bit in_phi[2];
     bit in_eta;
-    bit fitted;
+    bit fitted_ok;
     longint scaled_z;
 
     cfg = ev.cfg;
     ev.decide_status();
-    for (int i = 0; i < 112; i++) ev.increment[i] = 0;
+    for (int i = 0; i < BhtModelCounters; i++) ev.increment[i] = 0;
     for (int l = 0; l < 18; l++) begin
       if (ev.status[l] != BhtModelGood && ev.status[l] != BhtModelDisabled)
         ev.increment[5*l+int'(ev.status[l])-1]++;
@@ -549,6 +603,7 @@ class bht_model_engine;
                 copy.col_lo = col_lo;
                 copy.col_hi = col_hi;
                 copy.link = link;
+                copy.slot = k - 1;
                 copies[sector].push_back(copy);
               end else begin
                 ev.truncated[sector]++;
@@ -561,7 +616,7 @@ class bht_model_engine;
     end
 
     // sectors
-    kept.delete();
+    fitted.delete();
     for (int s = 0; s < 8; s++) begin
       ev.increment[90+s] = ev.truncated[s];
       foreach (copies[s][i]) vote(copies[s][i], cfg.k_field);
@@ -576,20 +631,23 @@ class bht_model_engine;
         track.cand = cand;
         track.count = bin_count[peaks[cand]];
         track.primary = 1'b0;
-        if (estimator_en) fitted = fit_track(cfg, s, cand, track);
-        else fitted = line_track(cfg, s, cand, track);
-        if (!fitted) begin
+        if (estimator_en) fitted_ok = fit_track(cfg, s, cand, track);
+        else fitted_ok = line_track(cfg, s, cand, track);
+        if (!fitted_ok) begin
           ev.increment[107]++;
           continue;
         end
-        if (!owned(cfg, track)) begin
-          ev.increment[108]++;
-          continue;
-        end
-        kept.push_back(track);
+        fitted.push_back(track);
       end
       clear_bins();
     end
+
+    // duplicates across sectors and the guard band
+    remove_duplicates(cfg);
+    ev.increment[108] = ownership_drops;
+    ev.increment[112] = duplicate_removals;
+    ev.fitted = fitted;
+    ev.fate = fate;
 
     // ranking, vertex and frames
     rank_kept();

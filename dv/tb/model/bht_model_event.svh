@@ -19,6 +19,41 @@ typedef enum int {
   BhtModelFramingFault
 } bht_model_fault_e;
 
+// counter slots, from the link error counters up to the duplicate removals
+localparam int BhtModelCounters = 113;
+
+typedef struct {
+  int phi;
+  int radius;
+  int z;
+  int layer;
+  int col_lo;
+  int col_hi;
+  int link;
+  int slot;
+} bht_model_copy_t;
+
+// stub_id holds {link, slot index} per layer of the mask
+typedef struct {
+  int qpt;
+  int phi0;
+  int tanl;
+  int z0;
+  int mask;
+  int quality;
+  int count;
+  int sector;
+  int cand;
+  bit primary;
+  bit [6:0][8:0] stub_id;
+} bht_model_track_t;
+
+typedef enum int {
+  BhtModelKept,
+  BhtModelOwnershipDrop,
+  BhtModelDuplicateRemoval
+} bht_model_fate_e;
+
 class bht_model_event;
   longint t0;
   bht_model_cfg cfg;
@@ -40,12 +75,16 @@ class bht_model_event;
 
   // results
   bht_model_status_e status[18];
-  int increment[112];
+  int increment[BhtModelCounters];
   int truncated[8];
   bit [7:0] truncated_flag;
   bit [7:0] overflow_flag;
   int track_count;
   bit [63:0] out_data[4][34];
+
+  // every fitted track in address order and what became of it
+  bht_model_track_t fitted[$];
+  bht_model_fate_e fate[$];
 
   function new(longint start, bht_model_cfg config_set, bit first_after_lock);
     t0 = start;

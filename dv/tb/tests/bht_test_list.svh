@@ -84,6 +84,70 @@ function automatic bht_test create_test(string name, bht_env env);
       bht_plateau_test test = new(env);
       return test;
     end
+    "dup_sweep": begin
+      bht_dup_sweep_test test = new(env);
+      return test;
+    end
+    "dup_truncated": begin
+      bht_dup_truncated_test test = new(env);
+      return test;
+    end
+    "dup_overflow": begin
+      bht_dup_overflow_test test = new(env);
+      return test;
+    end
+    "dup_counter": begin
+      bht_dup_counter_test test = new(env);
+      return test;
+    end
+    "vertex_cases": begin
+      bht_vertex_cases_test test = new(env);
+      return test;
+    end
+    "vertex_config": begin
+      bht_vertex_config_test test = new(env);
+      return test;
+    end
+    "fit_residual_cut": begin
+      bht_fit_residual_cut_test test = new(env);
+      return test;
+    end
+    "fit_chi2": begin
+      bht_fit_chi2_test test = new(env);
+      return test;
+    end
+    "hunt_eta_chain": begin
+      bht_hunt_eta_chain_test test = new(env);
+      return test;
+    end
+    "hunt_same_sector": begin
+      bht_hunt_same_sector_test test = new(env);
+      return test;
+    end
+    "hunt_fit_reject": begin
+      bht_hunt_fit_reject_test test = new(env);
+      return test;
+    end
+    "hunt_full_merger": begin
+      bht_hunt_full_merger_test test = new(env);
+      return test;
+    end
+    "hunt_dup_saturate": begin
+      bht_hunt_dup_saturate_test test = new(env);
+      return test;
+    end
+    "hunt_config_between": begin
+      bht_hunt_config_between_test test = new(env);
+      return test;
+    end
+    "hunt_wide_margins": begin
+      bht_hunt_wide_margins_test test = new(env);
+      return test;
+    end
+    "hunt_flush": begin
+      bht_hunt_flush_test test = new(env);
+      return test;
+    end
     default: return null;
   endcase
 endfunction

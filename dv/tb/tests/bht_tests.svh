@@ -39,6 +39,8 @@ class bht_geometry_test extends bht_test;
     $display(
         "geometry: K %0d, %0d of %0d tracks reach the threshold in one bin, %0.2f copies per stub",
         c.k, good, total, real'(copies) / stubs);
+    if (total == 0 || good < 0.98 * total)
+      env.fail($sformatf("%0d of %0d tracks reach the threshold, 98%% required", good, total));
   endtask
 endclass
 
@@ -180,24 +182,85 @@ class bht_latency_test extends bht_physics_test;
 endclass
 
 class bht_efficiency_test extends bht_physics_test;
+  int boundary_considered;
+  int boundary_missed;
+  int lost;
+  int duplicated;
+
   function new(bht_env env);
     super.new(env, "efficiency");
+  endfunction
+
+  // output tracks go to the nearest truth track within 24 q/pt units and 384 phi units, and a
+  // truth track is found when exactly one output track goes to it
+  function int match_unique(bht_event ev, bht_out_event out, ref int considered);
+    int assigned[];
+    int found = 0;
+    assigned = new[ev.tracks.size()];
+    foreach (assigned[t]) assigned[t] = 0;
+    if (out != null) begin
+      foreach (out.tracks[i]) begin
+        int best = -1;
+        real best_distance = 0.0;
+        foreach (ev.tracks[t]) begin
+          real dq = real'(out.tracks[i].qpt) - 8.0 * ev.tracks[t].qpt_value;
+          real dphi = real'(out.tracks[i].phi0) - ev.tracks[t].phi0;
+          real dtanl = real'(out.tracks[i].tanl) - 512.0 * ev.tracks[t].tanl;
+          real distance = dq * dq / 576.0 + dphi * dphi / 147456.0 + dtanl * dtanl / 4096.0;
+          if (dq > 24.0 || dq < -24.0 || dphi > 384.0 || dphi < -384.0) continue;
+          if (best < 0 || distance < best_distance) begin
+            best = t;
+            best_distance = distance;
+          end
+        end
+        if (best >= 0) assigned[best]++;
+      end
+    end
+    foreach (ev.tracks[t]) begin
+      bht_track_truth track = ev.tracks[t];
+      bit boundary = env.gen.boundary_distance(track) < 1.0;
+      string outcome = "lost";
+      if (track.layer_count() < 5) continue;
+      considered++;
+      if (boundary) boundary_considered++;
+      if (assigned[t] == 1) begin
+        found++;
+        continue;
+      end
+      if (boundary) boundary_missed++;
+      if (assigned[t] == 0) begin
+        lost++;
+      end else begin
+        duplicated++;
+        outcome = $sformatf("duplicated (%0d output tracks)", assigned[t]);
+      end
+      if (boundary) outcome = {outcome, " at a boundary"};
+      $display("miss: event %0d %s, %s", ev.id, outcome, track.describe());
+    end
+    return found;
   endfunction
 
   task run();
     longint   first;
     bht_event events[$];
-    int found, considered;
+    int found = 0, considered = 0;
     real value;
     start(first);
+
+    // tracks over the whole phi and eta range, and half of them on a sector boundary
+    env.gen.boundary_fraction = 0.5;
     for (int i = 0; i < 100; i++) events.push_back(env.gen.physics_event(6, 0, 0, 200));
     send_all(first, events);
     env.drain();
     check_clean(events);
-    value = efficiency(events, 1, found, considered);
+    foreach (events[i]) found += match_unique(events[i], output_of(events[i].id), considered);
+    value = considered ? 100.0 * found / considered : 0.0;
     $display(
         "efficiency: %0.1f%% (%0d of %0d tracks with 5 or more layers, 200 noise stubs), target 95%%",
         value, found, considered);
+    $display(
+        "efficiency: %0d tracks lost, %0d duplicated; %0d of %0d tracks near a sector boundary missed",
+        lost, duplicated, boundary_missed, boundary_considered);
     if (value < 95.0) env.fail($sformatf("efficiency %0.1f%% below the 95%% target", value));
   endtask
 endclass
@@ -211,6 +274,7 @@ class bht_vertex_test extends bht_physics_test;
     longint   first;
     bht_event events[$];
     int good, total;
+    int spread[4] = '{default: 0};
     if (!env.vertex_en) begin
       $display("vertex: skipped, this build has no vertex histogrammer (VertexEnable = 0)");
       $display("TEST SKIPPED");
@@ -229,11 +293,17 @@ class bht_vertex_test extends bht_physics_test;
       total++;
       distance = out.vertex_bin - truth;
       if (distance < 0) distance = -distance;
+      spread[distance > 3 ? 3 : distance]++;
       if (out.vertex_tagged && distance <= 2) good++;
       else
-        $display("miss: event %0d vertex bin %0d, truth %0d", events[i].id, out.vertex_bin, truth);
+        $display("miss: event %0d vertex bin %0d tagged %0d, truth %0d (z %0.1f), %0d tracks",
+                 events[i].id, out.vertex_bin, out.vertex_tagged, truth, events[i].vertex_z[0],
+                 out.tracks.size());
     end
-    $display("vertex: bin within 2 of truth in %0d of %0d events, target 95%%", good, total);
+    $display("vertex: bin within 2 of truth in %0d of %0d events (%0.1f%%), target 95%%", good,
+             total, total ? 100.0 * good / total : 0.0);
+    $display("vertex: %0d events at distance 0, %0d at 1, %0d at 2, %0d further", spread[0],
+             spread[1], spread[2], spread[3]);
     if (good < 0.95 * total || total == 0) env.fail("vertex target missed");
   endtask
 endclass
@@ -884,12 +954,14 @@ class bht_hough_fill_test extends bht_hough_test;
   task run();
     longint first;
     bht_event events[$];
-    bht_config c = env.detector.cfg;
-    int sector, row_zero_sector;
+    bht_config c = env.detector.cfg.copy();
+    int sector;
     bit row_zero;
-    bit [31:0] data;
-    int expected_truncated;
-    start(first);
+
+    // the stubs of the row-0 track lie anywhere in their bins, so with the estimator the residual
+    // cut is opened and the fitted phi0 may stray by one row
+    if (env.estimator_en) c.residual_cut = 4095;
+    start(first, c);
     sector = find_sector(c);
     if (sector < 0) $fatal(1, "no sector reachable from every link");
 
@@ -936,12 +1008,13 @@ class bht_hough_fill_test extends bht_hough_test;
       bit seen = 0;
       if (out != null)
         foreach (out.tracks[i]) begin
-          int row = (out.tracks[i].phi0 - c.phi_origin[sector%2] - 128) / 256 + 16;
-          if (out.tracks[i].sector == sector && row == 0) seen = 1;
+          int row = floor_div(out.tracks[i].phi0 - c.phi_origin[sector%2], 256) + 16;
+          bit near = row == 0 || (env.estimator_en && row >= -1 && row <= 1);
+          if (out.tracks[i].sector == sector && near) seen = 1;
         end
       if (!seen) env.fail("the track voted by the last copies of the window into row 0 is missing");
     end else begin
-      $display("hough_fill: no row-0 track fits the last links, tail check skipped");
+      env.fail("no row-0 track could be placed on the last copies of the window");
     end
     env.drain();
   endtask
@@ -974,21 +1047,27 @@ class bht_hough_peaks_test extends bht_hough_test;
   function void check_peaks(bht_event ev, int sector, cell_t peaks[$], string what, bht_config c);
     bht_out_event out = output_of(ev.id);
     int seen = 0;
+    int placed = 0;
     if (out == null) begin
       env.fail($sformatf("%s: no output", what));
       return;
     end
     foreach (out.tracks[i]) begin
-      int row = (out.tracks[i].phi0 - c.phi_origin[sector%2] - 128) / 256 + 16;
-      int col = (out.tracks[i].qpt / 8 + 31) / 2;
+      int row = floor_div(out.tracks[i].phi0 - c.phi_origin[sector%2], 256) + 16;
+      int col = floor_div(out.tracks[i].qpt + 256, 16);
       bit listed = 0;
       if (out.tracks[i].sector != sector) continue;
       seen++;
       foreach (peaks[p]) if (peaks[p].row == row && peaks[p].col == col) listed = 1;
-      if (!listed) env.fail($sformatf("%s: unexpected peak at row %0d column %0d", what, row, col));
+      if (listed) placed++;
+      if (!listed && !env.estimator_en)
+        env.fail($sformatf("%s: unexpected peak at row %0d column %0d", what, row, col));
     end
     if (seen != peaks.size())
       env.fail($sformatf("%s: %0d peaks, expected %0d", what, seen, peaks.size()));
+    else if (env.estimator_en)
+      $display("hough_peaks: %s gives %0d tracks, one per specified peak, %0d fitted into the peak bin (not checked)",
+               what, seen, placed);
     else $display("hough_peaks: %s gives %0d peaks as specified", what, seen);
   endfunction
 
@@ -1004,6 +1083,14 @@ class bht_hough_peaks_test extends bht_hough_test;
     bht_track_truth track;
     c.bend_tol = 15;
     env.gen.bend_noise = 0.0;
+
+    // the stubs of a shape lie anywhere in their bins, so a fitted q/pt and phi0 can stray into
+    // the next bin; with the estimator only one track per peak is checked, and the residual cut
+    // is opened so that every candidate is fitted
+    if (env.estimator_en) begin
+      c.residual_cut = 4095;
+      $display("hough_peaks: estimator build, peak positions are not read back from fitted tracks");
+    end
     start(first, c);
 
     names.push_back("single bin");

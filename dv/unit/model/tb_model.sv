@@ -660,6 +660,288 @@ module tb_model;
       expect_equal(slverr, 1, "past the tables");
     endfunction
 
+    // fitted track of a sector with one stub identity per layer, 0 where the mask is clear
+    static function bht_model_track_t dup_track(int sector, int cand, int phi0, int tanl, int mask,
+                                                int ids[7]);
+      bht_model_track_t track;
+      track = '{default: 0};
+      track.sector = sector;
+      track.cand = cand;
+      track.phi0 = phi0;
+      track.tanl = tanl;
+      track.mask = mask;
+      track.quality = 5;
+      for (int l = 0; l < 7; l++) track.stub_id[l] = 9'(ids[l]);
+      return track;
+    endfunction
+
+    function void expect_fates(bht_model_engine engine, bht_model_cfg cfg,
+                               bht_model_fate_e fates[$], string what);
+      int kept;
+      int removals;
+      int drops;
+      kept = 0;
+      removals = 0;
+      drops = 0;
+      engine.remove_duplicates(cfg);
+      expect_equal(engine.fate.size(), fates.size(), {what, ": tracks"});
+      foreach (fates[i]) begin
+        expect_equal(engine.fate[i], fates[i], $sformatf("%s: fate of track %0d", what, i));
+        if (fates[i] == BhtModelKept) kept++;
+        if (fates[i] == BhtModelDuplicateRemoval) removals++;
+        if (fates[i] == BhtModelOwnershipDrop) drops++;
+      end
+      expect_equal(engine.kept.size(), kept, {what, ": kept"});
+      expect_equal(engine.duplicate_removals, removals, {what, ": duplicate removals"});
+      expect_equal(engine.ownership_drops, drops, {what, ": ownership drops"});
+    endfunction
+
+    // one fitted track alone against its guard band
+    function void expect_guard(bht_model_engine engine, bht_model_cfg cfg, int sector, int phi0,
+                               int tanl, bit expect_kept, string what);
+      int ids[7] = '{1, 2, 3, 4, 5, 6, 7};
+      engine.fitted.delete();
+      engine.fitted.push_back(dup_track(sector, 0, phi0, tanl, 7'h7F, ids));
+      expect_fates(engine, cfg, '{expect_kept ? BhtModelKept : BhtModelOwnershipDrop}, what);
+    endfunction
+
+    // duplicate rule on hand-made tracks, default boundaries and margins
+    function void test_duplicate_rule();
+      bht_model_engine engine;
+      bht_model_cfg cfg;
+      bit [31:0] words[16];
+      int ids_a[7] = '{16, 33, 50, 67, 84, 101, 118};
+      int ids_b[7];
+      int ids_c[7];
+      for (int i = 0; i < 16; i++) words[i] = bht_model::stage_reset(i);
+      cfg = new(words);
+      engine = new(1'b0, 1'b0);
+
+      // two sectors sharing layers 0 and 3, the owned one wins
+      ids_b = '{16, 200, 201, 67, 202, 203, 204};
+      engine.fitted = '{dup_track(2, 0, 8100, -100, 7'h7F, ids_a),
+                        dup_track(3, 0, 8100, -100, 7'h7F, ids_b)};
+      expect_fates(engine, cfg, '{BhtModelKept, BhtModelDuplicateRemoval}, "two shared, owner first");
+      engine.fitted = '{dup_track(2, 4, 8200, -100, 7'h7F, ids_a),
+                        dup_track(3, 9, 8200, -100, 7'h7F, ids_b)};
+      expect_fates(engine, cfg, '{BhtModelDuplicateRemoval, BhtModelKept}, "two shared, owner second");
+
+      // one shared stub, or a match in a layer outside one mask, is no duplicate
+      ids_b = '{16, 200, 201, 68, 202, 203, 204};
+      engine.fitted = '{dup_track(2, 0, 8100, -100, 7'h7F, ids_a),
+                        dup_track(3, 0, 8100, -100, 7'h7F, ids_b)};
+      expect_fates(engine, cfg, '{BhtModelKept, BhtModelKept}, "one shared");
+      ids_b = '{16, 200, 201, 67, 202, 203, 204};
+      engine.fitted = '{dup_track(2, 0, 8100, -100, 7'h7F, ids_a),
+                        dup_track(3, 0, 8100, -100, 7'h77, ids_b)};
+      expect_fates(engine, cfg, '{BhtModelKept, BhtModelKept}, "match outside the mask");
+      engine.fitted = '{dup_track(2, 0, 8100, -100, 7'h7F, ids_a),
+                        dup_track(3, 0, 7679, -100, 7'h77, ids_b)};
+      expect_fates(engine, cfg, '{BhtModelKept, BhtModelOwnershipDrop}, "one shared, outside");
+
+      // three sectors at a corner, only sector 4 owns the track
+      engine.fitted = '{dup_track(2, 0, 8150, 10, 7'h7F, ids_a),
+                        dup_track(3, 0, 8150, 10, 7'h7F, ids_a),
+                        dup_track(4, 0, 8150, 10, 7'h7F, ids_a)};
+      expect_fates(engine, cfg,
+                   '{BhtModelDuplicateRemoval, BhtModelDuplicateRemoval, BhtModelKept},
+                   "three sectors");
+
+      // four sectors at a corner, on the boundaries exactly, sector 5 owns it
+      engine.fitted = '{dup_track(2, 0, 8192, 0, 7'h7F, ids_a),
+                        dup_track(3, 0, 8192, 0, 7'h7F, ids_a),
+                        dup_track(4, 0, 8192, 0, 7'h7F, ids_a),
+                        dup_track(5, 0, 8192, 0, 7'h7F, ids_a)};
+      expect_fates(engine, cfg, '{BhtModelDuplicateRemoval, BhtModelDuplicateRemoval,
+                                  BhtModelDuplicateRemoval, BhtModelKept}, "four sectors, owner");
+
+      // four sectors that all disown their fits, the lowest sector is kept
+      engine.fitted = '{dup_track(2, 0, 8200, 10, 7'h7F, ids_a),
+                        dup_track(3, 0, 8100, 10, 7'h7F, ids_a),
+                        dup_track(4, 0, 8200, -10, 7'h7F, ids_a),
+                        dup_track(5, 0, 8100, -10, 7'h7F, ids_a)};
+      expect_fates(engine, cfg, '{BhtModelKept, BhtModelDuplicateRemoval,
+                                  BhtModelDuplicateRemoval, BhtModelDuplicateRemoval},
+                   "four sectors, none owned");
+
+      // a duplicate outside its guard band is removed, not counted as an ownership drop
+      engine.fitted = '{dup_track(0, 0, 8000, -600, 7'h7F, ids_a),
+                        dup_track(1, 0, 5000, -600, 7'h7F, ids_a)};
+      expect_fates(engine, cfg, '{BhtModelKept, BhtModelDuplicateRemoval}, "removal outside");
+      engine.fitted = '{dup_track(0, 0, 9000, -600, 7'h7F, ids_a),
+                        dup_track(1, 0, 5000, -600, 7'h7F, ids_a)};
+      expect_fates(engine, cfg, '{BhtModelKept, BhtModelDuplicateRemoval},
+                   "kept outside its guard band");
+
+      // chain: 2 beats 4 beats 6, sectors 2 and 6 are two eta sectors apart
+      ids_b = '{16, 33, 300, 301, 302, 101, 118};
+      ids_c = '{16, 33, 400, 401, 402, 101, 118};
+      engine.fitted = '{dup_track(2, 0, 5000, -10, 7'h7F, ids_a),
+                        dup_track(4, 0, 5000, -10, 7'h7F, ids_b),
+                        dup_track(6, 0, 5000, -10, 7'h7F, ids_c)};
+      engine.fitted[1].stub_id[0] = 9'(ids_a[0]);
+      engine.fitted[1].stub_id[1] = 9'(ids_a[1]);
+      engine.fitted[2].stub_id[0] = 9'(500);
+      engine.fitted[2].stub_id[1] = 9'(501);
+      expect_fates(engine, cfg,
+                   '{BhtModelKept, BhtModelDuplicateRemoval, BhtModelDuplicateRemoval}, "chain");
+      engine.fitted = '{dup_track(0, 0, 5000, -700, 7'h7F, ids_a),
+                        dup_track(4, 0, 5000, 100, 7'h7F, ids_a),
+                        dup_track(6, 0, 5000, 600, 7'h7F, ids_a)};
+      expect_fates(engine, cfg,
+                   '{BhtModelKept, BhtModelKept, BhtModelDuplicateRemoval}, "eta distance two");
+
+      // two peaks of one sector, both owned, the lower candidate wins
+      engine.fitted = '{dup_track(2, 3, 5000, -100, 7'h7F, ids_a),
+                        dup_track(2, 7, 5000, -100, 7'h7F, ids_a)};
+      expect_fates(engine, cfg, '{BhtModelKept, BhtModelDuplicateRemoval}, "one sector");
+      engine.fitted = '{dup_track(2, 0, 5000, -100, 7'h7F, ids_a),
+                        dup_track(2, 1, 5000, -100, 7'h7F, ids_a),
+                        dup_track(2, 2, 5000, -100, 7'h7F, ids_a)};
+      expect_fates(engine, cfg,
+                   '{BhtModelKept, BhtModelDuplicateRemoval, BhtModelDuplicateRemoval},
+                   "one sector, three peaks");
+
+      // two peaks of one sector, only the second fit lies in the sector
+      ids_b = '{16, 200, 201, 67, 202, 203, 204};
+      engine.fitted = '{dup_track(2, 3, 5000, 10, 7'h7F, ids_a),
+                        dup_track(2, 7, 5000, -100, 7'h7F, ids_b)};
+      expect_fates(engine, cfg, '{BhtModelDuplicateRemoval, BhtModelKept}, "one sector, owner");
+      engine.fitted = '{dup_track(3, 3, 8100, -100, 7'h7F, ids_a),
+                        dup_track(3, 7, 8300, -100, 7'h7F, ids_b)};
+      expect_fates(engine, cfg, '{BhtModelDuplicateRemoval, BhtModelKept},
+                   "one sector, phi owner");
+
+      // two peaks of one sector with one stub in common stay apart
+      ids_b = '{16, 200, 201, 68, 202, 203, 204};
+      engine.fitted = '{dup_track(2, 3, 5000, 10, 7'h7F, ids_a),
+                        dup_track(2, 7, 5000, -100, 7'h7F, ids_b)};
+      expect_fates(engine, cfg, '{BhtModelKept, BhtModelKept}, "one sector, one shared");
+
+      // guard band edges at the boundary plus or minus the margin
+      expect_guard(engine, cfg, 0, 8703, -600, 1, "phi guard p0 inside");
+      expect_guard(engine, cfg, 0, 8704, -600, 0, "phi guard p0 outside");
+      expect_guard(engine, cfg, 1, 7680, -600, 1, "phi guard p1 inside");
+      expect_guard(engine, cfg, 1, 7679, -600, 0, "phi guard p1 outside");
+      expect_guard(engine, cfg, 0, -300, -600, 1, "outer phi edge p0");
+      expect_guard(engine, cfg, 1, 20000, -600, 1, "outer phi edge p1");
+      expect_guard(engine, cfg, 0, 5000, -449, 1, "eta 0 upper inside");
+      expect_guard(engine, cfg, 0, 5000, -448, 0, "eta 0 upper outside");
+      expect_guard(engine, cfg, 0, 5000, -2048, 1, "eta 0 no lower edge");
+      expect_guard(engine, cfg, 2, 5000, -576, 1, "eta 1 lower inside");
+      expect_guard(engine, cfg, 2, 5000, -577, 0, "eta 1 lower outside");
+      expect_guard(engine, cfg, 2, 5000, 63, 1, "eta 1 upper inside");
+      expect_guard(engine, cfg, 2, 5000, 64, 0, "eta 1 upper outside");
+      expect_guard(engine, cfg, 5, 9000, -64, 1, "eta 2 lower inside");
+      expect_guard(engine, cfg, 5, 9000, -65, 0, "eta 2 lower outside");
+      expect_guard(engine, cfg, 5, 9000, 575, 1, "eta 2 upper inside");
+      expect_guard(engine, cfg, 5, 9000, 576, 0, "eta 2 upper outside");
+      expect_guard(engine, cfg, 7, 9000, 448, 1, "eta 3 lower inside");
+      expect_guard(engine, cfg, 7, 9000, 447, 0, "eta 3 lower outside");
+      expect_guard(engine, cfg, 7, 9000, 2047, 1, "eta 3 no upper edge");
+
+      // ownership edges decide between duplicates
+      engine.fitted = '{dup_track(0, 0, 8191, -600, 7'h7F, ids_a),
+                        dup_track(1, 0, 8191, -600, 7'h7F, ids_a)};
+      expect_fates(engine, cfg, '{BhtModelKept, BhtModelDuplicateRemoval}, "phi0 8191");
+      engine.fitted = '{dup_track(0, 0, 8192, -600, 7'h7F, ids_a),
+                        dup_track(1, 0, 8192, -600, 7'h7F, ids_a)};
+      expect_fates(engine, cfg, '{BhtModelDuplicateRemoval, BhtModelKept}, "phi0 8192");
+      engine.fitted = '{dup_track(4, 0, 5000, -1, 7'h7F, ids_a),
+                        dup_track(2, 0, 5000, -1, 7'h7F, ids_a)};
+      expect_fates(engine, cfg, '{BhtModelDuplicateRemoval, BhtModelKept}, "tanl -1");
+      engine.fitted = '{dup_track(2, 0, 5000, 0, 7'h7F, ids_a),
+                        dup_track(4, 0, 5000, 0, 7'h7F, ids_a)};
+      expect_fates(engine, cfg, '{BhtModelDuplicateRemoval, BhtModelKept}, "tanl 0");
+    endfunction
+
+    // stub identities of a fitted track, worked by hand
+    function void test_track_ids();
+      bht_model_engine engine;
+      bht_model_cfg cfg;
+      bht_model_track_t track;
+      bit [31:0] words[16];
+      for (int i = 0; i < 16; i++) words[i] = bht_model::stage_reset(i);
+      cfg = new(words);
+      cfg.min_layers = 2;
+      engine = new(1'b1, 1'b0);
+      engine.peaks = '{32 * 20 + 16};
+      for (int l = 0; l < 7; l++) engine.kept_n[0][l] = 0;
+      engine.kept_n[0][0] = 1;
+      engine.kept_y[0][0][0] = 100;
+      engine.kept_z[0][0][0] = 200;
+      engine.kept_id[0][0][0] = {5'd3, 4'd7};
+      engine.kept_n[0][6] = 2;
+      engine.kept_y[0][6][0] = 1500;
+      engine.kept_z[0][6][0] = -7;
+      engine.kept_id[0][6][0] = {5'd17, 4'd0};
+      engine.kept_y[0][6][1] = 100;
+      engine.kept_z[0][6][1] = 1080;
+      engine.kept_id[0][6][1] = {5'd12, 4'd15};
+      track = '{default: 0};
+      expect_equal(engine.fit_track(cfg, 1, 0, track), 1, "fit with ids");
+      expect_equal(track.stub_id[0], {5'd3, 4'd7}, "single stub id");
+      expect_equal(track.stub_id[6], {5'd12, 4'd15}, "selected stub id");
+      expect_equal(track.stub_id[3], 0, "id outside the mask");
+
+      // without the estimator the first kept stub of the layer
+      engine = new(1'b0, 1'b0);
+      engine.peaks = '{32 * 20 + 16};
+      for (int l = 0; l < 7; l++) engine.kept_n[0][l] = 0;
+      engine.kept_n[0][0] = 1;
+      engine.kept_z[0][0][0] = 200;
+      engine.kept_id[0][0][0] = {5'd3, 4'd7};
+      engine.kept_n[0][6] = 2;
+      engine.kept_z[0][6][0] = -7;
+      engine.kept_id[0][6][0] = {5'd17, 4'd0};
+      engine.kept_z[0][6][1] = 1080;
+      engine.kept_id[0][6][1] = {5'd12, 4'd15};
+      track = '{default: 0};
+      expect_equal(engine.line_track(cfg, 1, 0, track), 1, "line with ids");
+      expect_equal(track.stub_id[6], {5'd17, 4'd0}, "first stub id");
+    endfunction
+
+    // one track seen by sectors 2 and 3, through the whole model
+    function void test_duplicate_event();
+      bit [63:0] none[18][16];
+      bit [63:0] stubs[18][16];
+      longint t0;
+      bit [63:0] want;
+      bit [63:0] entry;
+      bit [15:0] addr;
+      start(1'b0, 1'b0);
+      write(16'h010C, {2'b0, 14'd12088, 2'b0, 14'd4096});
+      write(16'h0008, 32'h1);
+      for (int layer = 0; layer < 5; layer++) begin
+        entry = geom_entry(1, layer, 400, 8150, 0, -100, 0, 0);
+        addr = 16'h4000 + 16'(layer / 2 * 'h800 + 8 * (128 * (layer % 2) + layer));
+        write(addr, entry[31:0]);
+        write(addr + 4, entry[63:32]);
+      end
+      foreach (none[l, k]) none[l][k] = '0;
+      stubs = none;
+      for (int layer = 0; layer < 5; layer++) stubs[layer][3] = stub_word(layer, 0, 0, 0);
+
+      while (cycle % 36 != 0) step();
+      send_event(0, none);
+      t0 = cycle;
+      send_event(1, stubs);
+      while (cycle < t0 + model.latency() + 2) step();
+
+      // sector 2 at row 31 and sector 3 at row 0, column 16, neither owns its fit
+      seen = seen.find(f) with (f.t0 == t0 && f.link == 0);
+      expect_equal(seen.size(), 1, "frame of the duplicate event");
+      want = {1'b1, 9'(8), 14'(8064), 12'(0), 11'(-100), 7'h1F, 3'(5), 1'b0, 3'(2), 3'(5)};
+      expect_equal(seen[0].data[1], want, "kept duplicate");
+      expect_equal(seen[0].data[2], 0, "one track only");
+      expect_equal(seen[0].data[33][47:40], 1, "event track count");
+      expect_equal(model.counter(16'h0858), 1, "duplicate removal");
+      expect_equal(model.counter(16'h0848), 0, "no ownership drop");
+      expect_equal(model.counter(16'h0844), 0, "no fit reject");
+      write(16'h0008, 32'h4);
+      expect_equal(model.counter(16'h0858), 0, "duplicate removals cleared");
+    endfunction
+
     function void run();
       test_crc();
       test_bins();
@@ -673,6 +955,9 @@ module tb_model;
       test_config_timing();
       test_cuts();
       test_registers();
+      test_duplicate_rule();
+      test_track_ids();
+      test_duplicate_event();
       $display("model self-test: %0d checks", checks);
     endfunction
   endclass

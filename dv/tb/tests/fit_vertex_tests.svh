@@ -1,0 +1,846 @@
+// test arithmetic mixes int and longint on purpose
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
+
+// estimator arithmetic of one candidate, used to lay out the cases and to check their outcome
+class bht_fit_calc;
+  bit fitted;
+  int mask;
+  int quality;
+  longint first;
+  longint a;
+  longint b;
+  longint chi2;
+  int phi0;
+
+  static function longint radius(int layer);
+    return longint'(LayerRadius[layer]);
+  endfunction
+
+  // nearest integer of num / den for positive operands, halves up
+  static function longint round_div(longint num, longint den);
+    return (2 * num + den) / (2 * den);
+  endfunction
+
+  static function longint magnitude(longint value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  function void run(int count[NumLayers], int y[NumLayers][2], bht_config c, int sector, int row);
+    int single_count = 0;
+    longint single_sum = 0;
+    longint chosen[NumLayers];
+    longint n, s1, s2, sy, sry, recip, sum;
+
+    // first estimate
+    for (int l = 0; l < NumLayers; l++) begin
+      if (count[l] == 1) begin
+        single_count++;
+        single_sum += y[l][0];
+      end
+    end
+    first = single_count == 0 ? 0 : (single_sum * round_div(65536, single_count)) >>> 16;
+
+    // selection and residual cut
+    mask = 0;
+    for (int l = 0; l < NumLayers; l++) begin
+      int best = 0;
+      if (count[l] == 0) continue;
+      if (count[l] == 2 && magnitude(y[l][1] - first) < magnitude(y[l][0] - first)) best = 1;
+      if (magnitude(y[l][best] - first) > c.residual_cut) continue;
+      mask |= 1 << l;
+      chosen[l] = y[l][best];
+    end
+    n = popcount(mask);
+    fitted = n >= 2 && n >= c.min_layers;
+    if (!fitted) return;
+
+    // regression over the nominal radii
+    s1 = 0;
+    s2 = 0;
+    sy = 0;
+    sry = 0;
+    for (int l = 0; l < NumLayers; l++) begin
+      if (!mask[l]) continue;
+      s1 += radius(l);
+      s2 += radius(l) * radius(l);
+      sy += chosen[l];
+      sry += radius(l) * chosen[l];
+    end
+    recip = round_div(longint'(1) << 40, n * s2 - s1 * s1);
+    a = ((s2 * sy - s1 * sry) * recip) >>> 40;
+    b = ((n * sry - s1 * sy) * recip) >>> 30;
+
+    sum = 0;
+    for (int l = 0; l < NumLayers; l++) begin
+      longint difference;
+      if (!mask[l]) continue;
+      difference = chosen[l] - a - ((b * radius(l)) >>> 10);
+      sum += difference * difference;
+    end
+    chi2 = sum >> 8;
+    if (chi2 > 4095) chi2 = 4095;
+    fitted = chi2 <= c.chi2_cut;
+    if (!fitted) return;
+
+    quality = int'(n);
+    if (chi2 > (c.chi2_cut >> 2)) quality--;
+    if (chi2 > (c.chi2_cut >> 1)) quality--;
+    if (quality < 0) quality = 0;
+    phi0 = c.phi_origin[sector%2] + 256 * (row - 16) + int'((2048 + a) >>> 4);
+  endfunction
+endclass
+
+// one candidate of a directed case: its bin, its z line and the residual of every stub
+class bht_bench_cand;
+  int sector;
+  int row;
+  int col = 16;
+  int z0 = -100;
+  int slope;
+  int layers = 'h7F;
+  int residual[NumLayers];
+  int second_layers;
+  int second_residual[NumLayers];
+  bht_fit_calc fit;
+  string name;
+
+  function new(int sector, int row, int col = 16, int z0 = -100);
+    this.sector = sector;
+    this.row = row;
+    this.col = col;
+    this.z0 = z0;
+    foreach (residual[l]) residual[l] = 0;
+    foreach (second_residual[l]) second_residual[l] = 0;
+  endfunction
+
+  function int vertex_bin();
+    return (z0 + 1024) >>> 3;
+  endfunction
+
+  function void predict(bht_config c);
+    int count[NumLayers];
+    int y[NumLayers][2];
+    for (int l = 0; l < NumLayers; l++) begin
+      count[l] = layers[l] ? 1 + second_layers[l] : 0;
+      y[l][0] = residual[l];
+      y[l][1] = second_residual[l];
+    end
+    fit = new();
+    fit.run(count, y, c, sector, row);
+  endfunction
+endclass
+
+// cases on a table of made-up modules: with K = 0 every layer of a track sees the same local
+// phi, so a stub lands on any wanted row and residual, and a z pitch of 8 puts it on any vertex
+// bin; every module type sits on every link, so a case can spread its stubs freely
+virtual class bht_bench_test extends bht_physics_test;
+  localparam int ZBlocks = 8;
+  localparam int ExtremeBlock = 4;
+  localparam int GeneralTypes = NumLayers * NumPhiSectors * ZBlocks;
+  localparam int BenchTypes = GeneralTypes + 2 * NumLayers;
+  localparam int ZFirst = -1020;
+
+  bht_event cases[$];
+  bht_config case_configs[$];
+  string case_names[$];
+  longint case_t0[$];
+  bht_bench_cand case_cands[$][$];
+
+  function new(bht_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  function bht_config bench_config();
+    bht_config c = new();
+    c.k = 0;
+    c.qpt_gain = 2048;
+    c.bend_tol = 8;
+    c.peak_threshold = 4;
+    c.min_layers = 5;
+    c.phi_margin = 0;
+    c.eta_boundary[1] = -2048;
+    c.eta_boundary[2] = 2047;
+    c.eta_boundary[3] = 2047;
+    c.eta_margin = 0;
+    c.residual_cut = 4095;
+    c.chi2_cut = 4095;
+    return c;
+  endfunction
+
+  // general types by layer, phi sector and z block, bend scale 16; the extreme types reach
+  // columns 0 and 31 in phi sector 1 and z block ExtremeBlock
+  static function word_t bench_entry(int index);
+    word_t value = '0;
+    int layer, phi_sector, block, scale;
+    if (index < GeneralTypes) begin
+      layer = index / (NumPhiSectors * ZBlocks);
+      phi_sector = (index / ZBlocks) % NumPhiSectors;
+      block = index % ZBlocks;
+      scale = 16;
+    end else begin
+      layer = (index - GeneralTypes) / 2;
+      phi_sector = 1;
+      block = ExtremeBlock;
+      scale = ((index - GeneralTypes) % 2) ? -31 : 31;
+    end
+    value[63] = 1'b1;
+    value[62:60] = 3'(layer);
+    value[59:48] = 12'(LayerRadius[layer]);
+    value[47:34] = 14'(phi_sector * 8192);
+    value[33:26] = 8'd64;
+    value[25:12] = 14'(ZFirst + 256 * block);
+    value[11:6] = 6'd8;
+    value[5:0] = 6'(scale);
+    return value;
+  endfunction
+
+  task program_bench();
+    for (int link = 0; link < NumLinks; link++) begin
+      for (int index = 0; index < BenchTypes; index++) begin
+        word_t entry = bench_entry(index);
+        int offset = AddrLutPairStride * (link / 2) + 8 * (128 * (link % 2) + index);
+        bit [15:0] addr = 16'(AddrLutBase + offset);
+        env.post_write(addr, entry[31:0]);
+        env.post_write(addr + 4, entry[63:32]);
+      end
+    end
+    env.apb_drain();
+  endtask
+
+  task bench_start(output longint first, input bht_config c);
+    longint lock;
+    env.wait_until(env.reset_to[0] + 3);
+    program_bench();
+    env.commit(c);
+    lock  = env.lock_at(env.next_start());
+    first = lock + PeriodCycles;
+  endtask
+
+  // one stub on the least loaded link
+  function void bench_stub(bht_event ev, int layer, int phi_sector, int row, int col, int z,
+                           int residual, int track);
+    bht_stub stub = new();
+    int strip = 64 * row + 32 + floor_div(residual, 64);
+    int start = $urandom % NumLinks;
+    int link = -1;
+    int block, type_index;
+    if (residual % 64 != 0 || strip < 0 || strip > 1023)
+      $fatal(1, "bench stub: row %0d residual %0d out of reach", row, residual);
+    if ((z - ZFirst) % 8 != 0 || z < ZFirst || z > ZFirst + 256 * ZBlocks - 8)
+      $fatal(1, "bench stub: z %0d not on the module grid", z);
+    block = (z - ZFirst) / 256;
+    if (col >= 8 && col <= 23) begin
+      type_index = (layer * NumPhiSectors + phi_sector) * ZBlocks + block;
+      stub.bend = 2 * col - 31;
+    end else if ((col == 0 || col == 31) && phi_sector == 1 && block == ExtremeBlock) begin
+      type_index = GeneralTypes + 2 * layer + (col == 31);
+      stub.bend = -16;
+    end else begin
+      $fatal(1, "bench stub: column %0d not reachable in phi sector %0d z %0d", col, phi_sector, z);
+    end
+    for (int i = 0; i < NumLinks; i++) begin
+      int candidate = (start + i) % NumLinks;
+      if (ev.link_stubs[candidate].size() >= StubsPerFrame) continue;
+      if (link < 0 || ev.link_stubs[candidate].size() < ev.link_stubs[link].size())
+        link = candidate;
+    end
+    if (link < 0) $fatal(1, "bench stub: every link is full");
+    stub.link = link;
+    stub.module_id = type_index;
+    stub.layer = layer;
+    stub.strip = strip;
+    stub.column = ((z - ZFirst) % 256) / 8;
+    stub.track = track;
+    ev.link_stubs[link].push_back(stub);
+  endfunction
+
+  function int z_at(bht_bench_cand cand, int layer);
+    longint product = longint'(cand.slope) * LayerRadius[layer];
+    if (product % 512 != 0) $fatal(1, "bench track: slope %0d off the z grid", cand.slope);
+    return cand.z0 + int'(product / 512);
+  endfunction
+
+  function void add_cand(bht_event ev, bht_bench_cand cand);
+    bht_track_truth truth = new();
+    int phi_sector = cand.sector % 2;
+    truth.index = ev.tracks.size();
+    truth.qpt_value = 2 * cand.col - 31;
+    truth.phi0 = detector_origin(phi_sector) + 256 * (cand.row - 16) + 128;
+    truth.z0 = cand.z0;
+    truth.tanl = real'(cand.slope) / 512.0;
+    ev.tracks.push_back(truth);
+    for (int l = 0; l < NumLayers; l++) begin
+      if (!cand.layers[l]) continue;
+      bench_stub(ev, l, phi_sector, cand.row, cand.col, z_at(cand, l), cand.residual[l],
+                 truth.index);
+      if (cand.second_layers[l])
+        bench_stub(ev, l, phi_sector, cand.row, cand.col, z_at(cand, l), cand.second_residual[l],
+                   -1);
+    end
+  endfunction
+
+  function int detector_origin(int phi_sector);
+    return phi_sector ? 12288 : 4096;
+  endfunction
+
+  // a case is one event with its own configuration and candidates
+  function void add_case(string name, bht_config c, bht_bench_cand cands[$]);
+    bht_event ev = env.gen.new_event();
+    foreach (cands[i]) add_cand(ev, cands[i]);
+    ev.finalize();
+    cases.push_back(ev);
+    case_configs.push_back(c);
+    case_names.push_back(name);
+    case_cands.push_back(cands);
+  endfunction
+
+  // changed staging words, then the commit; returns the cycle the commit completed
+  task commit_changes(bht_config next, output longint done);
+    bht_apb_item item = new();
+    for (int i = 0; i < NumStageWords; i++)
+      if (next.word(i) != env.active.word(i))
+        env.post_write(16'(AddrStageBase + 4 * i), next.word(i));
+    item.write = 1'b1;
+    item.addr = AddrCtrl;
+    item.wdata = 32'h1;
+    env.apb_do(item);
+    done = item.done_cycle;
+    env.active = next.copy();
+  endtask
+
+  // cases every other period with empty events between them, so that each commit lands in
+  // the period before its case
+  task run_cases(longint first);
+    bit [15:0] id = env.gen.next_id;
+    foreach (cases[i]) begin
+      bht_event filler = env.gen.empty_event();
+      cases[i].id = id++;
+      filler.id = id++;
+      case_t0.push_back(first + 2 * PeriodCycles * i);
+      env.send(case_t0[i], cases[i]);
+      env.send(case_t0[i] + PeriodCycles, filler);
+    end
+    env.gen.next_id = id;
+    foreach (cases[i]) begin
+      longint done;
+      if (!same_config(case_configs[i], env.active)) begin
+        env.wait_until(case_t0[i] - 2 * PeriodCycles + 6);
+        commit_changes(case_configs[i], done);
+        if (done >= case_t0[i] || done <= case_t0[i] - 2 * PeriodCycles)
+          env.fail($sformatf("%s: commit at cycle %0d misses the period before %0d", case_names[i],
+                             done, case_t0[i]));
+      end
+    end
+    env.drain();
+  endtask
+
+  static function bit same_config(bht_config x, bht_config y);
+    for (int i = 0; i < NumStageWords; i++) if (x.word(i) != y.word(i)) return 0;
+    return 1;
+  endfunction
+
+  function int track_row(bht_out_track track);
+    return floor_div(track.phi0 - detector_origin(track.sector % 2), 256) + 16;
+  endfunction
+
+  // output track of a candidate, by sector and row
+  function bht_out_track track_of(bht_out_event out, bht_bench_cand cand);
+    if (out == null) return null;
+    foreach (out.tracks[i])
+    if (out.tracks[i].sector == cand.sector && track_row(out.tracks[i]) == cand.row)
+      return out.tracks[i];
+    return null;
+  endfunction
+
+  // vertex of the output tracks by the rule of the specification; checks the header and the
+  // flags and returns the vertex bin and the largest bin value
+  function int check_vertex(bht_out_event out, bht_config c, string what, output int largest);
+    int histogram[NumVertexBins];
+    longint best = -1;
+    int vertex = 0;
+    bit is_tagged;
+    largest = 0;
+    if (out == null) begin
+      env.fail($sformatf("%s: no output", what));
+      return -1;
+    end
+    foreach (histogram[b]) histogram[b] = 0;
+    foreach (out.tracks[i]) begin
+      int index = (out.tracks[i].qpt < 0 ? -out.tracks[i].qpt : out.tracks[i].qpt) >> 3;
+      int bin = (out.tracks[i].z0 + 1024) >> 3;
+      if (index > 31) index = 31;
+      histogram[bin] += c.vertex_weight[index];
+      if (histogram[bin] > 65535) histogram[bin] = 65535;
+      if (histogram[bin] > largest) largest = histogram[bin];
+    end
+    is_tagged = env.vertex_en && out.tracks.size() > 0;
+    if (is_tagged) begin
+      for (int b = 0; b < NumVertexBins; b++) begin
+        longint window = histogram[b];
+        if (b > 0) window += histogram[b-1];
+        if (b < NumVertexBins - 1) window += histogram[b+1];
+        if (window > best) begin
+          best = window;
+          vertex = b;
+        end
+      end
+    end
+    if (out.vertex_tagged != is_tagged || out.vertex_bin != vertex)
+      env.fail($sformatf(
+               "%s: header tagged %0d bin %0d, expected tagged %0d bin %0d",
+               what,
+               out.vertex_tagged,
+               out.vertex_bin,
+               is_tagged,
+               vertex
+               ));
+    foreach (out.tracks[i]) begin
+      int distance = ((out.tracks[i].z0 + 1024) >> 3) - vertex;
+      bit primary = is_tagged && (distance < 0 ? -distance : distance) <= c.vertex_window;
+      if (out.tracks[i].vertex != primary)
+        env.fail($sformatf(
+                 "%s: vertex flag %0d, expected %0d for %s",
+                 what,
+                 out.tracks[i].vertex,
+                 primary,
+                 out.tracks[i].describe()
+                 ));
+    end
+    return vertex;
+  endfunction
+
+  // counters settle once every link is masked
+  task settle_counters();
+    bht_config quiet = env.active.copy();
+    quiet.link_enable = '0;
+    env.commit(quiet);
+    env.wait_cycles(env.latency + 4 * PeriodCycles);
+  endtask
+
+  task check_counter(bit [15:0] addr, int expected, string what);
+    bht_apb_item item = new();
+    item.addr = addr;
+    env.apb_do(item);
+    if (!item.exact) env.fail($sformatf("%s read while the model cannot predict it", what));
+    if (item.rdata != expected)
+      env.fail($sformatf("%s reads %0d, the case expects %0d", what, item.rdata, expected));
+    $display("%s: %s reads %0d, model %0d, case %0d", name, what, item.rdata, item.expected_rdata,
+             expected);
+  endtask
+
+  function void skip(string why);
+    $display("%s: skipped, %s", name, why);
+    $display("TEST SKIPPED");
+    $finish;
+  endfunction
+
+  virtual task run();
+  endtask
+endclass
+
+// vertex cases of the specification, one event each
+class bht_vertex_cases_test extends bht_bench_test;
+  int expected_vertex[$];
+
+  function new(bht_env env);
+    super.new(env, "vertex_cases");
+  endfunction
+
+  function bht_bench_cand cand(int sector, int row, int col, int bin, int layers = 'h7F);
+    bht_bench_cand value = new(sector, row, col, 8 * bin - 1020);
+    value.layers = layers;
+    return value;
+  endfunction
+
+  function void add(string name, bht_config c, bht_bench_cand cands[$], int vertex);
+    add_case(name, c, cands);
+    expected_vertex.push_back(vertex);
+  endfunction
+
+  task run();
+    longint first;
+    bht_config base, narrow, silent, full;
+    bht_bench_cand cands[$];
+    int rejects = 0;
+    if (!env.vertex_en) skip("this build has no vertex histogrammer (VertexEnable = 0)");
+
+    // the weight index of column c is |2c - 31|
+    base = bench_config();
+    base.vertex_weight[1] = 100;
+    base.vertex_weight[3] = 60;
+    base.vertex_weight[5] = 40;
+    base.vertex_weight[7] = 20;
+    base.vertex_weight[9] = 219;
+    base.vertex_weight[11] = 221;
+    base.vertex_weight[15] = 1;
+    base.vertex_weight[31] = 9;
+    base.vertex_window = 4;
+    narrow = base.copy();
+    narrow.vertex_window = 0;
+    silent = base.copy();
+    silent.vertex_weight[31] = 0;
+    full = base.copy();
+    full.peak_threshold = 2;
+    full.min_layers = 2;
+    full.eta_boundary[1] = -160;
+    full.eta_boundary[2] = 100;
+    full.eta_boundary[3] = 300;
+    foreach (full.vertex_weight[i]) full.vertex_weight[i] = 255;
+    bench_start(first, base);
+
+    // equal window sums around bins 60 and 170, the lower wins
+    cands = '{cand(2, 1, 16, 60), cand(2, 3, 16, 60), cand(3, 1, 16, 170), cand(3, 3, 16, 170)};
+    add("window-sum tie", base, cands, 59);
+
+    // bins 0 and 1 give equal sums at 0 and 1, so the vertex is bin 0
+    cands = '{cand(2, 1, 16, 0), cand(2, 3, 16, 0), cand(2, 5, 16, 1), cand(3, 1, 19, 200)};
+    add("vertex at bin 0", base, cands, 0);
+
+    // the window sum of bin 254 is never below that of 255, so bin 255 reads as 254
+    cands = '{cand(2, 1, 16, 255), cand(2, 3, 16, 255), cand(2, 5, 16, 255), cand(3, 1, 16, 100)};
+    add("vertex at bin 255", base, cands, 254);
+
+    // tracks at exactly the window from the vertex bin and one past it
+    cands = '{cand(2, 1, 16, 100), cand(2, 3, 16, 100), cand(2, 5, 16, 100), cand(2, 7, 16, 101),
+              cand(3, 1, 23, 96), cand(3, 3, 23, 104), cand(3, 5, 23, 95), cand(3, 7, 23, 105)};
+    add("tracks at the window edge, window 4", base, cands, 100);
+    add("tracks at the window edge, window 0", narrow, cands, 100);
+
+    // candidates 0 to 3 of sector 2 share a merger read group and one bin, total weight 220
+    cands = '{cand(2, 1, 16, 80), cand(2, 3, 17, 80), cand(2, 5, 18, 80), cand(2, 7, 19, 80),
+              cand(3, 1, 20, 180)};
+    add("four tracks of one read group in one bin against 219", base, cands, 79);
+    cands = '{cand(2, 1, 16, 80), cand(2, 3, 17, 80), cand(2, 5, 18, 80), cand(2, 7, 19, 80),
+              cand(3, 1, 21, 180)};
+    add("four tracks of one read group in one bin against 221", base, cands, 179);
+
+    // a four-layer candidate fails min_layers, so no track is kept
+    cands = '{cand(2, 1, 16, 120, 'h0F)};
+    add("no kept track", base, cands, 0);
+    rejects++;
+    cands.delete();
+    add("empty event", base, cands, 0);
+
+    // columns 0 and 31 take the last weight
+    cands = '{cand(3, 1, 0, 140), cand(3, 3, 0, 140), cand(3, 5, 0, 140), cand(3, 7, 31, 150),
+              cand(3, 9, 31, 150)};
+    add("weight index saturated", base, cands, 139);
+    add("weight index saturated, weight 0", silent, cands, 0);
+
+    // 128 two-layer tracks in bin 115 with weight 255
+    cands.delete();
+    for (int e = 0; e < NumEtaSectors; e++) begin
+      for (int p = 0; p < NumPhiSectors; p++) begin
+        for (int n = 0; n < NumCands; n++) begin
+          bht_bench_cand value = cand(2 * e + p, 1 + 2 * (n % 8), n < 8 ? 9 : 13, 115, 'h09);
+          value.slope = 256 * e - 256;
+          cands.push_back(value);
+        end
+      end
+    end
+    add("128 tracks in one bin", full, cands, 114);
+
+    run_cases(first);
+
+    foreach (cases[i]) begin
+      bht_out_event out = output_of(cases[i].id);
+      int vertex, largest, kept = 0;
+      vertex = check_vertex(out, case_configs[i], case_names[i], largest);
+      if (out == null) continue;
+      foreach (case_cands[i][n]) begin
+        bht_bench_cand value = case_cands[i][n];
+        bit kept_expected = popcount(value.layers) >= case_configs[i].min_layers;
+        if ((track_of(out, value) != null) != kept_expected)
+          env.fail($sformatf("%s: candidate in sector %0d row %0d %s", case_names[i],
+                             value.sector, value.row, kept_expected ? "missing" : "kept"));
+        if (kept_expected) kept++;
+      end
+      if (out.tracks.size() != kept)
+        env.fail($sformatf("%s: %0d tracks, expected %0d", case_names[i], out.tracks.size(), kept));
+      if (vertex != expected_vertex[i])
+        env.fail($sformatf("%s: vertex bin %0d, the case expects %0d", case_names[i], vertex,
+                           expected_vertex[i]));
+      $display("vertex_cases: %s, %0d tracks, tagged %0d, vertex bin %0d, largest bin value %0d",
+               case_names[i], out.tracks.size(), out.vertex_tagged, out.vertex_bin, largest);
+      if (out.tracks.size() == MaxTracks)
+        $display(
+            "vertex_cases: %0d tracks of weight 255 give the largest value a bin can reach, %0d, so the saturation at 65535 cannot be reached at the ports",
+            MaxTracks, largest);
+    end
+    settle_counters();
+    check_counter(AddrFitRejectCount, rejects, "fit rejects");
+  endtask
+endclass
+
+// vertex window and weights committed under traffic
+class bht_vertex_config_test extends bht_bench_test;
+  function new(bht_env env);
+    super.new(env, "vertex_config");
+  endfunction
+
+  function bht_bench_cand at_bin(int sector, int row, int col, int bin);
+    bht_bench_cand value = new(sector, row, col, 8 * bin - 1020);
+    return value;
+  endfunction
+
+  task run();
+    longint first;
+    bht_config c;
+    bht_config history[$];
+    longint commit_done[$];
+    bht_bench_cand cands[$];
+    int events = 48;
+    int changes = 0;
+    int flagged[int];
+    if (!env.vertex_en) skip("this build has no vertex histogrammer (VertexEnable = 0)");
+    c = bench_config();
+    bench_start(first, c);
+    history.push_back(c.copy());
+    commit_done.push_back(0);
+
+    // two clusters and satellites on both sides of the first
+    for (int i = 0; i < events; i++) begin
+      bht_event ev = env.gen.new_event();
+      cands = '{at_bin(2, 1, 16, 60), at_bin(2, 3, 17, 60), at_bin(3, 1, 18, 190),
+                at_bin(3, 3, 19, 190), at_bin(2, 5, 23, 62), at_bin(2, 7, 23, 64),
+                at_bin(2, 9, 23, 67), at_bin(2, 11, 8, 57), at_bin(2, 13, 8, 53)};
+      foreach (cands[n]) add_cand(ev, cands[n]);
+      ev.finalize();
+      env.send(first + PeriodCycles * i, ev);
+      cases.push_back(ev);
+    end
+
+    // commits at random phases, some in consecutive periods
+    for (int k = 1; k < events - 2; k++) begin
+      longint done;
+      if ($urandom % 3 == 0) continue;
+      env.wait_until(first + PeriodCycles * k + urange(1, 20));
+      c = env.active.copy();
+      c.vertex_window = urange(0, 12);
+      foreach (c.vertex_weight[i]) if (i % 2 == 1 && i < 16) c.vertex_weight[i] = urange(0, 255);
+      commit_changes(c, done);
+      history.push_back(c.copy());
+      commit_done.push_back(done);
+      changes++;
+    end
+    env.drain();
+
+    foreach (cases[i]) begin
+      longint t0 = first + PeriodCycles * i;
+      int index = 0;
+      int vertex, largest;
+      bht_out_event out = output_of(cases[i].id);
+      foreach (commit_done[n]) if (commit_done[n] < t0) index = n;
+      vertex = check_vertex(out, history[index], $sformatf("event %0d", i), largest);
+      flagged[index] = 1;
+      if (out != null && out.tracks.size() != cands.size())
+        env.fail($sformatf("event %0d: %0d tracks, expected %0d", i, out.tracks.size(),
+                           cands.size()));
+    end
+    $display("vertex_config: %0d events, %0d commits under traffic, %0d settings seen by events",
+             events, changes, flagged.size());
+  endtask
+endclass
+
+// residual cut of the estimator and the residual reference
+class bht_fit_residual_cut_test extends bht_bench_test;
+  function new(bht_env env);
+    super.new(env, "fit_residual_cut");
+  endfunction
+
+  // every layer in use holds the same residual
+  function bht_bench_cand flat(int row, int value);
+    bht_bench_cand cand = new(2, row);
+    foreach (cand.residual[l]) cand.residual[l] = value;
+    return cand;
+  endfunction
+
+  task check_fits(int index, ref int rejects);
+    bht_out_event out = output_of(cases[index].id);
+    int fitted = 0;
+    if (out == null) begin
+      env.fail($sformatf("%s: no output", case_names[index]));
+      return;
+    end
+    foreach (case_cands[index][n]) begin
+      bht_bench_cand cand = case_cands[index][n];
+      bht_out_track track = track_of(out, cand);
+      if (!cand.fit.fitted) begin
+        rejects++;
+        if (track != null)
+          env.fail($sformatf("%s: %s left the block, expected a fit reject", case_names[index],
+                             cand.name));
+        continue;
+      end
+      fitted++;
+      if (track == null) begin
+        env.fail($sformatf("%s: %s missing", case_names[index], cand.name));
+        continue;
+      end
+      if (track.mask != cand.fit.mask || track.quality != cand.fit.quality ||
+          track.phi0 != (cand.fit.phi0 & 16383))
+        env.fail($sformatf(
+                 "%s: %s has mask %07b quality %0d phi0 %0d, expected %07b, %0d and %0d",
+                 case_names[index],
+                 cand.name,
+                 track.mask,
+                 track.quality,
+                 track.phi0,
+                 cand.fit.mask,
+                 cand.fit.quality,
+                 cand.fit.phi0 & 16383
+                 ));
+      else
+        $display("%s: %s: first estimate %0d, mask %07b, quality %0d, chi2 %0d", case_names[index],
+                 cand.name, cand.fit.first, track.mask, track.quality, cand.fit.chi2);
+    end
+    if (out.tracks.size() != fitted)
+      env.fail($sformatf("%s: %0d tracks, expected %0d", case_names[index], out.tracks.size(),
+                         fitted));
+  endtask
+
+  task run();
+    longint first;
+    bht_config c, tight;
+    bht_bench_cand cands[$];
+    bht_bench_cand cand;
+    int cut, rejects = 0;
+    if (!env.estimator_en) skip("this build has no track estimator (EstimatorEnable = 0)");
+    c = bench_config();
+
+    // six layers at 0 and one at 640: that layer misses the first estimate by exactly the cut
+    cand = flat(7, 0);
+    cand.residual[4] = 640;
+    cand.name = "one layer exactly at the cut";
+    cand.predict(c);
+    cut = 640 - int'(cand.fit.first);
+    c.residual_cut = cut;
+    tight = c.copy();
+    tight.residual_cut = cut - 1;
+    bench_start(first, c);
+    cands.push_back(cand);
+
+    // alternating residuals of 1024 around an estimate near zero
+    cand = flat(1, 0);
+    foreach (cand.residual[l]) cand.residual[l] = (l % 2) ? -1024 : 1024;
+    cand.name = "all single stubs outside the cut";
+    cands.push_back(cand);
+
+    // two stubs in every layer leave no single-stub layer, so the first estimate is 0
+    cand = flat(3, 640);
+    cand.second_layers = 'h7F;
+    foreach (cand.second_residual[l]) cand.second_residual[l] = -640;
+    cand.name = "two stubs per layer, all outside the cut";
+    cands.push_back(cand);
+
+    // two layers far out are dropped, five remain
+    cand = flat(5, 0);
+    cand.residual[1] = 1024;
+    cand.residual[5] = 1024;
+    cand.name = "two layers dropped";
+    cands.push_back(cand);
+
+    // a noise stub at the bin centre next to the true stub of a track offset by 640; the first
+    // estimate follows the track, so the true stub is kept and the chi-square stays at zero
+    cand = flat(9, 640);
+    cand.second_layers = 'h08;
+    cand.second_residual[3] = 0;
+    cand.name = "noise stub at the bin centre beside a true stub";
+    cands.push_back(cand);
+
+    // one layer 704 out, beyond the cut
+    cand = flat(11, 0);
+    cand.residual[2] = 704;
+    cand.name = "one layer beyond the cut";
+    cands.push_back(cand);
+
+    foreach (cands[n]) cands[n].predict(c);
+    add_case($sformatf("residual cut %0d", cut), c, cands);
+    cands.delete();
+    foreach (case_cands[0][n]) begin
+      bht_bench_cand copy = new(2, case_cands[0][n].row);
+      copy.residual = case_cands[0][n].residual;
+      copy.second_layers = case_cands[0][n].second_layers;
+      copy.second_residual = case_cands[0][n].second_residual;
+      copy.name = case_cands[0][n].name;
+      copy.predict(tight);
+      cands.push_back(copy);
+    end
+    add_case($sformatf("residual cut %0d", cut - 1), tight, cands);
+
+    foreach (case_cands[i]) begin
+      foreach (case_cands[i][n])
+        $display("%s: %s fitted %0d mask %07b quality %0d", case_names[i],
+                 case_cands[i][n].name, case_cands[i][n].fit.fitted, case_cands[i][n].fit.mask,
+                 case_cands[i][n].fit.quality);
+    end
+    run_cases(first);
+    foreach (cases[i]) check_fits(i, rejects);
+    settle_counters();
+    check_counter(AddrFitRejectCount, rejects, "fit rejects");
+  endtask
+endclass
+
+// chi-square cut and quality grading of the estimator
+class bht_fit_chi2_test extends bht_fit_residual_cut_test;
+  function new(bht_env env);
+    super.new(env);
+    name = "fit_chi2";
+  endfunction
+
+  function bht_bench_cand zigzag(int row, int size);
+    bht_bench_cand cand = flat(row, 0);
+    foreach (cand.residual[l]) cand.residual[l] = (l % 2) ? -size : size;
+    cand.name = $sformatf("alternating residuals of %0d", size);
+    return cand;
+  endfunction
+
+  task run();
+    longint first;
+    bht_config c, open;
+    bht_bench_cand cands[$];
+    longint chi2[4];
+    int cut = -1, rejects = 0;
+    if (!env.estimator_en) skip("this build has no track estimator (EstimatorEnable = 0)");
+    c = bench_config();
+    for (int n = 0; n < 4; n++) begin
+      cands.push_back(zigzag(1 + 2 * n, 64 * (n + 1)));
+      cands[n].predict(c);
+      chi2[n] = cands[n].fit.chi2;
+    end
+
+    // the third candidate sits exactly on the cut, the fourth just beyond, and the first two on
+    // either side of the first quality step
+    if (chi2[0] <= (chi2[2] >> 2) && (chi2[2] >> 2) < chi2[1] && chi2[1] <= (chi2[2] >> 1) &&
+        chi2[2] < chi2[3])
+      cut = int'(chi2[2]);
+    if (cut < 0)
+      $fatal(1, "fit_chi2: chi-squares %0d %0d %0d %0d leave no cut for the case", chi2[0], chi2[1],
+             chi2[2], chi2[3]);
+    c.chi2_cut = cut;
+    bench_start(first, c);
+    foreach (cands[n]) cands[n].predict(c);
+    add_case($sformatf("chi-square cut %0d", cut), c, cands);
+
+    // a chi-square that saturates at 4095 passes the largest cut at the lowest grade
+    open = c.copy();
+    open.chi2_cut = 4095;
+    cands = '{zigzag(1, 1024), zigzag(3, 256), zigzag(5, 64)};
+    foreach (cands[n]) cands[n].predict(open);
+    add_case("chi-square cut 4095", open, cands);
+
+    foreach (case_cands[i]) begin
+      foreach (case_cands[i][n])
+        $display("%s: %s chi2 %0d fitted %0d quality %0d", case_names[i], case_cands[i][n].name,
+                 case_cands[i][n].fit.chi2, case_cands[i][n].fit.fitted,
+                 case_cands[i][n].fit.quality);
+    end
+    run_cases(first);
+    foreach (cases[i]) check_fits(i, rejects);
+    settle_counters();
+    check_counter(AddrFitRejectCount, rejects, "fit rejects");
+  endtask
+endclass
+// verilator lint_on WIDTHEXPAND
+// verilator lint_on WIDTHTRUNC
