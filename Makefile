@@ -7,31 +7,42 @@ BUILD := build
 NPROC := $(shell nproc)
 TEST_TIMEOUT ?= 900
 
-# builds as EstimatorEnable-VertexEnable words; the default build 1-1 and the
-# build without the estimator 0-1 join this list once both units exist
-BUILDS ?= 0-0
+# builds as EstimatorEnable-VertexEnable words, the default build first
+BUILDS ?= 1-1 0-1 1-0 0-0
 estimator = $(word 1,$(subst -, ,$(1)))
 vertex = $(word 2,$(subst -, ,$(1)))
 
 include syn/sram.mk
 
 RTL := $(shell grep -v '^\s*\(#\|$$\)' rtl/bht.f)
-TOOLS := verilator slang yosys timeout
+TOOLS := verilator slang yosys eqy sby timeout
 
-# the run-once initial code is built without optimization, which saves a third
-# of the compile time of tb_top
-VERILATOR_SIM := verilator --binary --timing --assert -Wall -Wno-fatal \
-  --x-initial unique --x-assign unique \
-  -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2
+VERILATOR_SIM := verilator --main --exe --timing --assert -Wall -Wno-fatal \
+  --x-initial unique --x-assign unique
 SIM_ARGS := +verilator+rand+reset+2
+
+# sim_build,dir,top,jobs,options: the C++ is compiled after Verilator has
+# exited, which frees its memory for the compilers, and by a make of its own,
+# which would otherwise take job slots from this one; the run-once initial code
+# is built without optimization, which saves a third of the compile time of tb_top
+define sim_build
+	@mkdir -p $(1)
+	@$(VERILATOR_SIM) $(4) --top-module $(2) -Mdir $(1) -o sim > $(1)/build.log 2>&1 \
+	  && MAKEFLAGS= make -j$(3) -C $(1) -f V$(2).mk OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2 \
+	    >> $(1)/build.log 2>&1 \
+	  || rm -f $(1)/sim
+endef
 
 .PHONY: ci lint elab test mutants tools rtl-files
 
-# lint, elab and the simulations share the cores, and the test summary comes last
+# lint, elab, the simulations and the mutants share the cores, and the test
+# summary comes last
 ci: tools rtl-files
-	@rm -rf $(BUILD)/test && mkdir -p $(BUILD)/test
+	@rm -rf $(BUILD)/test $(BUILD)/mutants && mkdir -p $(BUILD)/test
 	@status=0; \
-	$(MAKE) -k -j$(NPROC) --output-sync=target $(BUILDS:%=lint-%) $(BUILDS:%=elab-%) test-runs || status=1; \
+	$(MAKE) -k -j$(NPROC) --output-sync=target CHECKED=1 $(BUILDS:%=elab-%) $(BUILDS:%=lint-%) test-runs \
+	  mutant-runs || status=1; \
+	$(MAKE) mutant-summary || status=1; \
 	$(MAKE) test-summary || status=1; \
 	exit $$status
 
@@ -49,7 +60,10 @@ rtl-files:
 
 lint: $(BUILDS:%=lint-%)
 
-lint-%: tools rtl-files
+# ci checks the tools once, so that elab and lint start at once
+CHECKS := $(if $(CHECKED),,tools rtl-files)
+
+lint-%: $(CHECKS)
 	verilator --lint-only -Wall rtl/lint.vlt -f rtl/bht.f --top-module bht_top \
 	  -GEstimatorEnable=$(call estimator,$*) -GVertexEnable=$(call vertex,$*)
 	slang -q --error-limit 50 -Werror -f rtl/bht.f --top bht_top \
@@ -60,7 +74,13 @@ lint-%: tools rtl-files
 
 elab: $(BUILDS:%=elab-%)
 
-elab-%: tools rtl-files
+# one elaboration of the whole design takes about 9 GB, so the builds are
+# elaborated one after another
+$(foreach pair,$(join $(wordlist 2,$(words $(BUILDS)),$(BUILDS)),\
+  $(addprefix :,$(filter-out $(lastword $(BUILDS)),$(BUILDS)))),\
+  $(eval elab-$(firstword $(subst :, ,$(pair))): | elab-$(lastword $(subst :, ,$(pair)))))
+
+elab-%: $(CHECKS)
 	@mkdir -p $(BUILD)/elab
 	@[[ -n "$(PDK_ROOT)" ]] || { echo "error: PDK_ROOT is not set"; exit 1; }
 	@for file in $(SRAM_VERILOG); do [[ -f $$file ]] || { echo "error: $$file not found"; exit 1; }; done
@@ -86,12 +106,22 @@ selected = $(if $(ONLY),$(filter $(ONLY),$(1)),$(1))
 UNIT_RUNS := $(foreach unit,$(call selected,$(UNITS)),$(foreach seed,$(SEEDS),unit.$(unit).$(seed)))
 TOP_RUNS := $(foreach build,$(BUILDS),$(foreach test,$(TOP_TESTS),\
   $(if $(call selected,$(lastword $(subst @, ,$(test)))),top.$(build).$(firstword $(subst @, ,$(test))))))
-RUNS := $(UNIT_RUNS) $(TOP_RUNS)
+# top-level runs first, so that the long testbench builds start first
+RUNS := $(TOP_RUNS) $(UNIT_RUNS)
+
+# the unit testbenches do not depend on the build, the top-level testbench is
+# built once per build
+UNIT_BUILD_JOBS ?= 2
+TOP_BUILDS_AT_ONCE := $(if $(filter 1,$(words $(BUILDS))),1,2)
+TOP_BUILD_JOBS := $(shell echo $$(( $(NPROC) / $(TOP_BUILDS_AT_ONCE) > 0 ? $(NPROC) / $(TOP_BUILDS_AT_ONCE) : 1 )))
 
 # run_sim,name,test,binary,args: writes one result line (PASS, FAIL, SKIP, KNOWN
-# or BUILD), then the word the mutant runner reads (pass, fail, skip, timeout, build)
+# or BUILD), the outcome (pass, fail, skip, timeout, build) and the seconds the
+# run took, which set the time limit of the mutants; a top-level test is named
+# test@build, and a line of dv/known_issues.list names either form
 define run_sim
 	log=$(BUILD)/test/$@.log; \
+	SECONDS=0; \
 	if [[ ! -x $(3) ]]; then result=BUILD; kind=build; \
 	else \
 	  rc=0; timeout $(TEST_TIMEOUT) $(3) $(4) > $$log 2>&1 || rc=$$?; \
@@ -101,20 +131,19 @@ define run_sim
 	  else result=FAIL; kind=fail; fi; \
 	fi; \
 	note=""; \
-	if awk -v name="$(2)" '$$1 == name { found = 1 } END { exit !found }' dv/known_issues.list 2> /dev/null; then \
+	if awk -v name="$(2)" 'BEGIN { split(name, part, "@") } $$1 == name || $$1 == part[1] { found = 1 } \
+	  END { exit !found }' dv/known_issues.list 2> /dev/null; then \
 	  if [[ $$result == PASS ]]; then note=" (listed in dv/known_issues.list, now passes)"; \
 	  else result=KNOWN; note=" (listed in dv/known_issues.list)"; fi; \
 	elif [[ $$kind == build ]]; then note=" (build failed, see $(dir $(3))build.log)"; \
 	elif [[ $$kind == fail || $$kind == timeout ]]; then note=" ($$kind, see $$log)"; fi; \
 	printf '%-6s %s%s\n' $$result "$(1)" "$$note" | tee $(BUILD)/test/$@; \
-	echo $$kind >> $(BUILD)/test/$@
+	printf '%s\n%s\n' $$kind $$SECONDS >> $(BUILD)/test/$@
 endef
 
 define unit_rules
 $(BUILD)/unit/$(1)/sim: FORCE
-	@mkdir -p $$(@D)
-	@$(VERILATOR_SIM) --build-jobs 2 -f dv/unit/$(1)/files.f --top-module tb_$(1) \
-	  -Mdir $$(@D) -o sim > $$(@D)/build.log 2>&1 || rm -f $$@
+	$$(call sim_build,$$(@D),tb_$(1),$(UNIT_BUILD_JOBS),-f dv/unit/$(1)/files.f)
 
 $(foreach seed,$(SEEDS),unit.$(1).$(seed)): unit.$(1).%: $(BUILD)/unit/$(1)/sim
 	@$$(call run_sim,$(1) seed $$*,$(1),$$<,+verilator+seed+$$* $(SIM_ARGS))
@@ -124,21 +153,24 @@ endef
 # their code, which nearly halves the C++ that has to be compiled
 define top_rules
 $(BUILD)/tb/$(1)/sim: FORCE
-	@mkdir -p $$(@D)
-	@$(VERILATOR_SIM) -fno-inline --build-jobs $(NPROC) -f dv/tb/files.f --top-module tb_top \
-	  -GEstimatorEnable=$(call estimator,$(1)) -GVertexEnable=$(call vertex,$(1)) \
-	  -Mdir $$(@D) -o sim > $$(@D)/build.log 2>&1 || rm -f $$@
+	$$(call sim_build,$$(@D),tb_top,$(TOP_BUILD_JOBS),-fno-inline -f dv/tb/files.f \
+	  -GEstimatorEnable=$(call estimator,$(1)) -GVertexEnable=$(call vertex,$(1)))
 endef
 
 # line number of dv/tb/tests.list: test name, seed, plusargs
 define top_run_rule
 top.$(1).$(2): $(BUILD)/tb/$(1)/sim
 	@set -- $$$$(sed -n '$(2)p' dv/tb/tests.list); test=$$$$1; seed=$$$$2; shift 2; \
-	$$(call run_sim,top $(1) $$$$test seed $$$$seed,$$$$test,$$<,+TEST=$$$$test +verilator+seed+$$$$seed $(SIM_ARGS) $$$$*)
+	$$(call run_sim,top $(1) $$$$test seed $$$$seed,$$$$test@$(1),$$<,+TEST=$$$$test +verilator+seed+$$$$seed $(SIM_ARGS) $$$$*)
 endef
 
 $(foreach unit,$(UNITS),$(eval $(call unit_rules,$(unit))))
 $(foreach build,$(BUILDS),$(eval $(call top_rules,$(build))))
+
+# Verilator takes up to 3 GB per testbench build, and an elaboration runs
+# beside them, so only two testbench builds run at a time
+$(foreach pair,$(filter-out :%,$(join $(wordlist 3,$(words $(BUILDS)),$(BUILDS)),$(addprefix :,$(BUILDS)))),\
+  $(eval $(BUILD)/tb/$(firstword $(subst :, ,$(pair)))/sim: | $(BUILD)/tb/$(lastword $(subst :, ,$(pair)))/sim))
 $(foreach run,$(TOP_RUNS),$(eval $(call top_run_rule,$(word 2,$(subst ., ,$(run))),$(word 3,$(subst ., ,$(run))))))
 
 .PHONY: FORCE $(RUNS) test-runs test-summary
@@ -159,7 +191,30 @@ test-summary:
 	    if (n["KNOWN"] + n["SKIP"]) printf ", %d skipped", n["KNOWN"] + n["SKIP"]; printf "\n"; \
 	    exit (n["FAIL"] + n["BUILD"] > 0) }'
 
-# mutants
+# mutants, each against its own unit testbench once that unit's tests pass
+
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_ROWS := $(shell awk -F '\t' 'NR > 2 && $$1 ~ /^M[0-9]+$$/ { print $$1 "@" $$6 }' $(MUTANT_TABLE))
+MUTANTS ?= $(foreach row,$(MUTANT_ROWS),$(firstword $(subst @, ,$(row))))
+MUTANT_RUNS := $(MUTANTS:%=mutant.%)
+MUTANT_ENV := BUILD=$(BUILD) SEEDS="$(SEEDS)" SIM_ARGS="$(SIM_ARGS)"
+
+define mutant_rule
+mutant.$(1): $(if $(wildcard dv/unit/$(2)/files.f),$(foreach seed,$(SEEDS),unit.$(2).$(seed)))
+	@$(MUTANT_ENV) dv/mutants/run.sh one $(1)
+endef
+
+$(foreach row,$(MUTANT_ROWS),$(eval $(call mutant_rule,$(firstword $(subst @, ,$(row))),$(lastword $(subst @, ,$(row))))))
+
+.PHONY: $(MUTANT_RUNS) mutant-runs mutant-summary
+mutant-runs: $(MUTANT_RUNS)
+
+mutant-summary:
+	@$(MUTANT_ENV) dv/mutants/run.sh summary $(MUTANTS)
 
 mutants: tools
-	@dv/mutants/run.sh
+	@rm -rf $(BUILD)/mutants && mkdir -p $(BUILD)/test
+	@$(MAKE) -k -j$(NPROC) --output-sync=target mutant-runs || true
+	@$(MAKE) mutant-summary
+
+include syn/synth.mk

@@ -1,33 +1,62 @@
 #!/usr/bin/env bash
-# usage: dv/mutants/draw.sh -t test -k control|data [-n count] [-s seed] rtl/file.sv...
+# usage: dv/mutants/draw.sh -t test -n count [-s seed] rtl/file.sv[:first-last]...
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
-count=1
+count=""
 seed=bodmin-ht
 test=""
-kind=""
 
-while getopts "n:k:t:s:" option; do
+usage() {
+  echo "usage: $0 -t test -n count [-s seed] rtl/file.sv[:first-last]..." >&2
+  exit 2
+}
+
+while getopts "n:t:s:" option; do
   case $option in
     n) count=$OPTARG ;;
-    k) kind=$OPTARG ;;
     t) test=$OPTARG ;;
     s) seed=$OPTARG ;;
-    *) exit 2 ;;
+    *) usage ;;
   esac
 done
 shift $((OPTIND - 1))
+[[ -n "$test" && "$count" =~ ^[1-9][0-9]*$ && $# -gt 0 ]] || usage
 
-if [[ -z "$test" || ! "$kind" =~ ^(control|data)$ || $# == 0 ]]; then
-  echo "usage: $0 -t test -k control|data [-n count] [-s seed] rtl/file.sv..." >&2
-  exit 2
+# files and line ranges, each drawn once
+ranges=()
+for spec in "$@"; do
+  file=${spec%%:*}
+  range=${spec#"$file"}
+  range=${range#:}
+  first=1
+  last=1000000000
+  if [[ -n "$range" ]]; then
+    [[ "$range" =~ ^([0-9]+)-([0-9]+)$ ]] || usage
+    first=${BASH_REMATCH[1]}
+    last=${BASH_REMATCH[2]}
+  fi
+  if [[ ! -f "$file" ]]; then
+    echo "error: $file does not exist, no rows drawn" >&2
+    exit 1
+  fi
+  drawn=$(awk -F '\t' -v file="$file" -v first="$first" -v last="$last" \
+    'NR > 2 && $2 == file && $3 >= first && $3 <= last { print $1 }' "$table" | tr '\n' ' ')
+  if [[ -n "$drawn" ]]; then
+    echo "error: $spec already holds rows ($drawn), rows are drawn once per file or range" >&2
+    exit 1
+  fi
+  ranges+=("$file" "$first" "$last")
+done
+if [[ ! -d dv/unit/$test ]]; then
+  echo "note: dv/unit/$test does not exist yet, the rows will be listed as not run until it does" >&2
 fi
 
 # candidate lines: file, line, kind, operators that apply, in a fixed order
 candidates() {
-  awk '
+  local file=$1 first=$2 last=$3
+  awk -v first="$first" -v last="$last" '
     BEGIN {
       declaration = "^(logic|wire|reg|bit|int|integer|input|output|inout|parameter|localparam|" \
         "typedef|module|endmodule|import|genvar|package|endpackage|function|endfunction|" \
@@ -35,22 +64,16 @@ candidates() {
       control = "valid|start|enable|_en[^a-z]|we_|re_|req|state|count|flush|rst|ptr|sel|full|" \
         "empty|last|done|lock|parity|index|slot|cycle|window|timer|ready|ack"
     }
-    FILENAME == table {
-      split($0, field, "\t")
-      taken[field[2] ":" field[3]] = 1
-      next
-    }
     # macro mapping, never simulated
     /^`ifdef BHT_SRAM_MACROS/ { macros = 1 }
     /^`(else|endif)/ { macros = 0 }
-    macros { next }
+    macros || FNR < first || FNR > last { next }
     {
       code = $0
       sub(/\/\/.*/, "", code)
       sub(/^[ \t]+/, "", code)
       sub(/[ \t]+$/, "", code)
       if (code == "" || code ~ /^[`}\)]/ || code ~ declaration || $0 ~ /\t/) next
-      if ((FILENAME ":" FNR) in taken) next
       ops = ""
       if (index(code, " == ")) ops = ops " eq"
       if (index(code, " != ")) ops = ops " ne"
@@ -71,7 +94,7 @@ candidates() {
       if (index(code, "[1]")) ops = ops " index1"
       if (ops == "") next
       print FILENAME "\t" FNR "\t" (code ~ control ? "control" : "data") "\t" substr(ops, 2)
-    }' table="$table" "$table" "$@"
+    }' "$file"
 }
 
 # apply one operator to the first place it fits
@@ -100,15 +123,34 @@ mutate() {
   }'
 }
 
+pool=$(mktemp)
+trap 'rm -f "$pool"' EXIT
+for ((i = 0; i < ${#ranges[@]}; i += 3)); do
+  candidates "${ranges[i]}" "${ranges[i + 1]}" "${ranges[i + 2]}"
+done > "$pool"
+
+# half the rows in control logic, the odd one too
+control_count=$(((count + 1) / 2))
+data_count=$((count / 2))
+control_pool=$(awk -F '\t' '$3 == "control"' "$pool" | wc -l)
+data_pool=$(awk -F '\t' '$3 == "data"' "$pool" | wc -l)
+if ((control_pool < control_count || data_pool < data_count)); then
+  echo "error: $control_pool control and $data_pool data lines available, $control_count and $data_count asked for" >&2
+  exit 1
+fi
+
 next_id=$(awk -F '\t' 'NR > 2 { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$table")
 
-candidates "$@" | awk -F '\t' -v kind="$kind" '$3 == kind' \
-  | shuf -n "$count" --random-source=<(yes "$seed") \
-  | while IFS=$'\t' read -r file line line_kind ops; do
-    op=$(tr ' ' '\n' <<< "$ops" | shuf -n 1 --random-source=<(yes "$seed:$file:$line"))
-    old=$(sed -n "${line}p" "$file" | sed 's/^[ \t]*//')
-    new=$(sed -n "${line}p" "$file" | mutate "$op")
-    printf 'M%03d\t%s\t%s\t%s\t%s\t%s\t%s\t\n' "$next_id" "$file" "$line" "$old" "$new" "$test" "$line_kind" \
-      | tee -a "$table"
-    next_id=$((next_id + 1))
-  done
+for kind in control data; do
+  if [[ $kind == control ]]; then n=$control_count; else n=$data_count; fi
+  ((n > 0)) || continue
+  awk -F '\t' -v kind="$kind" '$3 == kind' "$pool" \
+    | shuf -n "$n" --random-source=<(yes "$seed:$kind")
+done | while IFS=$'\t' read -r file line line_kind ops; do
+  op=$(tr ' ' '\n' <<< "$ops" | shuf -n 1 --random-source=<(yes "$seed:$file:$line"))
+  old=$(sed -n "${line}p" "$file" | sed 's/^[ \t]*//')
+  new=$(sed -n "${line}p" "$file" | mutate "$op")
+  printf 'M%03d\t%s\t%s\t%s\t%s\t%s\t%s\t\n' "$next_id" "$file" "$line" "$old" "$new" "$test" "$line_kind" \
+    | tee -a "$table"
+  next_id=$((next_id + 1))
+done

@@ -1,0 +1,39 @@
+# the default of out_data is never stored, because an output entry is written only
+# when a lane matches it and then takes that lane's track; the rest of the two
+# copies is the same text, so the next state of out_q is compared as a function of
+# the flops and ports it reads, with out_data itself left unmatched, at four
+# candidates per sector to keep the proof short
+
+read_slang gold/rtl/bht_pkg.sv gold/rtl/bht_merger.sv -y gold/rtl --libext .sv --top bht_merger -G Candidates=4
+hierarchy -top bht_merger
+proc
+select -set cone w:out_q %ci1 c:* %i %ci*:-$dff[Q]:-$dffe[Q]:-$adff[Q]:-$adffe[Q]:-$aldff[Q]:-$aldffe[Q]:-$dffsr[Q]:-$dffsre[Q]:-$sdff[Q]:-$sdffe[Q]:-$sdffce[Q]
+submod -name cone @cone
+hierarchy -top cone
+select -assert-min 1 t:$*dff*
+expose -evert-dff t:$*dff*
+opt_clean
+rename cone gold
+design -stash gold
+
+read_slang gate/rtl/bht_pkg.sv gate/rtl/bht_merger.sv -y gate/rtl --libext .sv --top bht_merger -G Candidates=4
+hierarchy -top bht_merger
+proc
+select -set cone w:out_q %ci1 c:* %i %ci*:-$dff[Q]:-$dffe[Q]:-$adff[Q]:-$adffe[Q]:-$aldff[Q]:-$aldffe[Q]:-$dffsr[Q]:-$dffsre[Q]:-$sdff[Q]:-$sdffe[Q]:-$sdffce[Q]
+submod -name cone @cone
+hierarchy -top cone
+select -assert-min 1 t:$*dff*
+expose -evert-dff t:$*dff*
+opt_clean
+cd cone
+rename out_data out_data_changed
+cd ..
+rename cone gate
+design -stash gate
+
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+equiv_make gold gate equiv
+hierarchy -top equiv
+equiv_simple -short
+equiv_status -assert
