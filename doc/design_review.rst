@@ -55,8 +55,8 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
      - Residuals are taken from a first estimate of the track.
      - unit ``estimator`` (check "residual reference": a noise stub near the
        bin centre on the layer of a true stub, where the first estimate keeps
-       the true stub). The efficiency run with the cut enabled on the
-       estimator build is not run yet.
+       the true stub), ``fit_residual_cut`` at the top level, and
+       ``efficiency`` on the default build with the cut enabled.
    * - R6
      - Locking to the first header after reset locked up to D cycles late when
        reset was released inside a header cluster, and one early link made
@@ -123,12 +123,19 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
      - Two sectors with misaligned row grids can both drop a boundary track,
        or both keep it.
      - data loss
-     - The specification now defines the duplicate remover (tracks of
-       neighbouring sectors sharing two stubs, owned, guard band), and every
-       kept stub and track carries its stub identities. The merger still
-       applies the old rule, so the case stays open and listed as a known
-       issue.
-     - still open, listed as a known issue. ``hough_peaks`` shows the current rule on straddling tracks.
+     - Every kept stub and track carries its stub identities, and the
+       duplicate remover in the merger treats two fitted tracks of one sector
+       or of neighbouring sectors that share two stubs as duplicates. One of
+       them leaves, the owned one first and then the lower address. A track
+       without a duplicate leaves when it lies inside its sector widened by
+       the overlap margins.
+     - ``dup_sweep`` (phi0 across the phi boundary, tan lambda across each
+       eta boundary and through a four-sector corner, row grids not aligned,
+       checked against the generator's truth), ``dup_truncated``,
+       ``dup_overflow``, ``dup_counter``, the ``hunt_*`` tests and unit
+       ``backend``. ``dup_sweep`` still misses 2 of 312 tracks with the
+       estimator, both fit-rejected in every sector that finds them, and is
+       listed as a known issue.
    * - S5
      - A 64-bit table entry written as two 32-bit halves could be used half
        old and half new by a whole event.

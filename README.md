@@ -18,11 +18,13 @@ four output links, with no dead time and a fixed latency.
    |  2 stubs per cycle per sector
  sector x8: stub store -> Hough accumulator -> peak finder -> associator
    |
- track line x4 --------- bin-centre parameters, r-z line
+ track estimator x4 ---- stub selection, regression fit, chi2 and quality
+   |                      (track line x4 in the build without it)
+ merger ---------------- duplicate remover across sectors, counting-sort ranking
    |
- merger ---------------- ownership rule, counting-sort ranking
+ vertex histogrammer --- pt-weighted z0 histogram, 3-bin window peak
    |
- egress ---------------- 4 output links, framing, CRC-32
+ egress ---------------- 4 output links, framing, CRC-32, vertex tags
 
  APB4 register file: staging and active configuration, tables, counters
 ```
@@ -38,6 +40,13 @@ four output links, with no dead time and a fixed latency.
   entry updates between events.
 - 32 x 32 Hough array per sector, two stubs voted per cycle, 3 x 3 peak finder
   with a fixed tie-break, up to 16 candidates per sector.
+- Linear regression fit in r-phi and r-z over the best stub of each layer,
+  with a residual cut, chi2 grading and constant reciprocal tables, in four
+  pipelines shared by two sectors each.
+- Duplicate removal across sectors and within a sector by shared stub
+  identities, with one fixed winner per set of duplicates.
+- Primary vertex from a pt-weighted z0 histogram of the kept tracks, with an
+  event tag and a primary flag on every track.
 - Configuration committed at event boundaries and carried with each event.
 
 ## Layout of the repository
@@ -58,79 +67,87 @@ The test command, which CI runs through `.ci/run`, is:
 make ci
 ```
 
-It runs `make lint`, `make elab` and `make test` side by side and prints
-`N passed, N failed` last. `make test` builds and runs the unit testbenches of
-`dv/unit` on seeds 1 to 3 and every test of `dv/tb/tests.list` on its fixed
-seed. Tests named in `dv/known_issues.list` run but do not fail the target.
-`make mutants` runs the mutant table on copies of the tree.
+It runs `make lint`, `make elab`, `make test` and the mutants side by side and
+prints the mutant table and then `N passed, N failed` last. `make test` builds
+and runs the unit testbenches of `dv/unit` on seeds 1 to 3 and every test of
+`dv/tb/tests.list` on its fixed seed, on every build. Tests named in
+`dv/known_issues.list`, by test name or as `test@build`, run but do not fail
+the target. Each mutant of `dv/mutants/mutants.tsv` runs against its unit
+testbench once that testbench passes, or is checked by the equivalence proof
+kept beside the table in `dv/mutants/eqy`. `make synth` runs outside
+`make ci`. The tools used are Verilator 5.052, slang, Yosys with `read_slang`,
+eqy, SymbiYosys and OpenSTA.
 
 ## Builds
 
-`EstimatorEnable` and `VertexEnable` leave out the track estimator and the
-vertex histogrammer. The estimator (`rtl/bht_estimator.sv`) is built and
-passes its own unit testbench (`dv/unit/estimator`), but the vertex
-histogrammer is not built yet. The default of `bht_top` is therefore still the
-build without both, and `make lint`, `make elab` and the top-level tests run
-on that build only. In it the bin centre gives q/pt and phi0, the line through
-the innermost and outermost kept stubs gives tan lambda and z0, and tracks
-leave untagged.
+`EstimatorEnable` and `VertexEnable` of `bht_top` leave out the track
+estimator and the vertex histogrammer. Both default to 1. `make ci` lints,
+elaborates and tests the four builds, named `1-1` (the default), `0-1`
+(without the estimator), `1-0` (without the histogrammer) and `0-0`. Without
+the estimator the bin centre gives q/pt and phi0 and the line through the
+innermost and outermost kept stubs gives tan lambda and z0. Without the
+histogrammer every event leaves untagged and every vertex flag is 0.
 
 ## Results
 
-All figures are for the build without the estimator and the vertex
-histogrammer, from the fixed seeds in `dv/tb/tests.list`, measured by
-`make test`.
+Figures are from the fixed seeds in `dv/tb/tests.list`, measured by
+`make test`. Targets are those of the requirements.
 
-| Requirement | Target | Measured |
-|---|---|---|
-| Consecutive full-occupancy events with no lost word and no skipped event (`full_occupancy`) | 2,000 | 2,000 events of 288 stubs, 8,008 frames and 272,336 words compared with the model, none lost or skipped |
-| Latency from the first input header to the last output word (`latency`, `full_occupancy`) | constant, at most 320 cycles | 297 cycles for every event, sparse and full (the tests require the specification's figure exactly) |
-| Efficiency for tracks with 5 or more of 7 layers, 200 noise stubs (`efficiency`) | at least 95% | 99.5% (559 of 562), read before the stub identities were added and not re-read since |
-| Primary-vertex bin within 2 bins of truth (`vertex`) | 95% of events | not measured, no vertex histogrammer |
+| Requirement | Target | Default build 1-1 | Build 0-1 |
+|---|---|---|---|
+| Consecutive full-occupancy events with no lost word and no skipped event (`full_occupancy`) | 2,000 | 2,000 events of 288 stubs, 8,008 frames and 272,336 words compared with the model, none lost or skipped | the same |
+| Latency from the first input header to the last output word (`latency`, `full_occupancy`) | constant, at most 320 cycles | 313 cycles for every event | 297 cycles for every event |
+| Efficiency for tracks with 5 or more of 7 layers, 200 noise stubs, drawn over the whole phi and eta range (`efficiency`) | at least 95% | 98.4% (561 of 570, 9 lost, none duplicated) | 98.6% (562 of 570) |
+| Primary-vertex bin within 2 bins of truth, 20-track vertex (`vertex`) | 95% of events | 97% (97 of 100) | 92% (92 of 100), missed |
 
-`make lint` (Verilator `-Wall` and slang) is clean on the build, and
+Builds 1-0 and 0-0 give 313 and 297 cycles. Every output word of every
+top-level test is also compared with the reference model in `dv/tb/model`.
+
+`make lint` (Verilator `-Wall` and slang) is clean on the four builds, and
 `make elab` (Yosys) finds no latch, combinational loop, undriven or multiply
-driven net in 41 SRAM macros and about 290,000 elaborated cells. Timing,
-synthesis and layout have not been run.
+driven net in them.
+
+`make synth SYNTH_BUILD=1-1` maps the default build to the IHP SG13G2 cells
+with Yosys and times it with OpenSTA at 80 MHz at the slow corner, before
+placement (method and constraints in the Synthesis and timing section of
+`doc/architecture.rst`). It gave a worst negative slack of -0.051 ns and a
+total negative slack of -1.499 ns, in 4,066,528 cells with 574,229 flops and
+41 SRAM macros. Every failing path ran from `PADDR` to `PRDATA` through the
+read multiplexer of the register file. The register file now takes its read
+select from the APB setup phase, but the full build has not been synthesized
+again since that change, so these are the last measured figures. Build 0-0,
+synthesized earlier from the same scripts, met timing with 0.207 ns to spare.
 
 ## Known issues
 
-- The vertex histogrammer is not built, and the estimator is not yet part of
-  the builds that `make ci` runs, so lint, elab and the top-level tests run on
-  one of the three required builds. The vertex target is not measured
-  (`vertex` reports itself skipped), and the efficiency target is measured
-  without the estimator.
-- A track on a sector boundary can be dropped by both sectors or kept by both,
-  because each sector checks ownership against its own bins only (design
-  review case S4). The specification now defines the duplicate remover
-  (section Ownership and duplicates, with the duplicate removal counter at
-  0x0858), and every kept stub and track carries its stub identities, but the
-  merger still applies the old rule and the counter reads zero.
-- One track can give two peaks in one sector that are not adjacent (a broken
-  staircase), and both leave. The duplicate rule of the specification only
-  compares tracks of different sectors, so it will not remove them either.
-- Timing at 80 MHz has not been checked. The longest paths expected are the
-  lock decision in the event timer, the intake stage of the distributor, the
-  last stage of the bin function and the list append of the peak finder.
-- `make formal`, `make coverage`, `make synth` and `make pnr` do not exist yet.
-- The estimator has not been synthesized or timed. Its widest stage sums three
-  rows of a 58-bit partial product.
-- Mutants are not part of `make ci`. The 30 rows of `dv/mutants/mutants.tsv`
-  were drawn and run with `make mutants` (27 minutes): 20 killed, 2 waived with
-  their reasons, and 8 survivors. The 8 look equivalent on reading (reset
-  values of flags that never reach an output, loop bounds one past an array,
-  a default value that is never stored), but none is proved with eqy yet and
-  only two waivers are allowed, so `make mutants` fails. Adding the stub
-  identities moved lines in the aligner, geometry, distributor, associator,
-  track line, merger and register file, so several rows no longer sit on their
-  line numbers, and the runner, which applies rows by line number, reports
-  them as gone until the table is relocated.
-- `make ci` takes longer than the ten minutes aimed at. On an 8-core machine
-  its lint and 45 test runs took about 12 minutes, and the Yosys check of
-  `make elab`, which runs alongside, takes longer still.
-- The testbench's detector takes a stub's z at the lower edge of its column,
-  which will bias the vertex bin by 3 to 4 bins once the histogrammer exists.
-  `hough_peaks` reads bin centres back from track words and will need to skip
-  that check in builds with the estimator.
+- Timing: the default build missed 80 MHz by 0.051 ns on the APB read path
+  in its one full `make synth` run (105 minutes of Yosys). The fix is in the
+  RTL and passes the back-end unit testbench, but it has not been timed at
+  the top level. `make synth` times copy 0 of the eight sectors and of the
+  eight intake FIFOs in full and the other copies as black boxes, and it
+  stands in for the buffer trees of placement with a fanout model, so slacks
+  under about 0.3 ns are not settled. Hold, the fast corner and placement are
+  not checked.
+- Without the estimator the vertex target is missed (`vertex@0-1`, 92%),
+  because z0 then comes from the line through two stubs. It is listed in
+  `dv/known_issues.list`.
+- `dup_sweep` loses 2 of 312 boundary tracks with the estimator: both
+  sectors that find the track reject the fit, because the peak lies a column
+  away from the track and the residual cut around the first estimate leaves
+  3 layers. This is the specified arithmetic, and a cut of 1536 or a first
+  estimate fitted as a line would keep both. Without the estimator one event
+  keeps the poorer of two same-sector duplicates (5 layers against 7),
+  because the duplicate rule ranks by ownership and address, not by quality,
+  and its q/pt lies one unit outside the test's match window. The test stays
+  in the suite and is listed in `dv/known_issues.list`. `dup_sweep` has run
+  on builds 1-1 and 0-0 only in this form.
+- Two different tracks of one sector that share two stubs are now treated as
+  duplicates, so one of them is dropped. The same holds across sectors.
+- The duplicate tests only exercise the guard band where a track is kept. No
+  test produces an ownership drop.
+- `make formal`, `make coverage` and `make pnr` do not exist yet. No
+  functional coverage is collected.
+- The unit testbench `dv/unit/vertex` and the top-level test `vertex` share a
+  name, so `make test ONLY=vertex` runs both.
 - The unit parameters do not yet shrink every shared record type, so formal
   runs at small sizes will need package-level size parameters.
