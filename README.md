@@ -145,6 +145,11 @@ synthesized earlier from the same scripts, met timing with 0.207 ns to spare.
   duplicates, so one of them is dropped. The same holds across sectors.
 - The duplicate tests only exercise the guard band where a track is kept. No
   test produces an ownership drop.
+- `make ci` misses its aim of ten minutes by far. On an 8-core machine the
+  run of the final commit took over an hour: each Yosys elaboration of a
+  full build takes about 20 minutes and up to 13 GB, so the four run one
+  after another, and the four top-level testbenches and the mutants run
+  beside them.
 - `make formal`, `make coverage` and `make pnr` do not exist yet. No
   functional coverage is collected.
 - The unit testbench `dv/unit/vertex` and the top-level test `vertex` share a
