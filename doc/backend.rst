@@ -117,8 +117,8 @@ only until the decision, which comes two cycles before the next intake starts.
    * - ``line_dup_track_i``
      - in
      - 4 x ``track_lane_t``
-     - arriving tracks, of which phi0, tan lambda, mask and stub identities
-       are used
+     - arriving tracks, of which phi0, tan lambda, mask, quality and stub
+       identities are used
    * - ``dup_merge_done_o``
      - out
      - 1
@@ -140,6 +140,9 @@ only until the decision, which comes two cycles before the next intake starts.
      - set on arrival, cleared by the start pulse
    * - owned, guard
      - 2
+     - on arrival
+   * - quality
+     - 3
      - on arrival
    * - layer mask
      - 7
@@ -174,17 +177,17 @@ and a test for at least ``DupMinShared`` (2) matches, so the remover holds
 one sector needs no comparator of its own. Both phi sectors of an eta sector
 share one set of comparators, because the phi sector of an arrival is known
 only at run time. Leaving out the arrival's own entry takes a 5-bit address
-match on each of the 32 entries of its eta sector, and within one sector the
-winner of a pair is decided by the 4-bit candidate index.
+match on each of the 32 entries of its eta sector.
 
 The comparison results are registered and applied in the next cycle. For a
 duplicate pair, both entries get their has-duplicate bit and the entry that
 loses gets its beaten bit. The addresses of a pair always differ, so exactly
-one of the two beats the other. The earlier member is updated from its column
-of the result matrix and the arrival from the OR of its row, so the bank is
-never searched. The compare stage thus holds the identity compares and the
-two-of-seven test, and the update stage the beats test and an OR over at most
-96 results.
+one of the two beats the other. The beats test compares the owned flags, the
+3-bit qualities and the 7-bit addresses of the pair in parallel. The earlier
+member is updated from its column of the result matrix and the arrival from
+the OR of its row, so the bank is never searched. The compare stage thus holds
+the identity compares and the two-of-seven test, and the update stage the
+beats test and an OR over at most 96 results.
 
 Three cycles after the last intake step the decision is made for all 128
 entries at once:
@@ -424,9 +427,9 @@ Storage
    * - Structure
      - Size
    * - duplicate remover intake bank
-     - 128 x 75 flops
+     - 128 x 78 flops
    * - duplicate remover comparison stages
-     - about 630 flops
+     - about 650 flops
    * - merger track buffers
      - 2 x 128 x 61 flops
    * - merger outcome bits

@@ -533,8 +533,9 @@ for e <= 2. All these comparisons are exact and signed. The outer phi edges
 of the block are not checked.
 
 Track X beats track Y when X is owned and Y is not, or when both or neither
-are owned and the address of X (see Ranking) is lower. A fitted track is kept, and
-leaves the block, when
+are owned and X has the higher quality, or when both or neither are owned,
+their quality is equal and the address of X (16 s + k, see Ranking) is lower.
+A fitted track is kept, and leaves the block, when
 
 * it has no duplicate and lies inside its guard band, or
 * it has at least one duplicate and none of its duplicates beats it.

@@ -17,7 +17,7 @@ module bht_dup_remover
     input logic                                 merge_dup_phi_i,
     input logic        [$clog2(Candidates)-1:0] merge_dup_cand_i,
     input logic        [             Pipes-1:0] merge_dup_take_i,
-    // only phi0, tanl, the layer mask and the stub ids are used
+    // only phi0, tanl, the layer mask, the quality and the stub ids are used
     // verilator lint_off UNUSEDSIGNAL
     input track_lane_t [             Pipes-1:0] line_dup_track_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -70,10 +70,13 @@ module bht_dup_remover
     return int'(shared) >= DupMinShared;
   endfunction
 
-  // X beats Y when owned against not owned, otherwise on the lower address
-  function automatic logic beats(logic owned_x, int unsigned entry_x, logic owned_y,
-                                 int unsigned entry_y);
-    return (owned_x && !owned_y) || (owned_x == owned_y && entry_x < entry_y);
+  // X beats Y when owned against not owned, then on the higher quality, then on the lower address
+  function automatic logic beats(logic owned_x, logic [QualityWidth-1:0] quality_x,
+                                 int unsigned entry_x, logic owned_y,
+                                 logic [QualityWidth-1:0] quality_y, int unsigned entry_y);
+    logic ahead;
+    ahead = (quality_x > quality_y) || (quality_x == quality_y && entry_x < entry_y);
+    return (owned_x && !owned_y) || (owned_x == owned_y && ahead);
   endfunction
 
   // ownership and guard band of each arrival
@@ -134,6 +137,7 @@ module bht_dup_remover
   logic [NumTracks-1:0] present_q;
   logic [NumTracks-1:0] owned_q;
   logic [NumTracks-1:0] guard_q;
+  logic [NumTracks-1:0][QualityWidth-1:0] quality_q;
   logic [NumTracks-1:0][NumLayers-1:0] mask_q;
   stub_id_t [NumTracks-1:0][NumLayers-1:0] id_q;
 
@@ -161,10 +165,11 @@ module bht_dup_remover
   always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < NumTracks; entry++) begin
       if (entry_write[entry]) begin
-        owned_q[entry] <= lane_owned[pipe_of(entry)];
-        guard_q[entry] <= lane_guard[pipe_of(entry)];
-        mask_q[entry]  <= line_dup_track_i[pipe_of(entry)].track.mask;
-        id_q[entry]    <= line_dup_track_i[pipe_of(entry)].stub_id;
+        owned_q[entry]   <= lane_owned[pipe_of(entry)];
+        guard_q[entry]   <= lane_guard[pipe_of(entry)];
+        quality_q[entry] <= line_dup_track_i[pipe_of(entry)].track.quality;
+        mask_q[entry]    <= line_dup_track_i[pipe_of(entry)].track.mask;
+        id_q[entry]      <= line_dup_track_i[pipe_of(entry)].stub_id;
       end
     end
   end
@@ -177,6 +182,7 @@ module bht_dup_remover
   logic phi_s1;
   logic [CandWidth-1:0] cand_s1;
   logic [Pipes-1:0] owned_s1;
+  logic [Pipes-1:0][QualityWidth-1:0] quality_s1;
   logic [Pipes-1:0][NumLayers-1:0] mask_s1;
   stub_id_t [Pipes-1:0][NumLayers-1:0] id_s1;
 
@@ -197,9 +203,10 @@ module bht_dup_remover
     end
     for (int pipe = 0; pipe < Pipes; pipe++) begin
       if (merge_dup_take_i[pipe]) begin
-        owned_s1[pipe] <= lane_owned[pipe];
-        mask_s1[pipe]  <= line_dup_track_i[pipe].track.mask;
-        id_s1[pipe]    <= line_dup_track_i[pipe].stub_id;
+        owned_s1[pipe]   <= lane_owned[pipe];
+        quality_s1[pipe] <= line_dup_track_i[pipe].track.quality;
+        mask_s1[pipe]    <= line_dup_track_i[pipe].track.mask;
+        id_s1[pipe]      <= line_dup_track_i[pipe].stub_id;
       end
     end
   end
@@ -226,6 +233,7 @@ module bht_dup_remover
   logic phi_s2;
   logic [CandWidth-1:0] cand_s2;
   logic [Pipes-1:0] owned_s2;
+  logic [Pipes-1:0][QualityWidth-1:0] quality_s2;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -241,9 +249,10 @@ module bht_dup_remover
 
   always_ff @(posedge clk_i) begin
     if (take_s1 != '0) begin
-      phi_s2   <= phi_s1;
-      cand_s2  <= cand_s1;
-      owned_s2 <= owned_s1;
+      phi_s2     <= phi_s1;
+      cand_s2    <= cand_s1;
+      owned_s2   <= owned_s1;
+      quality_s2 <= quality_s1;
     end
   end
 
@@ -261,9 +270,14 @@ module bht_dup_remover
       arrival_dup[pipe] = 1'b0;
       arrival_beaten[pipe] = 1'b0;
       for (int entry = 0; entry < NumTracks; entry++) begin
-        arrival_wins[pipe][entry] = beats(owned_s2[pipe],
-                                          Candidates * (NumPhiSectors * pipe + int'(phi_s2)) +
-                                          int'(cand_s2), owned_q[entry], entry);
+        arrival_wins[pipe][entry] = beats(
+          owned_s2[pipe],
+          quality_s2[pipe],
+          Candidates * (NumPhiSectors * pipe + int'(phi_s2)) + int'(cand_s2),
+          owned_q[entry],
+          quality_q[entry],
+          entry
+        );
         arrival_dup[pipe] = arrival_dup[pipe] | dup_s2[pipe][entry];
         arrival_beaten[pipe] = arrival_beaten[pipe] |
             (dup_s2[pipe][entry] & ~arrival_wins[pipe][entry]);

@@ -220,8 +220,10 @@ class event_item;
     return shared >= 2;
   endfunction
 
+  // owned first, then the higher quality, then the lower address
   function bit beats(track_item x, track_item y);
     if (owned(x) != owned(y)) return owned(x);
+    if (x.quality != y.quality) return x.quality > y.quality;
     return 16 * x.sector + x.cand < 16 * y.sector + y.cand;
   endfunction
 
@@ -896,8 +898,21 @@ module tb_backend;
       x = place(ev, 2, ids, GuardOnly);
       ids_of(ids, 'b0011011, shared);
       y = place(ev, 3, ids, GuardOnly);
-      plan(x, Kept, "two shared stubs, lower sector");
-      plan(y, DupDrop, "two shared stubs, higher sector");
+      y.quality = x.quality;
+      plan(x, Kept, "two shared stubs, equal quality, lower sector");
+      plan(y, DupDrop, "two shared stubs, equal quality, higher sector");
+
+      // neither owned, a seven-layer copy of higher quality beats a five-layer copy
+      shared = none;
+      for (int l = 1; l < 6; l++) shared[l] = fresh_stub();
+      ids_of(ids, 'b0111110, shared);
+      x = place(ev, 2, ids, GuardOnly);
+      ids_of(ids, 'b1111111, shared);
+      y = place(ev, 5, ids, Outside);
+      x.quality = 3 + $urandom_range(3);
+      y.quality = x.quality + 1;
+      plan(x, DupDrop, "five layers, lower quality, lower sector");
+      plan(y, Kept, "seven layers, higher quality, higher sector");
 
       // one shared stub is no duplicate, so each track is judged by its guard band
       shared = none;
@@ -918,6 +933,9 @@ module tb_backend;
       y = place(ev, 1, ids, Owned);
       ids_of(ids, 'b1011110, shared);
       z = place(ev, 2, ids, GuardOnly);
+      y.quality = $urandom_range(5);
+      x.quality = y.quality + 1 + $urandom_range(6 - y.quality);
+      z.quality = 7;
       plan(x, DupDrop, "three sectors, not owned");
       plan(y, Kept, "three sectors, owned");
       plan(z, DupDrop, "three sectors, not owned");
@@ -939,9 +957,35 @@ module tb_backend;
       shared[1] = -1;
       ids_of(ids, 'b1110000, shared);
       z = place(ev, 3, ids, GuardOnly);
+      y.quality = x.quality;
+      z.quality = x.quality;
       plan(x, Kept, "chain head");
       plan(y, DupDrop, "chain middle");
       plan(z, DupDrop, "chain tail");
+
+      // chain by quality against the address order, x beats y, y beats z
+      shared = none;
+      shared[2] = fresh_stub();
+      shared[3] = fresh_stub();
+      shared[0] = fresh_stub();
+      ids_of(ids, 'b0001101, shared);
+      x = place(ev, 7, ids, GuardOnly);
+      shared[0] = -1;
+      shared[5] = fresh_stub();
+      shared[6] = fresh_stub();
+      ids_of(ids, 'b1101100, shared);
+      y = place(ev, 5, ids, GuardOnly);
+      shared[0] = x.stub_id[0];
+      shared[2] = -1;
+      shared[3] = -1;
+      ids_of(ids, 'b1100001, shared);
+      z = place(ev, 4, ids, GuardOnly);
+      x.quality = 7;
+      y.quality = 6;
+      z.quality = $urandom_range(5);
+      plan(x, Kept, "chain head by quality, highest sector");
+      plan(y, DupDrop, "chain middle by quality");
+      plan(z, DupDrop, "chain tail by quality, lowest sector");
 
       // layers outside a mask hold zero ids and never match
       shared = none;
@@ -961,6 +1005,7 @@ module tb_backend;
       y = place(ev, 4, ids, GuardOnly);
       z = place(ev, 6, ids, Owned);
       x.tanl = ev.eta[2];
+      z.quality = 0;
       plan(x, DupDrop, "one sector, lower candidate, beaten by a higher sector");
       plan(y, DupDrop, "one sector, higher candidate");
       plan(z, Kept, "owned, beats two tracks of one sector");
@@ -973,8 +1018,10 @@ module tb_backend;
       x = place(ev, 2, ids, GuardOnly);
       ids_of(ids, 'b1100001, shared);
       y = place(ev, 3, ids, Owned);
-      plan(x, DupDrop, "beaten by an owned higher sector");
-      plan(y, Kept, "owned, beats a lower sector");
+      x.quality = 7;
+      y.quality = $urandom_range(6);
+      plan(x, DupDrop, "higher quality, beaten by an owned higher sector");
+      plan(y, Kept, "owned, beats a lower sector of higher quality");
 
       // four sectors, all outside their guard bands, the lowest stays
       shared = none;
@@ -984,10 +1031,30 @@ module tb_backend;
       y = place(ev, 5, ids, Outside);
       z = place(ev, 6, ids, Outside);
       w = place(ev, 7, ids, Outside);
-      plan(x, Kept, "four sectors, lowest, outside its guard band");
-      plan(y, DupDrop, "four sectors");
-      plan(z, DupDrop, "four sectors");
-      plan(w, DupDrop, "four sectors");
+      y.quality = x.quality;
+      z.quality = x.quality;
+      w.quality = x.quality;
+      plan(x, Kept, "four sectors, equal quality, lowest, outside its guard band");
+      plan(y, DupDrop, "four sectors, equal quality");
+      plan(z, DupDrop, "four sectors, equal quality");
+      plan(w, DupDrop, "four sectors, equal quality");
+
+      // four sectors, none owned, the highest quality stays wherever it is
+      shared = none;
+      for (int l = 0; l < 7; l++) shared[l] = fresh_stub();
+      ids_of(ids, 'b1111111, shared);
+      x = place(ev, 4, ids, Outside);
+      y = place(ev, 5, ids, GuardOnly);
+      z = place(ev, 6, ids, Outside);
+      w = place(ev, 7, ids, GuardOnly);
+      x.quality = 5;
+      y.quality = 4;
+      z.quality = 6;
+      w.quality = 6;
+      plan(x, DupDrop, "four sectors, lowest sector, lower quality");
+      plan(y, DupDrop, "four sectors, lowest quality");
+      plan(z, Kept, "four sectors, highest quality, lower address of a tie");
+      plan(w, DupDrop, "four sectors, highest quality, higher address of a tie");
 
       // eta sectors two apart are never compared
       shared = none;
@@ -1004,8 +1071,21 @@ module tb_backend;
       ids_of(ids, 'b1111110, shared);
       x = place(ev, 1, ids, GuardOnly);
       y = place(ev, 1, ids, GuardOnly);
-      plan(x, Kept, "one sector, lower candidate");
-      plan(y, DupDrop, "one sector, higher candidate");
+      y.quality = x.quality;
+      plan(x, Kept, "one sector, equal quality, lower candidate");
+      plan(y, DupDrop, "one sector, equal quality, higher candidate");
+
+      // tracks of one sector, the higher candidate of higher quality stays
+      shared = none;
+      for (int l = 3; l < 7; l++) shared[l] = fresh_stub();
+      ids_of(ids, 'b1111000, shared);
+      x = place(ev, 6, ids, Owned);
+      ids_of(ids, 'b1111001, shared);
+      y = place(ev, 6, ids, Owned);
+      x.quality = $urandom_range(6);
+      y.quality = x.quality + 1;
+      plan(x, DupDrop, "one sector, both owned, lower candidate of lower quality");
+      plan(y, Kept, "one sector, both owned, higher candidate of higher quality");
 
       // one sector, the owned higher candidate beats the lower one
       shared = none;
@@ -1015,6 +1095,7 @@ module tb_backend;
       x = place(ev, 3, ids, GuardOnly);
       ids_of(ids, 'b1011010, shared);
       y = place(ev, 3, ids, Owned);
+      x.quality = y.quality + $urandom_range(7 - y.quality);
       plan(x, DupDrop, "one sector, lower candidate not owned");
       plan(y, Kept, "one sector, higher candidate owned");
 
@@ -1035,6 +1116,7 @@ module tb_backend;
       ids_of(ids, 'b0001001, shared);
       x = place(ev, 2, ids, Owned);
       y = place(ev, 1, ids, Owned);
+      x.quality = y.quality;
       plan(x, DupDrop, "shared stub id zero, both owned, higher sector");
       plan(y, Kept, "shared stub id zero, both owned, lower sector");
     end else begin
@@ -1071,6 +1153,7 @@ module tb_backend;
       x.phi0 = ev.phi_boundary - 1;
       y = place(ev, 7, ids, Owned);
       y.phi0 = ev.phi_boundary;
+      y.quality = x.quality;
       plan(x, Kept, "owned at the phi boundary, lower sector");
       plan(y, DupDrop, "owned at the phi boundary, higher sector");
       shared[1] = fresh_stub();
@@ -1080,6 +1163,8 @@ module tb_backend;
       x.phi0 = ev.phi_boundary;
       y = place(ev, 5, ids, Owned);
       y.phi0 = ev.phi_boundary;
+      x.quality = 7;
+      y.quality = $urandom_range(7);
       plan(x, DupDrop, "just outside its own phi sector");
       plan(y, Kept, "owned at the phi boundary beats a lower sector");
     end
