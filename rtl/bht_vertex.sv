@@ -37,11 +37,7 @@ module bht_vertex
   localparam int unsigned PairCount = Bins / 2;
   localparam int unsigned QuadCount = Bins / 4;
   localparam int unsigned TreeLevels = BinBits - 2;
-  localparam int unsigned LevelsFirst = (TreeLevels + 2) / 3;
-  localparam int unsigned LevelsSecond = (TreeLevels + 1) / 3;
-  localparam int unsigned LevelsThird = TreeLevels - LevelsFirst - LevelsSecond;
-  localparam int unsigned FirstCount = QuadCount >> LevelsFirst;
-  localparam int unsigned SecondCount = FirstCount >> LevelsSecond;
+  localparam int unsigned TreeStages = 3;
 
   localparam int unsigned ResultBinBits = $bits(vertex_egress_result_o[0].bin);
 
@@ -79,6 +75,20 @@ module bht_vertex
   // the upper entry wins only when strictly greater, so a tie goes to the lower bin
   function automatic best_t pick(best_t lower, best_t upper);
     return (upper.sum > lower.sum) ? upper : lower;
+  endfunction
+
+  // compare levels of each tree stage, the earlier stages take the odd ones
+  function automatic int unsigned tree_levels(int unsigned stage);
+    return (TreeLevels + TreeStages - 1 - stage) / TreeStages;
+  endfunction
+
+  function automatic int unsigned tree_inputs(int unsigned stage);
+    int unsigned count;
+    count = QuadCount;
+    for (int unsigned earlier = 0; earlier < stage; earlier++) begin
+      count = count >> tree_levels(earlier);
+    end
+    return count;
   endfunction
 
   // fill and snapshot sequencing, step counts cycles after the start pulse
@@ -232,7 +242,7 @@ module bht_vertex
 
   // search stage 2: window sums, bins outside the range count as zero, and the
   // first two compare levels
-  logic [Bins+1:0][ BinValueWidth-1:0] hist_padded;
+  logic [Bins+1:0][BinValueWidth-1:0] hist_padded;
   logic [Bins-1:0][WindowSumWidth-1:0] window_d;
   best_t [PairCount-1:0] pair_d;
   best_t [QuadCount-1:0] best_d2;
@@ -269,56 +279,46 @@ module bht_vertex
   end
 
   // search stages 3 to 5: argmax tree, two compare levels per stage
-  best_t [FirstCount-1:0] best_d3;
-  best_t [FirstCount-1:0] best_s3;
-  best_t [SecondCount-1:0] best_d4;
-  best_t [SecondCount-1:0] best_s4;
+  for (genvar stage = 0; stage < TreeStages; stage++) begin : g_tree
+    localparam int unsigned Inputs = tree_inputs(stage);
+    localparam int unsigned Levels = tree_levels(stage);
+    localparam int unsigned Outputs = Inputs >> Levels;
+
+    best_t [ Inputs-1:0] tree_in;
+    best_t [Outputs-1:0] tree_out;
+
+    if (stage == 0) begin : g_first
+      assign tree_in = best_s2;
+    end else begin : g_next
+      best_t [Inputs-1:0] tree_q;
+
+      always_ff @(posedge clk_i) begin
+        if (search_valid_q[stage+1]) begin
+          tree_q <= g_tree[stage-1].tree_out;
+        end
+      end
+
+      assign tree_in = tree_q;
+    end
+
+    always_comb begin
+      best_t [Inputs-1:0] level;
+      level = tree_in;
+      for (int step = 1; step <= Levels; step++) begin
+        for (int entry = 0; entry < (Inputs >> step); entry++) begin
+          level[entry] = pick(level[2*entry], level[2*entry+1]);
+        end
+      end
+      tree_out = level[Outputs-1:0];
+    end
+  end
+
   // the winning sum is not needed past the tree
   // verilator lint_off UNUSEDSIGNAL
   best_t best_d5;
   // verilator lint_on UNUSEDSIGNAL
 
-  always_comb begin
-    best_t [QuadCount-1:0] level;
-    level = best_s2;
-    for (int step = 1; step <= LevelsFirst; step++) begin
-      for (int entry = 0; entry < (QuadCount >> step); entry++) begin
-        level[entry] = pick(level[2*entry], level[2*entry+1]);
-      end
-    end
-    best_d3 = level[FirstCount-1:0];
-  end
-
-  always_comb begin
-    best_t [FirstCount-1:0] level;
-    level = best_s3;
-    for (int step = 1; step <= LevelsSecond; step++) begin
-      for (int entry = 0; entry < (FirstCount >> step); entry++) begin
-        level[entry] = pick(level[2*entry], level[2*entry+1]);
-      end
-    end
-    best_d4 = level[SecondCount-1:0];
-  end
-
-  always_comb begin
-    best_t [SecondCount-1:0] level;
-    level = best_s4;
-    for (int step = 1; step <= LevelsThird; step++) begin
-      for (int entry = 0; entry < (SecondCount >> step); entry++) begin
-        level[entry] = pick(level[2*entry], level[2*entry+1]);
-      end
-    end
-    best_d5 = level[0];
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (search_valid_q[2]) begin
-      best_s3 <= best_d3;
-    end
-    if (search_valid_q[3]) begin
-      best_s4 <= best_d4;
-    end
-  end
+  assign best_d5 = g_tree[TreeStages-1].tree_out[0];
 
   // results by event parity, each held until the same parity is searched again
   vertex_result_t [1:0] result_q;
