@@ -215,7 +215,7 @@ bin.
 Unit testbench
 --------------
 
-``dv/unit/vertex`` drives ``bht_vertex`` and two ``bht_egress``, one built with
+``dv/unit/vertex_hist`` drives ``bht_vertex`` and two ``bht_egress``, one built with
 the histogrammer and one without, as the schedule and the merger do. Its own
 model of the Vertex section predicts every result and every output word, and
 the testbench compares them in every cycle. A result must change exactly in

@@ -1,6 +1,6 @@
-module tb_vertex;
+module tb_vertex_hist;
   import bht_pkg::*;
-  import vertex_tb_pkg::*;
+  import vertex_hist_tb_pkg::*;
 
   localparam int Watchdog = 200000;
   localparam int NumDuts = 2;

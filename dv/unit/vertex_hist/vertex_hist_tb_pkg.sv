@@ -1,4 +1,4 @@
-package vertex_tb_pkg;
+package vertex_hist_tb_pkg;
   import bht_pkg::*;
 
   localparam int Bins = NumVertexBins;
