@@ -10,7 +10,6 @@ class bht_model_engine;
   int radius[7];
   longint pair_recip[7][7];
   longint det_recip[128];
-  longint count_recip[8];
 
   // hough bins of the sector in work
   int bin_mask[1024];
@@ -48,9 +47,6 @@ class bht_model_engine;
         pair_recip[i][j] = j > i ? round_div(longint'(1) << 20, radius[j] - radius[i]) : 0;
       end
     end
-
-    count_recip[0] = 0;
-    for (int n = 1; n < 8; n++) count_recip[n] = round_div(65536, n);
 
     for (int set = 0; set < 128; set++) begin
       count  = 0;
@@ -94,6 +90,10 @@ class bht_model_engine;
   endfunction
 
   static function int abs_value(int value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  static function longint abs_long(longint value);
     return value < 0 ? -value : value;
   endfunction
 
@@ -272,15 +272,36 @@ class bht_model_engine;
     return 1'b1;
   endfunction
 
+  // first estimate per layer, the line through the innermost and outermost single-stub layers
+  function void first_estimate(int cand, output longint estimate[7]);
+    int inner;
+    int outer;
+    longint slope;
+    inner = -1;
+    outer = -1;
+    for (int l = 0; l < 7; l++) begin
+      if (kept_n[cand][l] == 1) begin
+        if (inner < 0) inner = l;
+        outer = l;
+      end
+    end
+    slope = 0;
+    if (outer > inner) begin
+      slope = longint'(kept_y[cand][outer][0] - kept_y[cand][inner][0]) * pair_recip[inner][outer];
+    end
+    for (int l = 0; l < 7; l++) begin
+      if (inner < 0) estimate[l] = 0;
+      else estimate[l] = kept_y[cand][inner][0] + ((slope * (radius[l] - radius[inner])) >>> 20);
+    end
+  endfunction
+
   // regression fit of the estimator
   function bit fit_track(bht_model_cfg cfg, int sector, int cand, inout bht_model_track_t track);
-    int single_count;
-    longint single_sum;
-    longint first;
+    longint first[7];
     int set;
     int count;
     int best;
-    int distance;
+    longint distance;
     longint y[7];
     longint z[7];
     bit [8:0] id[7];
@@ -288,26 +309,17 @@ class bht_model_engine;
     longint a, b, chi, chi2, deviation;
     int quality;
 
-    // first estimate from single-stub layers
-    single_count = 0;
-    single_sum   = 0;
-    for (int l = 0; l < 7; l++) begin
-      if (kept_n[cand][l] == 1) begin
-        single_count++;
-        single_sum += kept_y[cand][l][0];
-      end
-    end
-    first = (single_sum * count_recip[single_count]) >>> 16;
+    first_estimate(cand, first);
 
     // stub selection and residual cut
-    set   = 0;
+    set = 0;
     for (int l = 0; l < 7; l++) begin
       if (kept_n[cand][l] == 0) continue;
       best = 0;
-      distance = abs_value(kept_y[cand][l][0] - int'(first));
-      if (kept_n[cand][l] == 2 && abs_value(kept_y[cand][l][1] - int'(first)) < distance) begin
+      distance = abs_long(kept_y[cand][l][0] - first[l]);
+      if (kept_n[cand][l] == 2 && abs_long(kept_y[cand][l][1] - first[l]) < distance) begin
         best = 1;
-        distance = abs_value(kept_y[cand][l][1] - int'(first));
+        distance = abs_long(kept_y[cand][l][1] - first[l]);
       end
       if (distance > cfg.residual_cut) continue;
       set |= 1 << l;
@@ -403,6 +415,7 @@ class bht_model_engine;
     x_owned = owned(cfg, x);
     y_owned = owned(cfg, y);
     if (x_owned != y_owned) return x_owned;
+    if (x.quality != y.quality) return x.quality > y.quality;
     return 16 * x.sector + x.cand < 16 * y.sector + y.cand;
   endfunction
 

@@ -7,7 +7,7 @@ class bht_fit_calc;
   bit fitted;
   int mask;
   int quality;
-  longint first;
+  longint first[NumLayers];
   longint a;
   longint b;
   longint chi2;
@@ -27,27 +27,32 @@ class bht_fit_calc;
   endfunction
 
   function void run(int count[NumLayers], int y[NumLayers][2], bht_config c, int sector, int row);
-    int single_count = 0;
-    longint single_sum = 0;
+    int inner = -1;
+    int outer = -1;
+    longint slope = 0;
     longint chosen[NumLayers];
     longint n, s1, s2, sy, sry, recip, sum;
 
-    // first estimate
+    // first estimate, a line through the innermost and outermost single-stub layers
     for (int l = 0; l < NumLayers; l++) begin
       if (count[l] == 1) begin
-        single_count++;
-        single_sum += y[l][0];
+        if (inner < 0) inner = l;
+        outer = l;
       end
     end
-    first = single_count == 0 ? 0 : (single_sum * round_div(65536, single_count)) >>> 16;
+    if (outer > inner)
+      slope = longint'(y[outer][0] - y[inner][0]) *
+          round_div(longint'(1) << 20, radius(outer) - radius(inner));
+    for (int l = 0; l < NumLayers; l++)
+      first[l] = inner < 0 ? 0 : y[inner][0] + ((slope * (radius(l) - radius(inner))) >>> 20);
 
     // selection and residual cut
     mask = 0;
     for (int l = 0; l < NumLayers; l++) begin
       int best = 0;
       if (count[l] == 0) continue;
-      if (count[l] == 2 && magnitude(y[l][1] - first) < magnitude(y[l][0] - first)) best = 1;
-      if (magnitude(y[l][best] - first) > c.residual_cut) continue;
+      if (count[l] == 2 && magnitude(y[l][1] - first[l]) < magnitude(y[l][0] - first[l])) best = 1;
+      if (magnitude(y[l][best] - first[l]) > c.residual_cut) continue;
       mask |= 1 << l;
       chosen[l] = y[l][best];
     end
@@ -692,8 +697,9 @@ class bht_fit_residual_cut_test extends bht_bench_test;
                  cand.fit.phi0 & 16383
                  ));
       else
-        $display("%s: %s: first estimate %0d, mask %07b, quality %0d, chi2 %0d", case_names[index],
-                 cand.name, cand.fit.first, track.mask, track.quality, cand.fit.chi2);
+        $display("%s: %s: first estimate %0d to %0d, mask %07b, quality %0d, chi2 %0d",
+                 case_names[index], cand.name, cand.fit.first[0], cand.fit.first[NumLayers-1],
+                 track.mask, track.quality, cand.fit.chi2);
     end
     if (out.tracks.size() != fitted)
       env.fail($sformatf("%s: %0d tracks, expected %0d", case_names[index], out.tracks.size(),
@@ -709,22 +715,23 @@ class bht_fit_residual_cut_test extends bht_bench_test;
     if (!env.estimator_en) skip("this build has no track estimator (EstimatorEnable = 0)");
     c = bench_config();
 
-    // six layers at 0 and one at 640: that layer misses the first estimate by exactly the cut
+    // six layers at 0 and one at 600: that layer misses the first estimate by exactly the cut
     cand = flat(7, 0);
-    cand.residual[4] = 640;
+    cand.residual[4] = 600;
     cand.name = "one layer exactly at the cut";
     cand.predict(c);
-    cut = 640 - int'(cand.fit.first);
+    cut = 600 - int'(cand.fit.first[4]);
     c.residual_cut = cut;
     tight = c.copy();
     tight.residual_cut = cut - 1;
     bench_start(first, c);
     cands.push_back(cand);
 
-    // alternating residuals of 1024 around an estimate near zero
+    // alternating residuals of 1024: the line through layers 0 and 6 leaves the odd layers 2048
+    // out, and the four even layers are too few
     cand = flat(1, 0);
     foreach (cand.residual[l]) cand.residual[l] = (l % 2) ? -1024 : 1024;
-    cand.name = "all single stubs outside the cut";
+    cand.name = "odd single-stub layers beyond the cut";
     cands.push_back(cand);
 
     // two stubs in every layer leave no single-stub layer, so the first estimate is 0

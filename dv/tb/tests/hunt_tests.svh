@@ -241,6 +241,7 @@ virtual class bht_hunt_test extends bht_bench_test;
     bit x_owned = within_bounds(c, x, 0, 0);
     bit y_owned = within_bounds(c, y, 0, 0);
     if (x_owned != y_owned) return x_owned;
+    if (x.quality != y.quality) return x.quality > y.quality;
     return x.address() < y.address();
   endfunction
 

@@ -280,6 +280,73 @@ module tb_model;
       expect_equal(engine.kept[2].primary, 1, "vertex track primary");
     endfunction
 
+    // first estimate through the outermost single-stub layers, worked by hand
+    function void test_first_estimate();
+      bht_model_engine engine;
+      bht_model_cfg cfg;
+      bht_model_track_t track;
+      bit [31:0] words[16];
+      longint estimate[7];
+      longint want[7] = '{166, 100, 19, -74, -181, -301, -421};
+      for (int i = 0; i < 16; i++) words[i] = bht_model::stage_reset(i);
+      cfg = new(words);
+      cfg.min_layers = 2;
+      engine = new(1'b1, 1'b0);
+      engine.peaks = '{32 * 20 + 16};
+      for (int l = 0; l < 7; l++) engine.kept_n[0][l] = 0;
+
+      // layers 1 and 5 single, layers 0, 3 and 6 with two stubs each
+      engine.kept_n[0][1] = 1;
+      engine.kept_y[0][1][0] = 100;
+      engine.kept_id[0][1][0] = 9'd1;
+      engine.kept_n[0][5] = 1;
+      engine.kept_y[0][5][0] = -300;
+      engine.kept_id[0][5][0] = 9'd5;
+      engine.kept_n[0][0] = 2;
+      engine.kept_y[0][0][0] = 100;
+      engine.kept_y[0][0][1] = 230;
+      engine.kept_id[0][0][0] = 9'd10;
+      engine.kept_id[0][0][1] = 9'd11;
+      engine.kept_n[0][3] = 2;
+      engine.kept_y[0][3][0] = 0;
+      engine.kept_y[0][3][1] = -120;
+      engine.kept_id[0][3][0] = 9'd30;
+      engine.kept_id[0][3][1] = 9'd31;
+      engine.kept_n[0][6] = 2;
+      engine.kept_y[0][6][0] = -421;
+      engine.kept_y[0][6][1] = -421;
+      engine.kept_id[0][6][0] = 9'd60;
+      engine.kept_id[0][6][1] = 9'd61;
+      for (int l = 0; l < 7; l++) engine.kept_z[0][l] = '{0, 0};
+      engine.first_estimate(0, estimate);
+      foreach (want[l]) expect_equal(estimate[l], want[l], $sformatf("estimate of layer %0d", l));
+      track = '{default: 0};
+      expect_equal(engine.fit_track(cfg, 0, 0, track), 1, "fit through the single layers");
+      expect_equal(track.mask, 7'h6B, "all stubbed layers kept");
+      expect_equal(track.stub_id[0], 9'd11, "layer below the line, nearer stub");
+      expect_equal(track.stub_id[3], 9'd31, "inside the line, nearer stub");
+      expect_equal(track.stub_id[6], 9'd60, "tie keeps the first");
+
+      // the residual cut measures from each layer's own estimate
+      cfg.residual_cut = 73;
+      engine.kept_y[0][3][1] = 0;
+      expect_equal(engine.fit_track(cfg, 0, 0, track), 1, "cut on layer 3");
+      expect_equal(track.mask, 7'h63, "layer 3 dropped at 74");
+      cfg.residual_cut = 74;
+      expect_equal(engine.fit_track(cfg, 0, 0, track), 1, "cut on layer 3 at the limit");
+      expect_equal(track.mask, 7'h6B, "layer 3 kept at 74");
+
+      // one single-stub layer sets a flat estimate, none sets 0
+      engine.kept_n[0][5] = 2;
+      engine.kept_y[0][5][1] = -300;
+      engine.first_estimate(0, estimate);
+      foreach (estimate[l]) expect_equal(estimate[l], 100, "flat estimate");
+      engine.kept_n[0][1] = 2;
+      engine.kept_y[0][1][1] = 100;
+      engine.first_estimate(0, estimate);
+      foreach (estimate[l]) expect_equal(estimate[l], 0, "no single layer");
+    endfunction
+
     // table entry and stub word builders
     static function bit [63:0] geom_entry(bit enable, int layer, int radius, int phi_origin,
                                           int phi_pitch, int z_origin, int z_pitch, int scale);
@@ -818,6 +885,24 @@ module tb_model;
                         dup_track(2, 7, 5000, -100, 7'h7F, ids_b)};
       expect_fates(engine, cfg, '{BhtModelKept, BhtModelKept}, "one sector, one shared");
 
+      // quality decides between two owned or two unowned tracks, then the address
+      ids_b = '{16, 200, 201, 67, 202, 203, 204};
+      engine.fitted = '{dup_track(2, 3, 5000, -100, 7'h7F, ids_a),
+                        dup_track(2, 7, 5000, -100, 7'h7F, ids_b)};
+      engine.fitted[1].quality = 6;
+      expect_fates(engine, cfg, '{BhtModelDuplicateRemoval, BhtModelKept}, "higher quality");
+      engine.fitted = '{dup_track(2, 0, 8200, 10, 7'h7F, ids_a),
+                        dup_track(3, 0, 8100, 10, 7'h7F, ids_b)};
+      engine.fitted[1].quality = 4;
+      expect_fates(engine, cfg, '{BhtModelKept, BhtModelDuplicateRemoval}, "unowned, quality");
+      engine.fitted[0].quality = 3;
+      expect_fates(engine, cfg, '{BhtModelDuplicateRemoval, BhtModelKept},
+                   "unowned, quality over address");
+      engine.fitted = '{dup_track(2, 0, 8100, -100, 7'h7F, ids_a),
+                        dup_track(3, 0, 8100, -100, 7'h7F, ids_b)};
+      engine.fitted[1].quality = 7;
+      expect_fates(engine, cfg, '{BhtModelKept, BhtModelDuplicateRemoval}, "owned over quality");
+
       // guard band edges at the boundary plus or minus the margin
       expect_guard(engine, cfg, 0, 8703, -600, 1, "phi guard p0 inside");
       expect_guard(engine, cfg, 0, 8704, -600, 0, "phi guard p0 outside");
@@ -948,6 +1033,7 @@ module tb_model;
       test_peaks();
       test_ranking();
       test_fit_and_vertex();
+      test_first_estimate();
       test_lock();
       test_lock_after_reset();
       test_truncation();
