@@ -80,6 +80,12 @@ writes only its own 32 addresses, so an entry has one write source and needs
 no arbitration. The sector flags are sampled at the start pulse from
 ``sector_merge_flags_i[s][index[0]]``.
 
+The intake and the ranking each count their 32 steps with a ``bht_event_seq``.
+The start pulse is step 0 and carries the event parity. The sequencer then
+runs one step per cycle until the last step or a flush, and it keeps the
+parity of the last event started after the steps end, because the duplicate
+decision and the rank bases of the intake come after its last step.
+
 Duplicate remover
 ~~~~~~~~~~~~~~~~~
 

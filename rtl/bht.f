@@ -21,6 +21,7 @@ rtl/bht_estimator_mul.sv
 rtl/bht_estimator_select.sv
 rtl/bht_estimator_regress.sv
 rtl/bht_estimator.sv
+rtl/bht_event_seq.sv
 rtl/bht_dup_remover.sv
 rtl/bht_merger.sv
 rtl/bht_vertex.sv

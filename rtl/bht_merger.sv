@@ -76,31 +76,29 @@ module bht_merger
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // intake sequencing
+  // intake sequencing, busy is read only by the bound checker
+  // verilator lint_off UNUSEDSIGNAL
   logic intake_busy_q;
-  logic [IntakeWidth-1:0] intake_step_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic intake_parity_q;
   logic intake_live;
   logic [IntakeWidth-1:0] intake_step;
   logic intake_parity;
 
-  assign intake_live   = sched_merge_i.start | intake_busy_q;
-  assign intake_step   = sched_merge_i.start ? '0 : intake_step_q;
-  assign intake_parity = sched_merge_i.start ? sched_merge_i.index[0] : intake_parity_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      intake_busy_q   <= 1'b0;
-      intake_step_q   <= '0;
-      intake_parity_q <= 1'b0;
-    end else if (flush_i) begin
-      intake_busy_q <= 1'b0;
-    end else if (intake_live) begin
-      intake_busy_q   <= intake_step != IntakeWidth'(IntakeCycles - 1);
-      intake_step_q   <= intake_step + 1'b1;
-      intake_parity_q <= intake_parity;
-    end
-  end
+  bht_event_seq #(
+      .Steps(IntakeCycles)
+  ) u_intake_seq (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush_i),
+      .start_i          (sched_merge_i.start),
+      .start_parity_i   (sched_merge_i.index[0]),
+      .seq_busy_o       (intake_busy_q),
+      .seq_live_o       (intake_live),
+      .seq_step_o       (intake_step),
+      .seq_parity_o     (intake_parity),
+      .seq_held_parity_o(intake_parity_q)
+  );
 
   // intake, one stage before the track buffer
   logic [Pipes-1:0] take_s1;
@@ -290,33 +288,34 @@ module bht_merger
     end
   end
 
-  // ranking sequencing
+  // ranking sequencing, busy is read only by the bound checker
   logic rank_start;
+  // verilator lint_off UNUSEDSIGNAL
   logic rank_busy_q;
-  logic [RankStepWidth-1:0] rank_step_q;
-  logic rank_parity_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic rank_live;
   logic [RankStepWidth-1:0] rank_step;
   logic rank_parity;
 
-  assign rank_start  = sched_rank_i.start & ~flush_i;
-  assign rank_live   = rank_start | rank_busy_q;
-  assign rank_step   = rank_start ? '0 : rank_step_q;
-  assign rank_parity = rank_start ? sched_rank_i.index[0] : rank_parity_q;
+  assign rank_start = sched_rank_i.start & ~flush_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rank_busy_q   <= 1'b0;
-      rank_step_q   <= '0;
-      rank_parity_q <= 1'b0;
-    end else if (flush_i) begin
-      rank_busy_q <= 1'b0;
-    end else if (rank_live) begin
-      rank_busy_q   <= rank_step != RankStepWidth'(RankCycles - 1);
-      rank_step_q   <= rank_step + 1'b1;
-      rank_parity_q <= rank_parity;
-    end
-  end
+  // the held parity is not needed, because ranking ends with its last step
+  // verilator lint_off PINCONNECTEMPTY
+  bht_event_seq #(
+      .Steps(RankCycles)
+  ) u_rank_seq (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush_i),
+      .start_i          (rank_start),
+      .start_parity_i   (sched_rank_i.index[0]),
+      .seq_busy_o       (rank_busy_q),
+      .seq_live_o       (rank_live),
+      .seq_step_o       (rank_step),
+      .seq_parity_o     (rank_parity),
+      .seq_held_parity_o()
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
   // summary for egress
   merge_summary_t [1:0] summary_q;

@@ -1,4 +1,5 @@
 rtl/bht_pkg.sv
+rtl/bht_event_seq.sv
 rtl/bht_dup_remover.sv
 rtl/bht_merger.sv
 rtl/bht_egress.sv
