@@ -6,10 +6,15 @@ associated candidates into fitted tracks. Pipe q serves sectors 2q and 2q + 1,
 reads one candidate per cycle from the two candidate-stub buffers and hands
 one track slot per cycle to the merger, with no stall. Each pipe computes the
 arithmetic of the Track estimator section of the interface specification bit
-for bit. It takes a first estimate from the single-stub layers, keeps the
-best stub of every layer within the residual cut, fits a line in r-phi and in
-r-z with pattern-indexed reciprocal tables, and grades the track from its
-layer count and chi2.
+for bit. It takes a first estimate along the line through the innermost and
+the outermost single-stub layer, keeps the best stub of every layer within the
+residual cut, fits a line in r-phi and in r-z with pattern-indexed reciprocal
+tables, and grades the track from its layer count and chi2.
+
+The first estimate follows the candidate's slope because the residuals of a
+track are not flat when its peak lies a column off the track. They then follow
+a line in r, and a flat estimate (the mean of the single-stub layers) can put
+the outer layers beyond the residual cut.
 
 The estimator has the ports and the read protocol of the track line
 (``bht_track_line``, see Stub association and track line) and replaces it when
@@ -93,52 +98,55 @@ output register.
    * - Stage
      - Work
    * - 1
-     - side select, single-stub layers U, sum of y over U, ``RC[n_U]``
+     - side select, single-stub layers U, innermost i and outermost o,
+       ``y_i``, ``y_o`` and the gains ``G[i][o][l]`` of the seven layers
    * - 2
-     - first estimate ``m = (sum * RC[n_U]) >>> 16``
+     - ``y_o - y_i``, and ``y - y_i`` of every stub
    * - 3
-     - distance ``|y - m|`` of every stub
+     - offsets ``e_l = ((y_o - y_i) * G[i][o][l]) >>> 20``
    * - 4
+     - distance ``|y - m_l| = |(y - y_i) - e_l|`` of every stub
+   * - 5
      - best stub per layer (slot 0 on a tie), residual cut, pattern F. The
        residual, z and stub identity of a layer outside F are set to 0.
-   * - 5
+   * - 6
      - n and the first fit-reject test, ``S1[F]``, ``S2[F]`` and ``DR[F]``
        looked up, products ``R y`` and ``R z`` per layer
-   * - 6
-     - sums over layers 0 to 3 and 4 to 6
    * - 7
+     - sums over layers 0 to 3 and 4 to 6
+   * - 8
      - Sy, Sry, Sz and Srz
-   * - 8 to 10
+   * - 9 to 11
      - products ``S2 Sy``, ``S1 Sry``, ``n Sry``, ``S1 Sy`` and the same four
        in z
-   * - 11
+   * - 12
      - numerators ``S2 Sy - S1 Sry``, ``n Sry - S1 Sy``, ``S2 Sz - S1 Srz``
        and ``n Srz - S1 Sz``
-   * - 12 to 14
+   * - 13 to 15
      - products with ``DR[F]`` and their shifts, giving a, b and the
        unsaturated z0 and tanl
-   * - 15
+   * - 16
      - z0 and tanl saturated, ``(b R) >>> 10`` per layer, ``b * qpt_gain``,
        bin centre of q/pt and phi0
-   * - 16
-     - fit residual ``y - a - ((b R) >>> 10)`` per layer, q/pt sum, phi0
    * - 17
-     - residual magnitude, clamped and masked by F, q/pt saturated
+     - fit residual ``y - a - ((b R) >>> 10)`` per layer, q/pt sum, phi0
    * - 18
-     - squares
+     - residual magnitude, clamped and masked by F, q/pt saturated
    * - 19
-     - sums of the squares over layers 0 to 3 and 4 to 6
+     - squares
    * - 20
-     - chi2
+     - sums of the squares over layers 0 to 3 and 4 to 6
    * - 21
-     - chi2 cut, quality
+     - chi2
    * - 22
-     - delay
+     - chi2 cut, quality
    * - 23
      - output register
 
 Every multiply is at most 17 by 17 bits, apart from the products with the
-constant radii, and no stage holds more than one multiply or one wide add.
+constant radii and the offsets of stage 3, and no stage holds more than one
+multiply or one wide add. The offsets are 13 by 25 bits, which takes fewer
+partial products than a 17 by 17 multiply.
 The last stage of a product with three slices of a adds three rows, which is
 the deepest adder of the pipeline. The multiplier module takes a signed
 operand a and an unsigned operand b, cuts both into 16-bit slices (only the
@@ -152,18 +160,24 @@ multiplexer inputs. It is therefore held in one flop per stub slot, next to
 the side bit of the control pipeline, which selects only the bin. The copies
 carry the ``keep`` attribute, because synthesis would otherwise merge them
 back into one flop. Before placement abc buffers a net of that fanout as a
-long chain of small buffers, which would take most of the period. The sum of y over U adds
-seven masked terms in one multi-operand add, so that no adder waits on the
-choice of another layer.
+long chain of small buffers, which would take most of the period.
 
-Stage 22 is a plain delay that brings the pipeline to ``LatEstimator``. A
-``LatEstimator`` below 23 stops the elaboration with an error.
+The first estimate and the selection take five stages. ``s (R_l - R_i)`` equals
+``(y_o - y_i) G[i][o][l]`` with the constant ``G[i][o][l] = RECIP[i][o] (R_l -
+R_i)``, so each layer's offset is one product, and ``|y - m_l|`` is taken as
+``|(y - y_i) - e_l|``, one subtraction. With one single-stub layer, i equals o
+and ``G`` is 0. With none, i and o are layer 0, whose masked residual is 0.
+Both cases therefore need no special logic.
+
+The pipeline fills ``LatEstimator`` with no delay stage. A ``LatEstimator``
+below 24 stops the elaboration with an error.
 
 Tables
 ------
 
 The tables are constants computed by SystemVerilog constant functions from
-``bht_pkg::LayerRadius``. Rounding is half up.
+``bht_pkg::LayerRadius`` and, for ``G``, from ``bht_pkg::LayerPairRecip``
+(``RECIP`` of the interface specification). Rounding is half up.
 
 .. list-table::
    :header-rows: 1
@@ -173,11 +187,11 @@ The tables are constants computed by SystemVerilog constant functions from
      - Contents
      - Range
      - Width
-   * - ``RC``
-     - n_U, 0 to 7
-     - ``round(2^16 / n)``, 0 for n = 0
-     - 0 to 65536
-     - 17, unsigned
+   * - ``G``
+     - i, o and l
+     - ``RECIP[i][o] (R_l - R_i)`` for i < o, 0 otherwise
+     - -4,078,200 to 9,227,680
+     - 25, signed
    * - ``S1``
      - F
      - sum of R over F
@@ -211,12 +225,24 @@ their ranges.
    * - Value
      - Range
      - Width (signed)
-   * - m
-     - -2049 to 2047
+   * - ``y_o - y_i``, ``y - y_i``
+     - -4095 to 4095
      - 13
-   * - ``|y - m|``
-     - 0 to 4096
-     - 13, unsigned
+   * - ``(y_o - y_i) G[i][o][l]``
+     - within -37,787,349,600 to 37,787,349,600
+     - 38
+   * - ``e_l``
+     - -36,037 to 36,036
+     - 17
+   * - m_l
+     - -33,990 to 33,988
+     - not formed
+   * - ``y - m_l``
+     - -36,036 to 36,037
+     - 17
+   * - ``|y - m_l|``
+     - 0 to 36,037
+     - 16, unsigned
    * - Sy, Sz
      - -14,336 to 14,329, -57,344 to 57,337
      - 15, 17
@@ -299,9 +325,9 @@ Timing
 ------
 
 The estimator is timed with the whole block by ``make synth`` (see the
-Synthesis and timing section of the architecture document). Stage 15, the
-product ``b * qpt_gain`` behind the ``qpt_gain`` select, and the partial
-products of stages 8 and 12 are the deepest stages by design. Hold timing and
+Synthesis and timing section of the architecture document). Stage 16, the
+product ``b * qpt_gain`` behind the ``qpt_gain`` select, the offsets of stage
+3 and the partial products of stages 9 and 13 are the deepest stages by design. Hold timing and
 the fast corner are not checked.
 
 Verification

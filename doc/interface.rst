@@ -476,11 +476,16 @@ Track estimator
 In the default build, each candidate is fitted instead. The inputs are its
 kept stubs, each with residual y and z.
 
-1. First estimate. U is the set of layers with exactly one kept stub and n_U
-   its size. ``m = (sum of y over U) * RC[n_U] >>> 16`` with ``RC[n] =
-   round(65536 / n)`` and ``RC[0] = 0``.
-2. Selection. In each layer the stub with the smaller ``|y - m|`` is kept, the
-   first on a tie. The layer is dropped when that value exceeds
+1. First estimate. U is the set of layers with exactly one kept stub, n_U its
+   size, and y_l the residual of the one stub of layer l in U. When n_U >= 2,
+   i and o are the lowest and the highest layer of U,
+   ``s = (y_o - y_i) * RECIP[i][o]`` with the layer-pair table RECIP of the
+   build without the estimator (``round(2^20 / (R_o - R_i))``), and the
+   estimate of every layer l is ``m_l = y_i + ((s * (R_l - R_i)) >>> 20)``.
+   When n_U = 1, every m_l is the residual of that one stub. When n_U = 0,
+   every m_l is 0. This arithmetic is signed and exact, with no saturation.
+2. Selection. In each layer l the stub with the smaller ``|y - m_l|`` is kept,
+   the first on a tie. The layer is dropped when that value exceeds
    ``residual_cut``. F is the set of layers left and n its size.
 3. A candidate with n < 2 or n < ``min_layers`` is rejected and counted as a
    fit reject.

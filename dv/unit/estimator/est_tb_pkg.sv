@@ -19,7 +19,10 @@ package est_tb_pkg;
 
   // stub choice of one candidate under the selection rule
   typedef struct {
-    int estimate;
+    int singles;
+    int inner;
+    int outer;
+    int estimate[NumLayers];
     int kept[NumLayers];
     int best[NumLayers];
     int distance[NumLayers];
@@ -213,37 +216,49 @@ package est_tb_pkg;
     // first estimate and stub choice, steps 1 and 2 of the estimator
     static function est_choice_t choose(assoc_cand_t cand, int residual_cut);
       est_choice_t choice;
-      longint sum = 0;
-      int singles = 0;
-      longint recip;
+      int single_y[NumLayers];
+      choice.singles = 0;
+      choice.inner = -1;
+      choice.outer = -1;
       for (int layer = 0; layer < NumLayers; layer++) begin
         choice.kept[layer] = stubs_in(cand, layer);
+        single_y[layer] = 0;
         if (choice.kept[layer] == 1) begin
-          singles++;
-          sum += longint'(cand.stubs[layer][0].residual);
+          single_y[layer] = int'(cand.stubs[layer][cand.stubs[layer][0].valid ? 0 : 1].residual);
+          choice.singles++;
+          if (choice.inner < 0) choice.inner = layer;
+          choice.outer = layer;
         end
       end
-      recip = (singles == 0) ? 0 : (2 * 65536 + longint'(singles)) / (2 * singles);
-      choice.estimate = int'((sum * recip) >>> 16);
+      for (int layer = 0; layer < NumLayers; layer++) begin
+        if (choice.singles == 0) begin
+          choice.estimate[layer] = 0;
+        end else if (choice.singles == 1) begin
+          choice.estimate[layer] = single_y[choice.inner];
+        end else begin
+          longint span = longint'(Radius[choice.outer] - Radius[choice.inner]);
+          longint recip = ((longint'(2) << 20) + span) / (2 * span);
+          longint slope = longint'(single_y[choice.outer] - single_y[choice.inner]) * recip;
+          longint rise = slope * longint'(Radius[layer] - Radius[choice.inner]);
+          choice.estimate[layer] = single_y[choice.inner] + int'(rise >>> 20);
+        end
+      end
       choice.set = '0;
       for (int layer = 0; layer < NumLayers; layer++) begin
-        int first;
-        int second;
         choice.best[layer] = 0;
         choice.distance[layer] = -1;
-        if (choice.kept[layer] == 0) continue;
-        first = int'(cand.stubs[layer][0].residual) - choice.estimate;
-        first = first < 0 ? -first : first;
-        choice.distance[layer] = first;
-        if (choice.kept[layer] == 2) begin
-          second = int'(cand.stubs[layer][1].residual) - choice.estimate;
-          second = second < 0 ? -second : second;
-          if (second < first) begin
-            choice.best[layer] = 1;
-            choice.distance[layer] = second;
+        for (int slot = 0; slot < StubsPerLayer; slot++) begin
+          int distance = int'(cand.stubs[layer][slot].residual) - choice.estimate[layer];
+          if (!cand.stubs[layer][slot].valid) continue;
+          distance = distance < 0 ? -distance : distance;
+          if (choice.distance[layer] < 0 || distance < choice.distance[layer]) begin
+            choice.best[layer] = slot;
+            choice.distance[layer] = distance;
           end
         end
-        if (choice.distance[layer] <= residual_cut) choice.set[layer] = 1'b1;
+        if (choice.distance[layer] >= 0 && choice.distance[layer] <= residual_cut) begin
+          choice.set[layer] = 1'b1;
+        end
       end
       return choice;
     endfunction

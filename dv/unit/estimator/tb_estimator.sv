@@ -151,13 +151,25 @@ module tb_estimator;
     end
     choice = est_model::choose(cand, int'(cfg.residual_cut));
     if (choice.set != '0) patterns[choice.set] = 1'b1;
+    count($sformatf("single layers %0d", choice.singles));
+    if (choice.singles >= 2) begin
+      bit below = 1'b0;
+      bit above = 1'b0;
+      for (int layer = 0; layer < NumLayers; layer++) begin
+        if (choice.kept[layer] == 0) continue;
+        if (layer < choice.inner) below = 1'b1;
+        if (layer > choice.outer) above = 1'b1;
+      end
+      if (below) count("estimate below the inner layer");
+      if (above) count("estimate above the outer layer");
+    end
     for (int layer = 0; layer < NumLayers; layer++) begin
       count($sformatf("layers with %0d stubs", choice.kept[layer]));
       if (choice.kept[layer] == 0) continue;
       if (choice.distance[layer] == int'(cfg.residual_cut)) count("residual at the cut");
       if (choice.distance[layer] == int'(cfg.residual_cut) + 1) count("residual one past the cut");
       if (choice.kept[layer] == 2) begin
-        int other = int'(cand.stubs[layer][1-choice.best[layer]].residual) - choice.estimate;
+        int other = int'(cand.stubs[layer][1-choice.best[layer]].residual) - choice.estimate[layer];
         if ((other < 0 ? -other : other) == choice.distance[layer]) count("residual tie");
       end
       for (int slot = 0; slot < choice.kept[layer]; slot++) begin
@@ -351,24 +363,25 @@ module tb_estimator;
         int sign = (n % 2 == 0) ? 1 : -1;
         int past = (n % 4 >= 2) ? 1 : 0;
         int base = (cuts[c] > 1000) ? -sign * 1000 : int'($urandom_range(1000)) - 500;
+        int rise = (cuts[c] > 1000) ? 0 : int'($urandom_range(300)) - 150;
         est_choice_t choice;
         assoc_cand_t cand = empty_cand($urandom_range(31), $urandom_range(31));
 
-        // three single layers on the base, then a fourth swept until it sits at the cut
-        for (int layer = 0; layer < 3; layer++) put_stub(cand, layer, 0, base, 100 * layer);
-        for (int shift = 0; shift < 4 * cuts[c] + 8; shift++) begin
-          put_stub(cand, 3, 0, base + sign * shift, 300);
-          choice = est_model::choose(cand, cuts[c]);
-          if (choice.distance[3] == cuts[c] + past) break;
-        end
-        expect_setup(choice.distance[3] == cuts[c] + past && choice.set[3] == (past == 0),
-                     "single layer at the cut", cand);
+        // layers 0 and 3 set the line, layer 1 sits on it and layer 2 at the cut
+        put_stub(cand, 0, 0, base, 0);
+        put_stub(cand, 3, 0, base + rise, 300);
+        choice = est_model::choose(cand, cuts[c]);
+        put_stub(cand, 1, 0, choice.estimate[1], 100);
+        put_stub(cand, 2, 0, choice.estimate[2] + sign * (cuts[c] + past), 200);
+        choice = est_model::choose(cand, cuts[c]);
+        expect_setup(choice.distance[1] == 0 && choice.distance[2] == cuts[c] + past
+                     && choice.set[2] == (past == 0), "single layer at the cut", cand);
 
         // double layers, the best stub exactly at the cut or one past it, the other further out
-        put_stub(cand, 4, 0, choice.estimate + sign * cuts[c], 400);
-        put_stub(cand, 4, 1, choice.estimate + sign * (cuts[c] + 5), -400);
-        put_stub(cand, 5, 0, choice.estimate + sign * (cuts[c] + 1), 500);
-        put_stub(cand, 5, 1, choice.estimate + sign * (cuts[c] + 9), -500);
+        put_stub(cand, 4, 0, choice.estimate[4] + sign * cuts[c], 400);
+        put_stub(cand, 4, 1, choice.estimate[4] + sign * (cuts[c] + 5), -400);
+        put_stub(cand, 5, 0, choice.estimate[5] + sign * (cuts[c] + 1), 500);
+        put_stub(cand, 5, 1, choice.estimate[5] + sign * (cuts[c] + 9), -500);
         if (n % 3 == 0) begin
           assoc_stub_t swap = cand.stubs[4][0];
           cand.stubs[4][0] = cand.stubs[4][1];
@@ -376,8 +389,8 @@ module tb_estimator;
         end
         if (n % 3 == 1) begin
           int other = (cuts[c] > 1000) ? sign : -sign;
-          put_stub(cand, 6, 0, choice.estimate + other * (cuts[c] + 2), 600);
-          put_stub(cand, 6, 1, choice.estimate + other * cuts[c], -600);
+          put_stub(cand, 6, 0, choice.estimate[6] + other * (cuts[c] + 2), 600);
+          put_stub(cand, 6, 1, choice.estimate[6] + other * cuts[c], -600);
         end
         choice = est_model::choose(cand, cuts[c]);
         expect_setup(choice.set[4] && choice.distance[4] == cuts[c], "double layer at the cut",
@@ -415,43 +428,249 @@ module tb_estimator;
     run_until_idle();
   endtask
 
-  // ties of |y - m| keep the first stub
+  // ties of |y - m_l| keep the first stub, in layers above and below the single layers
   task automatic test_ties();
     cfg_t cfg = open_cfg();
     assoc_cand_t cands[$];
     string labels[$];
     cfg.residual_cut = 12'd900;
     for (int n = 0; n < 32; n++) begin
-      assoc_cand_t cand = line_cand(7'b0000111, int'($urandom_range(600)) - 300, 0, 10,
+      logic [NumLayers-1:0] line_layers = (n % 2 == 0) ? 7'b0000111 : 7'b1110000;
+      assoc_cand_t cand = line_cand(line_layers, int'($urandom_range(600)) - 300,
+                                    int'($urandom_range(1000)) - 500, 10,
                                     int'($urandom_range(400)) - 200, 100);
       est_choice_t choice = est_model::choose(cand, 900);
-      int m = choice.estimate;
+      int m[NumLayers] = choice.estimate;
       int distance = int'($urandom_range(400));
-      for (int layer = 3; layer < NumLayers; layer++) begin
+      for (int layer = 0; layer < NumLayers; layer++) begin
         int z_first = int'($urandom_range(6000)) - 3000;
         int z_second = int'($urandom_range(6000)) - 3000;
+        if (line_layers[layer]) continue;
         case ((n + layer) % 3)
           0: begin
-            put_stub(cand, layer, 0, m - distance, z_first);
-            put_stub(cand, layer, 1, m + distance, z_second);
+            put_stub(cand, layer, 0, m[layer] - distance, z_first);
+            put_stub(cand, layer, 1, m[layer] + distance, z_second);
           end
           1: begin
-            put_stub(cand, layer, 0, m + distance, z_first);
-            put_stub(cand, layer, 1, m - distance, z_second);
+            put_stub(cand, layer, 0, m[layer] + distance, z_first);
+            put_stub(cand, layer, 1, m[layer] - distance, z_second);
           end
           default: begin
-            put_stub(cand, layer, 0, m + distance, z_first);
-            put_stub(cand, layer, 1, m + distance, z_second);
+            put_stub(cand, layer, 0, m[layer] + distance, z_first);
+            put_stub(cand, layer, 1, m[layer] + distance, z_second);
           end
         endcase
       end
       choice = est_model::choose(cand, 900);
-      expect_setup(choice.estimate == m && choice.best[3] == 0 && choice.best[6] == 0,
-                   "tie keeps the first stub", cand);
+      for (int layer = 0; layer < NumLayers; layer++) begin
+        expect_setup(choice.estimate[layer] == m[layer]
+                     && (line_layers[layer] || choice.best[layer] == 0),
+                     "tie keeps the first stub", cand);
+      end
       cands.push_back(cand);
       labels.push_back("residual tie");
     end
     schedule_list(cfg, cands, labels);
+    run_until_idle();
+  endtask
+
+  function automatic int line_at(int offset, int slope, int layer);
+    return offset + (slope * Radius[layer]) / 1024;
+  endfunction
+
+  // a stub near the line and a random one, in random order
+  function automatic void add_pair(ref assoc_cand_t cand, input int layer, input int near);
+    int z = int'($urandom_range(8000)) - 4000;
+    if ($urandom_range(1) == 0) begin
+      put_stub(cand, layer, 0, near, z);
+      put_stub(cand, layer, 1, int'($urandom_range(4000)) - 2000, -z);
+    end else begin
+      put_stub(cand, layer, 0, int'($urandom_range(4000)) - 2000, -z);
+      put_stub(cand, layer, 1, near, z);
+    end
+  endfunction
+
+  // first estimate: stubs on a sloped line (a peak a column off the track), no, one, two and
+  // seven single layers, and estimates below and above the single layers
+  task automatic test_first_estimate();
+    // sloped line, where a flat estimate would drop a layer at the default cut
+    begin
+      cfg_t cfg = open_cfg();
+      assoc_cand_t cands[$];
+      string labels[$];
+      int ends[4] = '{0, 1, 5, 6};
+      cfg.residual_cut = 12'd1024;
+      cfg.min_layers = 3'd5;
+      for (int n = 0; n < 32; n++) begin
+        int slope = ((n % 2 == 0) ? 1 : -1) * int'($urandom_range(1400, 1300));
+        int offset = -(slope * 1280) / 1024 + int'($urandom_range(200)) - 100;
+        int true_y[NumLayers];
+        logic [NumLayers-1:0] noisy = '0;
+        real flat = 0.0;
+        int singles = 0;
+        bit flat_drops = 1'b0;
+        est_choice_t choice;
+        assoc_cand_t cand = line_cand(7'b1111111, offset, slope, 8,
+                                      int'($urandom_range(400)) - 200,
+                                      int'($urandom_range(400)) - 200);
+        cand.bin.valid = 1'b1;
+        for (int k = 0; k < n % 3; k++) noisy[ends[$urandom_range(3)]] = 1'b1;
+        for (int layer = 0; layer < NumLayers; layer++) begin
+          true_y[layer] = int'(cand.stubs[layer][0].residual);
+          if (noisy[layer]) begin
+            add_second(cand, layer, int'($urandom_range(200)) - 100,
+                       int'($urandom_range(8000)) - 4000, $urandom_range(1) == 1);
+          end else begin
+            flat += real'(true_y[layer]);
+            singles++;
+          end
+        end
+        flat = flat / real'(singles);
+        for (int layer = 0; layer < NumLayers; layer++) begin
+          if (real'(true_y[layer]) - flat > 1024.0 || flat - real'(true_y[layer]) > 1024.0) begin
+            flat_drops = 1'b1;
+          end
+        end
+        choice = est_model::choose(cand, 1024);
+        expect_setup(flat_drops, "sloped line: a flat estimate drops a layer", cand);
+        for (int layer = 0; layer < NumLayers; layer++) begin
+          expect_setup(choice.set[layer]
+                       && int'(cand.stubs[layer][choice.best[layer]].residual) == true_y[layer],
+                       "sloped line: every true stub is kept", cand);
+        end
+        cands.push_back(cand);
+        labels.push_back("sloped line");
+      end
+      schedule_list(cfg, cands, labels);
+    end
+
+    // no single layer, every estimate is 0
+    begin
+      cfg_t cfg = open_cfg();
+      assoc_cand_t cands[$];
+      string labels[$];
+      cfg.residual_cut = 12'($urandom_range(1500, 100));
+      for (int n = 0; n < 16; n++) begin
+        logic [NumLayers-1:0] layers = NumLayers'($urandom_range(127, 1)) | NumLayers'(1 << (n % 7));
+        assoc_cand_t cand = empty_cand($urandom_range(31), $urandom_range(31));
+        est_choice_t choice;
+        for (int layer = 0; layer < NumLayers; layer++) begin
+          if (layers[layer]) add_pair(cand, layer, int'($urandom_range(600)) - 300);
+        end
+        choice = est_model::choose(cand, int'(cfg.residual_cut));
+        expect_setup(choice.singles == 0, "no single layer", cand);
+        for (int layer = 0; layer < NumLayers; layer++) begin
+          expect_setup(choice.estimate[layer] == 0, "no single layer: estimate 0", cand);
+        end
+        cands.push_back(cand);
+        labels.push_back("no single layer");
+      end
+      schedule_list(cfg, cands, labels);
+    end
+
+    // one single layer, every estimate is its residual
+    begin
+      cfg_t cfg = open_cfg();
+      assoc_cand_t cands[$];
+      string labels[$];
+      cfg.residual_cut = 12'($urandom_range(600, 100));
+      for (int n = 0; n < 16; n++) begin
+        int single = n % NumLayers;
+        int y = int'($urandom_range(3000)) - 1500;
+        assoc_cand_t cand = empty_cand($urandom_range(31), $urandom_range(31));
+        est_choice_t choice;
+        put_stub(cand, single, 0, y, int'($urandom_range(2000)) - 1000);
+        for (int layer = 0; layer < NumLayers; layer++) begin
+          if (layer != single && $urandom_range(3) != 0) begin
+            add_pair(cand, layer, y + int'($urandom_range(400)) - 200);
+          end
+        end
+        choice = est_model::choose(cand, int'(cfg.residual_cut));
+        expect_setup(choice.singles == 1 && choice.inner == single, "one single layer", cand);
+        for (int layer = 0; layer < NumLayers; layer++) begin
+          expect_setup(choice.estimate[layer] == y, "one single layer: its residual", cand);
+        end
+        cands.push_back(cand);
+        labels.push_back("one single layer");
+      end
+      schedule_list(cfg, cands, labels);
+    end
+
+    // two single layers, inside the range, the two ends, and any pair
+    begin
+      cfg_t cfg = open_cfg();
+      assoc_cand_t cands[$];
+      string labels[$];
+      cfg.residual_cut = 12'($urandom_range(300, 60));
+      for (int n = 0; n < 48; n++) begin
+        int inner;
+        int outer;
+        int slope = int'($urandom_range(1600)) - 800;
+        int offset = -(slope * 1280) / 1024 + int'($urandom_range(400)) - 200;
+        assoc_cand_t cand = empty_cand($urandom_range(31), $urandom_range(31));
+        est_choice_t choice;
+        case (n % 3)
+          0: begin
+            inner = 2 + int'($urandom_range(1));
+            outer = inner + 1 + int'($urandom_range(3 - inner));
+          end
+          1: begin
+            inner = 0;
+            outer = NumLayers - 1;
+          end
+          default: begin
+            inner = int'($urandom_range(NumLayers - 2));
+            outer = inner + 1 + int'($urandom_range(NumLayers - 2 - inner));
+          end
+        endcase
+        put_stub(cand, inner, 0, line_at(offset, slope, inner) + int'($urandom_range(8)) - 4, 0);
+        put_stub(cand, outer, 0, line_at(offset, slope, outer) + int'($urandom_range(8)) - 4, 0);
+        for (int layer = 0; layer < NumLayers; layer++) begin
+          if (layer == inner || layer == outer) continue;
+          if (n % 3 == 0 || $urandom_range(2) != 0) begin
+            add_pair(cand, layer, line_at(offset, slope, layer) + int'($urandom_range(60)) - 30);
+          end
+        end
+        choice = est_model::choose(cand, int'(cfg.residual_cut));
+        expect_setup(choice.singles == 2 && choice.inner == inner && choice.outer == outer,
+                     "two single layers", cand);
+
+        // the estimate follows the line through the two stubs, to rounding
+        for (int layer = 0; layer < NumLayers; layer++) begin
+          real y_inner = real'(cand.stubs[inner][0].residual);
+          real y_outer = real'(cand.stubs[outer][0].residual);
+          real line = y_inner + (y_outer - y_inner) * real'(Radius[layer] - Radius[inner])
+              / real'(Radius[outer] - Radius[inner]);
+          real error = real'(choice.estimate[layer]) - line;
+          expect_setup(error < 5.0 && error > -5.0, "two single layers: estimate on the line",
+                       cand);
+        end
+        cands.push_back(cand);
+        labels.push_back("two single layers");
+      end
+      schedule_list(cfg, cands, labels);
+    end
+
+    // seven single layers, noise beyond the cut in some
+    begin
+      cfg_t cfg = open_cfg();
+      assoc_cand_t cands[$];
+      string labels[$];
+      cfg.residual_cut = 12'd200;
+      for (int n = 0; n < 16; n++) begin
+        int slope = int'($urandom_range(2000)) - 1000;
+        int offset = -(slope * 1280) / 1024 + int'($urandom_range(400)) - 200;
+        assoc_cand_t cand = line_cand(7'b1111111, offset, slope, (n % 2 == 0) ? 20 : 300,
+                                      int'($urandom_range(400)) - 200,
+                                      int'($urandom_range(400)) - 200);
+        est_choice_t choice = est_model::choose(cand, 200);
+        cand.bin.valid = 1'b1;
+        expect_setup(choice.singles == NumLayers, "seven single layers", cand);
+        cands.push_back(cand);
+        labels.push_back("seven single layers");
+      end
+      schedule_list(cfg, cands, labels);
+    end
     run_until_idle();
   endtask
 
@@ -692,6 +911,11 @@ module tb_estimator;
     $display("  layer patterns %0d of 127, layers with 0/1/2 stubs %0d/%0d/%0d, invalid %0d",
              $countones(patterns), hits("layers with 0 stubs"), hits("layers with 1 stubs"),
              hits("layers with 2 stubs"), hits("invalid candidate"));
+    $display("  single layers 0/1/2/3 to 6/7 %0d/%0d/%0d/%0d/%0d, estimate below/above them %0d/%0d",
+             hits("single layers 0"), hits("single layers 1"), hits("single layers 2"),
+             hits("single layers 3") + hits("single layers 4") + hits("single layers 5")
+             + hits("single layers 6"), hits("single layers 7"),
+             hits("estimate below the inner layer"), hits("estimate above the outer layer"));
     $display("  residual at the cut/one past %0d/%0d, ties %0d, at -2048/2047 %0d/%0d",
              hits("residual at the cut"), hits("residual one past the cut"), hits("residual tie"),
              hits("residual -2048"), hits("residual 2047"));
@@ -728,6 +952,7 @@ module tb_estimator;
     test_patterns();
     test_cut_edges();
     test_ties();
+    test_first_estimate();
     test_residual_reference();
     test_chi2();
     test_saturation();
