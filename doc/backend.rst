@@ -153,6 +153,9 @@ only until the decision, which comes two cycles before the next intake starts.
    * - layer mask
      - 7
      - on arrival
+   * - layer count
+     - 3
+     - on arrival
    * - stub identity per layer
      - 7 x 9
      - on arrival
@@ -161,8 +164,8 @@ only until the decision, which comes two cycles before the next intake starts.
      - set by the comparisons, cleared by the start pulse
 
 In the arrival cycle the owned and guard flags are evaluated on the input word
-with the boundaries and margins of ``sched_merge_cfg_i``, and the entry is
-written. Phi is compared in 18 and tan lambda in 14 signed bits, so the
+with the boundaries and margins of ``sched_merge_cfg_i``, the layers of the
+mask are counted, and the entry is written. Phi is compared in 18 and tan lambda in 14 signed bits, so the
 moved boundaries never wrap.
 
 One cycle later each of the four arrivals is compared in parallel with every
@@ -176,10 +179,11 @@ arrives in one step always comes from two eta sectors, and it is compared from
 both sides with the same result.
 
 Pipes 0 and 3 compare with 64 entries and pipes 1 and 2 with 96, which gives
-320 track comparators. Each
-consists of seven 9-bit identity compares, each masked by both layer masks,
-and a test for at least ``DupMinShared`` (2) matches, so the remover holds
-2,240 identity compares with 20,160 XOR bits in all. The comparison within
+320 track comparators. Each consists of seven 9-bit identity compares, each
+masked by both layer masks, a count of the matches, and a test that the count
+is at least ``DupMinShared`` (2) and that twice the count is at least the
+smaller of the two stored layer counts. The remover thus holds 2,240 identity
+compares with 20,160 XOR bits in all. The comparison within
 one sector needs no comparator of its own. Both phi sectors of an eta sector
 share one set of comparators, because the phi sector of an arrival is known
 only at run time. Leaving out the arrival's own entry takes a 5-bit address
@@ -192,7 +196,7 @@ one of the two beats the other. The beats test compares the owned flags, the
 3-bit qualities and the 7-bit addresses of the pair in parallel. The earlier
 member is updated from its column of the result matrix and the arrival from
 the OR of its row, so the bank is never searched. The compare stage thus holds
-the identity compares and the two-of-seven test, and the update stage the
+the identity compares and the shared-count test, and the update stage the
 beats test and an OR over at most 96 results.
 
 Three cycles after the last intake step the decision is made for all 128
@@ -433,9 +437,9 @@ Storage
    * - Structure
      - Size
    * - duplicate remover intake bank
-     - 128 x 78 flops
+     - 128 x 81 flops
    * - duplicate remover comparison stages
-     - about 650 flops
+     - about 660 flops
    * - merger track buffers
      - 2 x 128 x 61 flops
    * - merger outcome bits

@@ -520,10 +520,17 @@ estimator build it is the stub kept by the selection (step 2 of the
 estimator). Without the estimator it is the first kept stub of the layer.
 
 A fitted track is a candidate that is not a fit reject. Two fitted tracks are
-duplicates when their eta sectors differ by at most one and at least two
-layers hold the same stub identity in both tracks. Tracks of one sector are
-compared too, because one track can give two peaks in one sector that are
-not adjacent in the Hough array.
+duplicates when their eta sectors differ by at most one and the number of
+layers that hold the same stub identity in both tracks, s, is at least 2 and
+at least half the layer count of the track with fewer layers: ``s >= 2`` and
+``2 s >= min(n_X, n_Y)``, where n is the population count of a track's mask.
+With masks of 4 to 7 layers this asks for 2 shared layers at 4 layers, 3 at 5
+and 6, and 4 at 7. Tracks of one sector are compared too, because one track
+can give two peaks in one sector that are not adjacent in the Hough array.
+
+Copies of one track share most of their stubs, while distinct tracks rarely
+share more than two, so the threshold follows the length of the shorter track
+instead of being a fixed count.
 
 A track from sector 2e + p is owned when its phi0 (signed, before wrapping)
 lies in its own phi sector, ``phi0 < phi_boundary`` for p = 0 and

@@ -58,16 +58,30 @@ module bht_dup_remover
     return (pipe_of(entry) + 1 >= pipe) && (pipe_of(entry) <= pipe + 1);
   endfunction
 
+  function automatic logic [SharedWidth-1:0] layer_count(logic [NumLayers-1:0] mask);
+    logic [SharedWidth-1:0] count;
+    count = '0;
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      count = count + SharedWidth'(mask[layer]);
+    end
+    return count;
+  endfunction
+
+  // at least DupMinShared shared stubs and at least half the layers of the shorter track
   function automatic logic duplicate(logic [NumLayers-1:0] mask_a, stub_id_t [NumLayers-1:0] id_a,
-                                     logic [NumLayers-1:0] mask_b, stub_id_t [NumLayers-1:0] id_b);
+                                     logic [SharedWidth-1:0] count_a, logic [NumLayers-1:0] mask_b,
+                                     stub_id_t [NumLayers-1:0] id_b,
+                                     logic [SharedWidth-1:0] count_b);
     logic [SharedWidth-1:0] shared;
+    logic [SharedWidth-1:0] shorter;
     shared = '0;
     for (int layer = 0; layer < NumLayers; layer++) begin
       if (mask_a[layer] && mask_b[layer] && id_a[layer] == id_b[layer]) begin
         shared = shared + 1'b1;
       end
     end
-    return int'(shared) >= DupMinShared;
+    shorter = (count_a < count_b) ? count_a : count_b;
+    return int'(shared) >= DupMinShared && {shared, 1'b0} >= {1'b0, shorter};
   endfunction
 
   // X beats Y when owned against not owned, then on the higher quality, then on the lower address
@@ -79,9 +93,10 @@ module bht_dup_remover
     return (owned_x && !owned_y) || (owned_x == owned_y && ahead);
   endfunction
 
-  // ownership and guard band of each arrival
+  // ownership, guard band and layer count of each arrival
   logic [Pipes-1:0] lane_owned;
   logic [Pipes-1:0] lane_guard;
+  logic [Pipes-1:0][SharedWidth-1:0] lane_count;
 
   logic signed [PhiBoundWidth-1:0] phi_boundary;
   logic signed [PhiBoundWidth-1:0] phi_margin;
@@ -130,6 +145,7 @@ module bht_dup_remover
 
     assign lane_owned[pipe] = owned_phi & owned_lower & owned_upper;
     assign lane_guard[pipe] = guard_phi & guard_lower & guard_upper;
+    assign lane_count[pipe] = layer_count(line_dup_track_i[pipe].track.mask);
   end
 
   // intake bank, written as the tracks arrive
@@ -139,6 +155,7 @@ module bht_dup_remover
   logic [NumTracks-1:0] guard_q;
   logic [NumTracks-1:0][QualityWidth-1:0] quality_q;
   logic [NumTracks-1:0][NumLayers-1:0] mask_q;
+  logic [NumTracks-1:0][SharedWidth-1:0] count_q;
   stub_id_t [NumTracks-1:0][NumLayers-1:0] id_q;
 
   always_comb begin
@@ -169,6 +186,7 @@ module bht_dup_remover
         guard_q[entry]   <= lane_guard[pipe_of(entry)];
         quality_q[entry] <= line_dup_track_i[pipe_of(entry)].track.quality;
         mask_q[entry]    <= line_dup_track_i[pipe_of(entry)].track.mask;
+        count_q[entry]   <= lane_count[pipe_of(entry)];
         id_q[entry]      <= line_dup_track_i[pipe_of(entry)].stub_id;
       end
     end
@@ -184,6 +202,7 @@ module bht_dup_remover
   logic [Pipes-1:0] owned_s1;
   logic [Pipes-1:0][QualityWidth-1:0] quality_s1;
   logic [Pipes-1:0][NumLayers-1:0] mask_s1;
+  logic [Pipes-1:0][SharedWidth-1:0] count_s1;
   stub_id_t [Pipes-1:0][NumLayers-1:0] id_s1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -206,6 +225,7 @@ module bht_dup_remover
         owned_s1[pipe]   <= lane_owned[pipe];
         quality_s1[pipe] <= line_dup_track_i[pipe].track.quality;
         mask_s1[pipe]    <= line_dup_track_i[pipe].track.mask;
+        count_s1[pipe]   <= lane_count[pipe];
         id_s1[pipe]      <= line_dup_track_i[pipe].stub_id;
       end
     end
@@ -220,7 +240,8 @@ module bht_dup_remover
         if (eta_neighbour(pipe, entry)) begin
           dup_d[pipe][entry] = take_s1[pipe] && present_q[entry] &&
               entry != Candidates * (NumPhiSectors * pipe + int'(phi_s1)) + int'(cand_s1) &&
-              duplicate(mask_s1[pipe], id_s1[pipe], mask_q[entry], id_q[entry]);
+              duplicate(mask_s1[pipe], id_s1[pipe], count_s1[pipe], mask_q[entry], id_q[entry],
+                        count_q[entry]);
         end
       end
     end

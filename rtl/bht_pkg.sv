@@ -262,7 +262,7 @@ package bht_pkg;
     logic [7:0] window;
   } vertex_result_t;
 
-  // tracks of two sectors are duplicates when they share this many stubs
+  // fewest shared stubs of two duplicates, beside half the layers of the shorter track
   parameter int unsigned DupMinShared = 2;
 
   // output words

@@ -207,17 +207,24 @@ class event_item;
     return phi_ok && eta_ok;
   endfunction
 
+  // at least 2 shared stubs and at least half the layers of the shorter track
   static function bit duplicates(track_item a, track_item b);
     int shared;
     int eta_distance;
+    int layers_a;
+    int layers_b;
     if (!a.valid || !b.valid || (a.sector == b.sector && a.cand == b.cand)) return 0;
     eta_distance = a.sector / 2 - b.sector / 2;
     if (eta_distance > 1 || eta_distance < -1) return 0;
     shared = 0;
+    layers_a = 0;
+    layers_b = 0;
     for (int l = 0; l < 7; l++) begin
       if (a.mask[l] && b.mask[l] && a.stub_id[l] == b.stub_id[l]) shared++;
+      layers_a += a.mask[l];
+      layers_b += b.mask[l];
     end
-    return shared >= 2;
+    return shared >= 2 && 2 * shared >= (layers_a < layers_b ? layers_a : layers_b);
   endfunction
 
   // owned first, then the higher quality, then the lower address
@@ -1119,6 +1126,76 @@ module tb_backend;
       x.quality = y.quality;
       plan(x, DupDrop, "shared stub id zero, both owned, higher sector");
       plan(y, Kept, "shared stub id zero, both owned, lower sector");
+
+      // two seven-layer tracks need four shared stubs
+      shared = none;
+      for (int l = 0; l < 3; l++) shared[l] = fresh_stub();
+      ids_of(ids, 'b1111111, shared);
+      x = place(ev, 0, ids, GuardOnly);
+      ids_of(ids, 'b1111111, shared);
+      y = place(ev, 3, ids, GuardOnly);
+      plan(x, Kept, "seven layers, three shared stubs, no duplicate");
+      plan(y, Kept, "seven layers, three shared stubs, no duplicate");
+      shared = none;
+      for (int l = 3; l < 7; l++) shared[l] = fresh_stub();
+      ids_of(ids, 'b1111111, shared);
+      x = place(ev, 0, ids, GuardOnly);
+      ids_of(ids, 'b1111111, shared);
+      y = place(ev, 3, ids, GuardOnly);
+      y.quality = x.quality;
+      plan(x, Kept, "seven layers, four shared stubs, lower sector");
+      plan(y, DupDrop, "seven layers, four shared stubs, higher sector");
+
+      // the shorter track sets the threshold, five layers need three
+      shared = none;
+      shared[1] = fresh_stub();
+      shared[2] = fresh_stub();
+      ids_of(ids, 'b0011111, shared);
+      x = place(ev, 4, ids, GuardOnly);
+      ids_of(ids, 'b1111111, shared);
+      y = place(ev, 6, ids, Outside);
+      plan(x, Kept, "five and seven layers, two shared stubs, inside the guard band");
+      plan(y, OwnerDrop, "five and seven layers, two shared stubs, outside the guard band");
+      shared = none;
+      for (int l = 4; l < 7; l++) shared[l] = fresh_stub();
+      ids_of(ids, 'b1111100, shared);
+      x = place(ev, 4, ids, GuardOnly);
+      ids_of(ids, 'b1111111, shared);
+      y = place(ev, 6, ids, Outside);
+      x.quality = 7;
+      y.quality = $urandom_range(6);
+      plan(x, Kept, "five and seven layers, three shared stubs, higher quality");
+      plan(y, DupDrop, "five and seven layers, three shared stubs, lower quality");
+
+      // six layers need three, four layers against seven need two
+      shared = none;
+      for (int l = 1; l < 4; l++) shared[l] = fresh_stub();
+      ids_of(ids, 'b0111111, shared);
+      x = place(ev, 5, ids, GuardOnly);
+      ids_of(ids, 'b1111110, shared);
+      y = place(ev, 5, ids, GuardOnly);
+      y.quality = x.quality;
+      plan(x, Kept, "six layers, three shared stubs, lower candidate");
+      plan(y, DupDrop, "six layers, three shared stubs, higher candidate");
+      shared = none;
+      shared[5] = fresh_stub();
+      shared[6] = fresh_stub();
+      ids_of(ids, 'b1100011, shared);
+      x = place(ev, 7, ids, Owned);
+      ids_of(ids, 'b1111111, shared);
+      y = place(ev, 7, ids, GuardOnly);
+      plan(x, Kept, "four and seven layers, two shared stubs, owned");
+      plan(y, DupDrop, "four and seven layers, two shared stubs, not owned");
+
+      // two two-layer tracks with one shared stub fall below the floor of two
+      shared = none;
+      shared[3] = fresh_stub();
+      ids_of(ids, 'b0011000, shared);
+      x = place(ev, 1, ids, GuardOnly);
+      ids_of(ids, 'b0001100, shared);
+      y = place(ev, 2, ids, Outside);
+      plan(x, Kept, "two layers, one shared stub, inside the guard band");
+      plan(y, OwnerDrop, "two layers, one shared stub, outside the guard band");
     end else begin
       // guard band edges of tracks with no duplicate
       for (int s = 0; s < 8; s++) begin
