@@ -18,19 +18,19 @@ module bht_associator
     input candidate_t    [1:0][NumCands-1:0] peak_assoc_list_i,
     input sector_flags_t [1:0]               peak_assoc_flags_i,
 
-    output logic               assoc_store_rd_en_o,
-    output logic         [7:0] assoc_store_rd_addr_o,
-    input  sector_stub_t [1:0] store_assoc_rd_data_i,
+    output logic                                  assoc_store_rd_en_o,
+    output logic         [StubStoreAddrWidth-1:0] assoc_store_rd_addr_o,
+    input  sector_stub_t [                   1:0] store_assoc_rd_data_i,
 
-    input  logic                line_sector_rd_parity_i,
-    input  logic          [3:0] line_sector_rd_cand_i,
-    output assoc_cand_t         sector_line_rd_data_o,
-    output sector_flags_t [1:0] sector_merge_flags_o
+    input  logic                               line_sector_rd_parity_i,
+    input  logic          [CandIndexWidth-1:0] line_sector_rd_cand_i,
+    output assoc_cand_t                        sector_line_rd_data_o,
+    output sector_flags_t [               1:0] sector_merge_flags_o
 );
 
   localparam int unsigned NumLanes = 2;
   localparam int unsigned ReadCountWidth = $clog2(SlotDepth);
-  localparam int unsigned AddrWidth = 8;
+  localparam int unsigned AddrWidth = StubStoreAddrWidth;
   localparam int unsigned KeepWidth = $clog2(StubsPerLayer + 1);
 
   typedef struct packed {
@@ -63,14 +63,14 @@ module bht_associator
   ctl_t ctl_s1;
   sector_stub_t [NumLanes-1:0] stub_s1;
   ctl_t [LatBin-1:0] ctl_bin_q;
-  logic [LatBin-1:0][NumLanes-1:0][2:0] layer_bin_q;
+  logic [LatBin-1:0][NumLanes-1:0][LayerIdWidth-1:0] layer_bin_q;
   logic [LatBin-1:0][NumLanes-1:0][ZWidth-1:0] z_bin_q;
   stub_id_t [LatBin-1:0][NumLanes-1:0] id_bin_q;
   col_bin_t [NumLanes-1:0][Cols-1:0] lane_bins;
   ctl_t ctl_s2;
   logic [NumLanes-1:0][NumCands-1:0] match_s2;
   logic [NumLanes-1:0][NumCands-1:0][ResidualWidth-1:0] residual_s2;
-  logic [NumLanes-1:0][2:0] layer_s2;
+  logic [NumLanes-1:0][LayerIdWidth-1:0] layer_s2;
   logic [NumLanes-1:0][ZWidth-1:0] z_s2;
   stub_id_t [NumLanes-1:0] id_s2;
 

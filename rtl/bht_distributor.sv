@@ -7,32 +7,32 @@ module bht_distributor
     parameter int unsigned IntakeCycles = StubCycles,
     parameter int unsigned WindowCycles = Period
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic                               flush_i,
-    input  sched_t                             sched_dist_in_i,
+    input  logic                                                     clk_i,
+    input  logic                                                     rst_ni,
+    input  logic                                                     flush_i,
+    input  sched_t                                                   sched_dist_in_i,
     // only the sector boundaries, margins and phi origins are used here
     // verilator lint_off UNUSEDSIGNAL
-    input  cfg_t                               sched_dist_in_cfg_i,
+    input  cfg_t                                                     sched_dist_in_cfg_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  sched_t                             sched_fill_i,
-    input  geom_stub_t   [  NumLanes-1:0]      geom_dist_stub_i,
-    output logic                               dist_sector_pop_valid_o,
-    output logic         [           1:0]      dist_sector_pop_index_o,
-    output logic         [           5:0]      dist_sector_pop_addr_o,
-    output sector_stub_t [NumSectors-1:0][1:0] dist_sector_pop_stub_o,
-    output logic         [NumSectors-1:0]      dist_sector_truncated_o,
-    output logic         [NumSectors-1:0][3:0] dist_reg_trunc_o
+    input  sched_t                                                   sched_fill_i,
+    input  geom_stub_t   [        NumLanes-1:0]                      geom_dist_stub_i,
+    output logic                                                     dist_sector_pop_valid_o,
+    output logic         [ SchedIndexWidth-1:0]                      dist_sector_pop_index_o,
+    output logic         [WindowCycleWidth-1:0]                      dist_sector_pop_addr_o,
+    output sector_stub_t [      NumSectors-1:0][                1:0] dist_sector_pop_stub_o,
+    output logic         [      NumSectors-1:0]                      dist_sector_truncated_o,
+    output logic         [      NumSectors-1:0][TruncCountWidth-1:0] dist_reg_trunc_o
 );
 
   localparam int unsigned NumReads = 2;
   localparam int unsigned NumBounds = NumEtaSectors - 1;
   localparam int unsigned CapWidth = $clog2(Cap + 1);
   localparam int unsigned LaneCountWidth = $clog2(NumLanes + 1);
-  localparam int unsigned TruncWidth = 4;
+  localparam int unsigned TruncWidth = TruncCountWidth;
   localparam int unsigned IntakeWidth = $clog2(IntakeCycles);
   localparam int unsigned WindowWidth = $clog2(WindowCycles);
-  localparam int unsigned AddrWidth = 6;
+  localparam int unsigned AddrWidth = WindowCycleWidth;
   localparam int unsigned FillWidth = $clog2(FifoDepth + 1);
   localparam int unsigned PopWidth = $clog2(NumReads + 1);
   localparam int unsigned PhiBoundWidth = PhiWidth + 2;
@@ -43,7 +43,7 @@ module bht_distributor
   typedef struct packed {
     logic [LinkIdWidth-1:0] link;
     logic [SlotIndexWidth-1:0] index;
-    logic [2:0] layer;
+    logic [LayerIdWidth-1:0] layer;
     logic [RadiusWidth-1:0] radius;
     logic signed [ZWidth-1:0] z;
     logic [ColWidth-1:0] col_lo;
@@ -62,7 +62,7 @@ module bht_distributor
     logic parity;
     logic [LinkIdWidth-1:0] link;
     logic [SlotIndexWidth-1:0] index;
-    logic [2:0] layer;
+    logic [LayerIdWidth-1:0] layer;
     logic [RadiusWidth-1:0] radius;
     logic signed [LocalPhiWidth-1:0] phi;
     logic signed [ZWidth-1:0] z;
@@ -310,10 +310,10 @@ module bht_distributor
   logic window_active_d;
   logic [WindowWidth-1:0] window_cycle_q;
   logic [WindowWidth-1:0] window_cycle_d;
-  logic [1:0] window_index_q;
+  logic [SchedIndexWidth-1:0] window_index_q;
   logic window_open;
   logic [WindowWidth-1:0] window_cycle;
-  logic [1:0] window_index;
+  logic [SchedIndexWidth-1:0] window_index;
   logic window_parity;
 
   assign window_open   = (sched_fill_i.start || window_active_q) && !flush_i;

@@ -2,7 +2,7 @@ module bht_geom
   import bht_pkg::*;
 #(
     parameter int unsigned PairIndex = 0,
-    parameter int unsigned LutDepth  = 256,
+    parameter int unsigned LutDepth  = 2 ** LutIndexWidth,
     parameter int unsigned Latency   = LatGeom
 ) (
     input  logic                       clk_i,
@@ -24,17 +24,17 @@ module bht_geom
   localparam int unsigned LutAddrWidth = $clog2(LutDepth);
   localparam int unsigned ComputeStages = 4;
   localparam int unsigned DelayStages = Latency - ComputeStages;
-  localparam int unsigned PhiProductWidth = 10 + 8;
+  localparam int unsigned PhiProductWidth = StripWidth + PhiPitchWidth;
   localparam int unsigned PitchFrac = 4;
-  localparam int unsigned ZProductWidth = 5 + 6;
-  localparam int unsigned EstimateWidth = 5 + 6;
+  localparam int unsigned ZProductWidth = StubColumnWidth + ZPitchWidth;
+  localparam int unsigned EstimateWidth = BendWidth + BendScaleWidth;
   localparam int unsigned RangeWidth = 13;
   localparam int unsigned ColRawWidth = RangeWidth - ColWidth;
   localparam int unsigned BendTolWidth = 8;
-  localparam int unsigned ColumnOffset = 496;
-  localparam int unsigned ColumnRound = 31;
   localparam int unsigned ColumnShift = 5;
-  localparam logic [2:0] LayerUnused = 3'd7;
+  localparam int unsigned ColumnRound = (1 << ColumnShift) - 1;
+  localparam int unsigned ColumnOffset = (NumCols - 1) * (1 << ColumnShift) / 2;
+  localparam logic [LayerIdWidth-1:0] LayerUnused = LayerIdWidth'(NumLayers);
 
   // lookup or configuration access
   logic stub_present;
@@ -51,7 +51,7 @@ module bht_geom
   assign lut_lookup = stub_present && !flush_i;
 
   // a request is held until its ack, so it is not served again in the ack cycle
-  assign lut_config = reg_geom_lut_i.req && reg_geom_lut_i.pair == 4'(PairIndex) &&
+  assign lut_config = reg_geom_lut_i.req && reg_geom_lut_i.pair == LutPairWidth'(PairIndex) &&
       !align_geom_lane_i.slot && !lut_ack_q;
 
   assign lut_req = lut_lookup || lut_config;
@@ -86,9 +86,9 @@ module bht_geom
   logic valid_s1;
   logic [LinkIdWidth-1:0] link_s1;
   logic [SlotIndexWidth-1:0] index_s1;
-  logic [9:0] strip_s1;
-  logic [4:0] column_s1;
-  logic signed [4:0] bend_s1;
+  logic [StripWidth-1:0] strip_s1;
+  logic [StubColumnWidth-1:0] column_s1;
+  logic signed [BendWidth-1:0] bend_s1;
   logic [BendTolWidth-1:0] bend_tol_s1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -116,7 +116,7 @@ module bht_geom
   logic [LinkIdWidth-1:0] link_s2;
   logic [SlotIndexWidth-1:0] index_s2;
   logic enable_s2;
-  logic [2:0] layer_s2;
+  logic [LayerIdWidth-1:0] layer_s2;
   logic [RadiusWidth-1:0] radius_s2;
   logic [PhiWidth-1:0] phi_origin_s2;
   logic signed [ZWidth-1:0] z_origin_s2;
@@ -158,7 +158,7 @@ module bht_geom
   logic [LinkIdWidth-1:0] link_s3;
   logic [SlotIndexWidth-1:0] index_s3;
   logic usable_s3;
-  logic [2:0] layer_s3;
+  logic [LayerIdWidth-1:0] layer_s3;
   logic [RadiusWidth-1:0] radius_s3;
   logic [PhiWidth-1:0] phi_s3;
   logic signed [ZWidth-1:0] z_s3;

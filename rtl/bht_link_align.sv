@@ -36,7 +36,7 @@ module bht_link_align
   localparam int unsigned VoteWidth = $clog2(Links + 1);
   localparam logic [IndexWidth-1:0] HeaderIndex = '0;
   localparam logic [IndexWidth-1:0] TrailerIndex = IndexWidth'(Stubs + 1);
-  localparam int unsigned ReadStages = 6;
+  localparam int unsigned ReadStages = LatAlignRead;
 
   typedef struct packed {
     logic valid;

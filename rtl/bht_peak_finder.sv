@@ -10,10 +10,10 @@ module bht_peak_finder
     input logic rst_ni,
     input logic flush_i,
 
-    input logic       dist_peak_pop_valid_i,
-    input logic       dist_peak_pop_parity_i,
-    input logic [5:0] dist_peak_pop_addr_i,
-    input logic       dist_peak_truncated_i,
+    input logic                            dist_peak_pop_valid_i,
+    input logic                            dist_peak_pop_parity_i,
+    input logic [$clog2(WindowCycles)-1:0] dist_peak_pop_addr_i,
+    input logic                            dist_peak_truncated_i,
 
     input logic                  sched_peak_start_i,
     input logic                  sched_peak_parity_i,
@@ -34,6 +34,7 @@ module bht_peak_finder
   localparam int unsigned RankWidth = ColBits + 1;
   localparam int unsigned SlotWidth = RankWidth + 1;
   localparam int unsigned FillWidth = $clog2(Cands + 1);
+  localparam int unsigned PopAddrWidth = $clog2(WindowCycles);
 
   typedef logic [Cols-1:0][CountWidth-1:0] row_counts_t;
 
@@ -326,7 +327,7 @@ module bht_peak_finder
       truncated_fill_q <= '0;
     end else if (flush_i) begin
       truncated_fill_q <= '0;
-    end else if (dist_peak_pop_valid_i && (dist_peak_pop_addr_i == 6'(WindowCycles - 1))) begin
+    end else if (dist_peak_pop_valid_i && (dist_peak_pop_addr_i == PopAddrWidth'(WindowCycles - 1))) begin
       truncated_fill_q[dist_peak_pop_parity_i] <= dist_peak_truncated_i;
     end
   end

@@ -1,30 +1,57 @@
+// size parameters, which a reduced build sets with +define+ (rtl/bht_reduced.f)
+`ifndef BHT_STUBS_PER_FRAME
+`define BHT_STUBS_PER_FRAME 16
+`endif
+`ifndef BHT_SKEW_BUDGET
+`define BHT_SKEW_BUDGET 8
+`endif
+`ifndef BHT_SECTOR_FIFO_DEPTH
+`define BHT_SECTOR_FIFO_DEPTH 108
+`endif
+`ifndef BHT_NUM_COLS
+`define BHT_NUM_COLS 32
+`endif
+`ifndef BHT_NUM_ROWS
+`define BHT_NUM_ROWS 32
+`endif
+`ifndef BHT_NUM_CANDS
+`define BHT_NUM_CANDS 16
+`endif
+
 package bht_pkg;
 
   // link and frame sizes
   parameter int unsigned NumLinks = 18;
   parameter int unsigned NumPairs = NumLinks / 2;
-  parameter int unsigned StubsPerFrame = 16;
+  parameter int unsigned StubsPerFrame = `BHT_STUBS_PER_FRAME;
   parameter int unsigned FrameWords = StubsPerFrame + 2;
   parameter int unsigned Period = 2 * FrameWords;
   parameter int unsigned StubCycles = 2 * StubsPerFrame;
-  parameter int unsigned SkewBudget = 8;
+  parameter int unsigned SkewBudget = `BHT_SKEW_BUDGET;
   parameter int unsigned ElasticDepth = SkewBudget / 2 + 2;
   parameter int unsigned WordWidth = 64;
   parameter int unsigned LinkIdWidth = 5;
   parameter int unsigned EventIdWidth = 16;
   parameter int unsigned SlotIndexWidth = $clog2(StubsPerFrame);
+  parameter int unsigned ModuleIdWidth = 7;
+  parameter int unsigned StripWidth = 10;
+  parameter int unsigned StubColumnWidth = 5;
+  parameter int unsigned BendWidth = 5;
+  parameter int unsigned PhiPitchWidth = 8;
+  parameter int unsigned ZPitchWidth = 6;
+  parameter int unsigned BendScaleWidth = 6;
 
   // sectors and hough array
   parameter int unsigned NumPhiSectors = 2;
   parameter int unsigned NumEtaSectors = 4;
   parameter int unsigned NumSectors = NumPhiSectors * NumEtaSectors;
   parameter int unsigned SectorCap = 2 * Period;
-  parameter int unsigned SectorFifoDepth = 108;
+  parameter int unsigned SectorFifoDepth = `BHT_SECTOR_FIFO_DEPTH;
   parameter int unsigned StoreSlots = 4;
-  parameter int unsigned NumCols = 32;
-  parameter int unsigned NumRows = 32;
+  parameter int unsigned NumCols = `BHT_NUM_COLS;
+  parameter int unsigned NumRows = `BHT_NUM_ROWS;
   parameter int unsigned NumLayers = 7;
-  parameter int unsigned NumCands = 16;
+  parameter int unsigned NumCands = `BHT_NUM_CANDS;
   parameter int unsigned StubsPerLayer = 2;
   parameter int unsigned CountMax = 7;
 
@@ -57,6 +84,25 @@ package bht_pkg;
   parameter int unsigned QualityWidth = 3;
   parameter int unsigned CountWidth = 3;
   parameter int unsigned RecipShift = 20;
+
+  // index widths derived from the sizes
+  parameter int unsigned LayerIdWidth = $clog2(NumLayers);
+  parameter int unsigned SectorIdWidth = $clog2(NumSectors);
+  parameter int unsigned CandIndexWidth = $clog2(NumCands);
+  parameter int unsigned WindowCycleWidth = $clog2(Period);
+  parameter int unsigned SchedIndexWidth = $clog2(StoreSlots);
+  parameter int unsigned StubStoreAddrWidth = $clog2(StoreSlots * Period);
+  parameter int unsigned TruncCountWidth = $clog2(NumPairs + 1);
+  parameter int unsigned MergeDropWidth = $clog2(NumOutLinks + 1);
+  parameter int unsigned OutSlotIndexWidth = $clog2(OutSlots);
+  parameter int unsigned LutPairWidth = $clog2(NumPairs);
+  parameter int unsigned LutIndexWidth = ModuleIdWidth + 1;
+
+  // output word fields
+  parameter int unsigned VertexBinWidth = $clog2(NumVertexBins);
+  parameter int unsigned VertexWindowWidth = 8;
+  parameter int unsigned TrailerEventTracksWidth = 8;
+  parameter int unsigned TrailerLinkTracksWidth = 6;
 
   // nominal layer radii, radius units
   parameter logic [NumLayers-1:0][RadiusWidth-1:0] LayerRadius = {
@@ -119,10 +165,10 @@ package bht_pkg;
 
   typedef struct packed {
     logic valid;
-    logic [6:0] module_id;
-    logic [9:0] strip;
-    logic [4:0] column;
-    logic [4:0] bend;
+    logic [ModuleIdWidth-1:0] module_id;
+    logic [StripWidth-1:0] strip;
+    logic [StubColumnWidth-1:0] column;
+    logic [BendWidth-1:0] bend;
     logic [35:0] reserved;
   } stub_word_t;
 
@@ -147,13 +193,13 @@ package bht_pkg;
   // geometry lookup table entry
   typedef struct packed {
     logic enable;
-    logic [2:0] layer;
+    logic [LayerIdWidth-1:0] layer;
     logic [RadiusWidth-1:0] radius;
     logic [PhiWidth-1:0] phi_origin;
-    logic [7:0] phi_pitch;
+    logic [PhiPitchWidth-1:0] phi_pitch;
     logic [ZWidth-1:0] z_origin;
-    logic [5:0] z_pitch;
-    logic [5:0] bend_scale;
+    logic [ZPitchWidth-1:0] z_pitch;
+    logic [BendScaleWidth-1:0] bend_scale;
   } geom_entry_t;
 
   // stub in global coordinates
@@ -161,7 +207,7 @@ package bht_pkg;
     logic valid;
     logic [LinkIdWidth-1:0] link;
     logic [SlotIndexWidth-1:0] index;
-    logic [2:0] layer;
+    logic [LayerIdWidth-1:0] layer;
     logic [RadiusWidth-1:0] radius;
     logic [PhiWidth-1:0] phi;
     logic signed [ZWidth-1:0] z;
@@ -174,7 +220,7 @@ package bht_pkg;
     logic valid;
     logic [LinkIdWidth-1:0] link;
     logic [SlotIndexWidth-1:0] index;
-    logic [2:0] layer;
+    logic [LayerIdWidth-1:0] layer;
     logic [RadiusWidth-1:0] radius;
     logic signed [LocalPhiWidth-1:0] phi;
     logic signed [ZWidth-1:0] z;
@@ -244,8 +290,8 @@ package bht_pkg;
   typedef struct packed {
     track_t track;
     stub_id_t [NumLayers-1:0] stub_id;
-    logic [2:0] sector;
-    logic [3:0] cand;
+    logic [SectorIdWidth-1:0] sector;
+    logic [CandIndexWidth-1:0] cand;
   } track_lane_t;
 
   // tracks that leave, in address order, to the vertex histogrammer
@@ -258,8 +304,8 @@ package bht_pkg;
   // vertex of one event, to egress
   typedef struct packed {
     logic found;
-    logic [7:0] bin;
-    logic [7:0] window;
+    logic [VertexBinWidth-1:0] bin;
+    logic [VertexWindowWidth-1:0] window;
   } vertex_result_t;
 
   // tracks of two sectors are duplicates when they share this many stubs
@@ -270,7 +316,7 @@ package bht_pkg;
     logic [3:0] kind;
     logic [EventIdWidth-1:0] event_id;
     logic vertex_tagged;
-    logic [7:0] vertex_bin;
+    logic [VertexBinWidth-1:0] vertex_bin;
     logic [NumSectors-1:0] overflow;
     logic [NumSectors-1:0] truncated;
     logic resync;
@@ -280,9 +326,9 @@ package bht_pkg;
   typedef struct packed {
     logic [3:0] kind;
     logic [11:0] reserved_hi;
-    logic [7:0] event_tracks;
+    logic [TrailerEventTracksWidth-1:0] event_tracks;
     logic [1:0] reserved_mid;
-    logic [5:0] link_tracks;
+    logic [TrailerLinkTracksWidth-1:0] link_tracks;
     logic [31:0] crc;
   } out_trailer_t;
 
@@ -295,7 +341,7 @@ package bht_pkg;
     logic [NumLayers-1:0] mask;
     logic [QualityWidth-1:0] quality;
     logic vertex;
-    logic [2:0] sector;
+    logic [SectorIdWidth-1:0] sector;
     logic [CountWidth-1:0] count;
   } track_word_t;
 
@@ -314,7 +360,7 @@ package bht_pkg;
     logic [11:0] residual_cut;
     logic [11:0] chi2_cut;
     logic [15:0] qpt_gain;
-    logic [7:0] vertex_window;
+    logic [VertexWindowWidth-1:0] vertex_window;
     logic [NumWeights-1:0][7:0] vertex_weight;
   } cfg_t;
 
@@ -352,7 +398,7 @@ package bht_pkg;
   // start of one unit's work on one event
   typedef struct packed {
     logic start;
-    logic [1:0] index;
+    logic [SchedIndexWidth-1:0] index;
   } sched_t;
 
   // counter increments from the aligner, one per event
@@ -365,8 +411,8 @@ package bht_pkg;
 
   // per-event summary of the merged tracks
   typedef struct packed {
-    logic [7:0] event_tracks;
-    logic [NumOutLinks-1:0][5:0] link_tracks;
+    logic [TrailerEventTracksWidth-1:0] event_tracks;
+    logic [NumOutLinks-1:0][TrailerLinkTracksWidth-1:0] link_tracks;
     logic [NumSectors-1:0] truncated;
     logic [NumSectors-1:0] overflow;
   } merge_summary_t;
@@ -375,13 +421,14 @@ package bht_pkg;
   typedef struct packed {
     logic req;
     logic write;
-    logic [3:0] pair;
-    logic [7:0] index;
+    logic [LutPairWidth-1:0] pair;
+    logic [LutIndexWidth-1:0] index;
     logic [WordWidth-1:0] wdata;
   } lut_req_t;
 
   // schedule, cycles after the period start at the input pins
-  localparam int unsigned OfsLaneFirst = SkewBudget + 8;
+  localparam int unsigned LatAlignRead = 6;
+  localparam int unsigned OfsLaneFirst = SkewBudget + 2 + LatAlignRead;
   localparam int unsigned LatGeom = 8;
   localparam int unsigned OfsDistIn = OfsLaneFirst + LatGeom;
   localparam int unsigned LatDistPop = 4;
@@ -390,7 +437,8 @@ package bht_pkg;
   localparam int unsigned LatVote = 6;
   localparam int unsigned OfsScan = OfsFill + Period + LatVote;
   localparam int unsigned LatBin = 4;
-  localparam int unsigned OfsPeakDone = OfsScan + NumRows + 8;
+  localparam int unsigned LatPeak = 8;
+  localparam int unsigned OfsPeakDone = OfsScan + NumRows + LatPeak;
   localparam int unsigned OfsAssoc = OfsPeakDone + 2;
   localparam int unsigned LatAssoc = 8;
   localparam int unsigned OfsTrack = OfsAssoc + Period + LatAssoc;
@@ -399,7 +447,8 @@ package bht_pkg;
   localparam int unsigned LatDedup = 0;
   localparam int unsigned LatVertex = 2;
   localparam int unsigned LatEgress = 2;
-  localparam int unsigned OfsDesc = SkewBudget + 40;
+  // the trailer slot is read 2 (StubsPerFrame + 1) cycles after the header
+  localparam int unsigned OfsDesc = SkewBudget + StubCycles + 2 + LatAlignRead;
 
   function automatic int unsigned track_latency(bit estimator);
     return estimator ? LatEstimator : LatLine;
@@ -420,6 +469,24 @@ package bht_pkg;
   function automatic int unsigned latency(bit estimator);
     return ofs_egress(estimator) + LatEgress + OutFrameWords - 1;
   endfunction
+
+  // worst sector FIFO fill: the window drains the tail of one event while the
+  // next event arrives from window cycle Period - FillAnchor at NumPairs per cycle
+  function automatic int unsigned sector_fifo_bound();
+    int unsigned worst;
+    int unsigned tail;
+    int unsigned head;
+    worst = 0;
+    for (int w = 0; w < Period; w++) begin
+      tail = (SectorCap > 2 * w) ? SectorCap - 2 * w : 0;
+      head = (w + FillAnchor >= Period) ? NumPairs * (w + FillAnchor - Period + 1) : 0;
+      if (head > SectorCap) head = SectorCap;
+      if (tail + head > worst) worst = tail + head;
+    end
+    return worst;
+  endfunction
+
+  localparam int unsigned SectorFifoBound = sector_fifo_bound();
 
   // crc-32, generator 0x04C11DB7, most significant bit first
   localparam logic [31:0] CrcPoly = 32'h04C1_1DB7;

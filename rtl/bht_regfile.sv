@@ -34,12 +34,12 @@ module bht_regfile
     // verilator lint_on UNUSEDSIGNAL
     input align_count_t align_reg_count_i,
 
-    input logic [  Pairs-1:0]      geom_reg_bend_drop_i,
-    input logic [Sectors-1:0][3:0] dist_reg_trunc_i,
-    input logic [Sectors-1:0]      sector_reg_overflow_i,
-    input logic [  Pipes-1:0]      line_reg_reject_i,
-    input logic [        2:0]      merge_reg_owner_drop_i,
-    input logic [        2:0]      merge_reg_dup_drop_i,
+    input logic [         Pairs-1:0]                      geom_reg_bend_drop_i,
+    input logic [       Sectors-1:0][TruncCountWidth-1:0] dist_reg_trunc_i,
+    input logic [       Sectors-1:0]                      sector_reg_overflow_i,
+    input logic [         Pipes-1:0]                      line_reg_reject_i,
+    input logic [MergeDropWidth-1:0]                      merge_reg_owner_drop_i,
+    input logic [MergeDropWidth-1:0]                      merge_reg_dup_drop_i,
 
     output cfg_t     reg_cfg_o,
     output logic     reg_align_relock_o,
@@ -52,7 +52,7 @@ module bht_regfile
   localparam int unsigned WordAddrWidth = 14;
   localparam int unsigned PairWidth = 5;
   localparam int unsigned PairIndexWidth = $clog2(Pairs);
-  localparam int unsigned EntryWidth = 8;
+  localparam int unsigned EntryWidth = LutIndexWidth;
   localparam int unsigned LinkIndexWidth = 5;
   localparam int unsigned KindIndexWidth = 3;
   localparam int unsigned SectorIndexWidth = 3;

@@ -33,12 +33,15 @@ module bht_schedule
   output event_desc_t sched_egress_desc_o
 );
 
-  localparam int unsigned RingSize = 8;
-  localparam int unsigned RingWidth = $clog2(RingSize);
   localparam int unsigned OfsMerge = ofs_merge(EstimatorEnable);
   localparam int unsigned OfsRank = ofs_rank(EstimatorEnable);
   localparam int unsigned OfsEgress = ofs_egress(EstimatorEnable);
   localparam int unsigned MaxOfs = OfsEgress;
+
+  // a ring slot is read up to MaxOfs - 1 cycles after its event starts, so the
+  // ring holds every event started in that span
+  localparam int unsigned RingWidth = $clog2((MaxOfs - 1) / Period + 1);
+  localparam int unsigned RingSize = 2 ** RingWidth;
 
   typedef struct packed {
     logic live;
@@ -124,7 +127,7 @@ module bht_schedule
       end else if (align_sched_flush_i) begin
         unit_q[unit] <= '0;
       end else begin
-        unit_q[unit] <= '{start: due.live, index: due.index[1:0]};
+        unit_q[unit] <= '{start: due.live, index: due.index[SchedIndexWidth-1:0]};
       end
     end
 

@@ -5,11 +5,11 @@ module bht_sector
     input logic rst_ni,
     input logic flush_i,
 
-    input logic               dist_sector_pop_valid_i,
-    input logic         [1:0] dist_sector_pop_index_i,
-    input logic         [5:0] dist_sector_pop_addr_i,
-    input sector_stub_t [1:0] dist_sector_pop_stub_i,
-    input logic               dist_sector_truncated_i,
+    input logic                                dist_sector_pop_valid_i,
+    input logic         [ SchedIndexWidth-1:0] dist_sector_pop_index_i,
+    input logic         [WindowCycleWidth-1:0] dist_sector_pop_addr_i,
+    input sector_stub_t [                 1:0] dist_sector_pop_stub_i,
+    input logic                                dist_sector_truncated_i,
 
     // the fill start is implied by the pops, and each stage takes its own fields
     /* verilator lint_off UNUSEDSIGNAL */
@@ -22,15 +22,15 @@ module bht_sector
     input cfg_t        sched_assoc_cfg_i,
     input event_desc_t sched_assoc_desc_i,
 
-    input  logic                line_sector_rd_parity_i,
-    input  logic          [3:0] line_sector_rd_cand_i,
-    output assoc_cand_t         sector_line_rd_data_o,
-    output sector_flags_t [1:0] sector_merge_flags_o,
-    output logic                sector_reg_overflow_o
+    input  logic                               line_sector_rd_parity_i,
+    input  logic          [CandIndexWidth-1:0] line_sector_rd_cand_i,
+    output assoc_cand_t                        sector_line_rd_data_o,
+    output sector_flags_t [               1:0] sector_merge_flags_o,
+    output logic                               sector_reg_overflow_o
 );
 
   localparam int unsigned Lanes = 2;
-  localparam int unsigned StoreAddrWidth = $clog2(StoreSlots * Period);
+  localparam int unsigned StoreAddrWidth = StubStoreAddrWidth;
 
   // stub store
   logic assoc_store_rd_en;

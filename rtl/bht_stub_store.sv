@@ -13,10 +13,10 @@ module bht_stub_store
     input logic rst_ni,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input logic                     dist_store_pop_valid_i,
-    input logic         [      1:0] dist_store_pop_index_i,
-    input logic         [      5:0] dist_store_pop_addr_i,
-    input sector_stub_t [Lanes-1:0] dist_store_pop_stub_i,
+    input logic                                 dist_store_pop_valid_i,
+    input logic         [  SchedIndexWidth-1:0] dist_store_pop_index_i,
+    input logic         [$clog2(SlotDepth)-1:0] dist_store_pop_addr_i,
+    input sector_stub_t [            Lanes-1:0] dist_store_pop_stub_i,
 
     input  logic                         assoc_store_rd_en_i,
     input  logic         [AddrWidth-1:0] assoc_store_rd_addr_i,

@@ -29,6 +29,26 @@ module bht_top
 
   logic rst_n;
 
+  // size parameters the schedule depends on
+  if (SkewBudget < 2) begin : g_skew_check
+    $error("bht_top: the skew budget must be at least 2 cycles");
+  end
+  if (StubCycles < (SectorCap + NumPairs - 1) / NumPairs) begin : g_fill_check
+    $error("bht_top: a full sector must be able to arrive within the stub cycles");
+  end
+  if (SectorFifoDepth < SectorFifoBound) begin : g_fifo_check
+    $error("bht_top: the sector FIFO is shallower than its worst fill");
+  end
+  if (NumRows > Period || 2 * NumCands + 4 > Period) begin : g_scan_check
+    $error("bht_top: the scan or the candidate read does not fit in a period");
+  end
+  if (LatVote + NumRows + LatPeak >= (StoreSlots - 2) * Period) begin : g_store_check
+    $error("bht_top: association would read a store slot that the fill has reused");
+  end
+  if (OutFrameWords > Period) begin : g_frame_check
+    $error("bht_top: the output frame does not fit in a period");
+  end
+
   // ingress
   lane_slot_t [NumPairs-1:0] align_geom_lane;
   logic align_sched_period_start;
@@ -46,15 +66,15 @@ module bht_top
 
   // distributor
   logic dist_sector_pop_valid;
-  logic [1:0] dist_sector_pop_index;
-  logic [5:0] dist_sector_pop_addr;
+  logic [SchedIndexWidth-1:0] dist_sector_pop_index;
+  logic [WindowCycleWidth-1:0] dist_sector_pop_addr;
   sector_stub_t [NumSectors-1:0][1:0] dist_sector_pop_stub;
   logic [NumSectors-1:0] dist_sector_truncated;
-  logic [NumSectors-1:0][3:0] dist_reg_trunc;
+  logic [NumSectors-1:0][TruncCountWidth-1:0] dist_reg_trunc;
 
   // sectors
   logic [NumSectors-1:0] line_sector_rd_parity;
-  logic [NumSectors-1:0][3:0] line_sector_rd_cand;
+  logic [NumSectors-1:0][CandIndexWidth-1:0] line_sector_rd_cand;
   assoc_cand_t [NumSectors-1:0] sector_line_rd_data;
   sector_flags_t [NumSectors-1:0][1:0] sector_merge_flags;
   logic [NumSectors-1:0] sector_reg_overflow;
@@ -65,15 +85,15 @@ module bht_top
 
   // merger and egress
   logic egress_merge_rd_parity;
-  logic [4:0] egress_merge_rd_slot;
+  logic [OutSlotIndexWidth-1:0] egress_merge_rd_slot;
   track_lane_t [NumOutLinks-1:0] merge_egress_track;
   merge_summary_t [1:0] merge_egress_summary;
   // read only by the vertex histogrammer, which some builds leave out
   // verilator lint_off UNUSEDSIGNAL
   vertex_track_t [NumOutLinks-1:0] merge_vertex_track;
   // verilator lint_on UNUSEDSIGNAL
-  logic [2:0] merge_reg_owner_drop;
-  logic [2:0] merge_reg_dup_drop;
+  logic [MergeDropWidth-1:0] merge_reg_owner_drop;
+  logic [MergeDropWidth-1:0] merge_reg_dup_drop;
 
   // vertex histogrammer
   vertex_result_t [1:0] vertex_egress_result;

@@ -15,7 +15,7 @@ module bht_track_line
     // verilator lint_on UNUSEDSIGNAL
 
     output logic        [1:0]      line_sector_rd_parity_o,
-    output logic        [1:0][3:0] line_sector_rd_cand_o,
+    output logic        [1:0][CandIndexWidth-1:0] line_sector_rd_cand_o,
     input  assoc_cand_t [1:0]      sector_line_rd_data_i,
 
     output track_lane_t line_merge_track_o,
@@ -40,7 +40,7 @@ module bht_track_line
   typedef struct packed {
     logic valid;
     logic side;
-    logic [3:0] cand;
+    logic [CandIndexWidth-1:0] cand;
   } ctl_t;
 
   localparam logic signed [SlopeWidth-1:0] TanlMax = SlopeWidth'(2 ** (TanlWidth - 1) - 1);
@@ -159,7 +159,7 @@ module bht_track_line
   assign issue = '{
           valid: (sched_track_i.start || read_active_q) && !flush_i,
           side: read_slot[0],
-          cand: 4'(read_slot[SlotWidth-1:1])
+          cand: CandIndexWidth'(read_slot[SlotWidth-1:1])
       };
 
   for (genvar side = 0; side < 2; side++) begin : g_read
@@ -301,7 +301,7 @@ module bht_track_line
       track_out_q.track       <= track_s6;
       track_out_q.track.valid <= ctl_q[6].valid && track_s6.valid;
       track_out_q.stub_id     <= stub_id_q[6];
-      track_out_q.sector      <= 3'(2 * PipeIndex) + 3'(ctl_q[6].side);
+      track_out_q.sector      <= SectorIdWidth'(2 * PipeIndex) + SectorIdWidth'(ctl_q[6].side);
       track_out_q.cand        <= ctl_q[6].cand;
       reject_out_q            <= ctl_q[6].valid && reject_s6;
     end

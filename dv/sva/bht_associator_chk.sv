@@ -8,9 +8,9 @@ module bht_associator_chk
     input logic                            flush_i,
     input sched_t                          sched_assoc_i,
     input logic                            assoc_store_rd_en_o,
-    input logic        [7:0]               assoc_store_rd_addr_o,
+    input logic        [StubStoreAddrWidth-1:0] assoc_store_rd_addr_o,
     input logic                            line_sector_rd_parity_i,
-    input logic        [3:0]               line_sector_rd_cand_i,
+    input logic        [CandIndexWidth-1:0] line_sector_rd_cand_i,
     // verilator lint_off UNUSEDSIGNAL
     // only the bin is compared, stub slots are checked by the testbench
     input assoc_cand_t                     sector_line_rd_data_o,
@@ -33,7 +33,7 @@ module bht_associator_chk
   logic       [         1:0]               hold_seen_q;
   logic       [         1:0][AgeWidth-1:0] hold_age_q;
   logic                                    reading;
-  logic       [         7:0]               expected_addr;
+  logic       [StubStoreAddrWidth-1:0]     expected_addr;
   candidate_t                              expected_bin;
 
   // run_q keeps the checks off until the checker state has seen a reset
@@ -113,8 +113,8 @@ module bht_associator_chk
   // store reads
   assign reading = sched_assoc_i.start || (live_q && age_q < AgeWidth'(SlotDepth));
   assign expected_addr = sched_assoc_i.start
-      ? 8'(sched_assoc_i.index) * 8'(SlotDepth)
-      : 8'(index_q) * 8'(SlotDepth) + age_q;
+      ? StubStoreAddrWidth'(sched_assoc_i.index) * StubStoreAddrWidth'(SlotDepth)
+      : StubStoreAddrWidth'(index_q) * StubStoreAddrWidth'(SlotDepth) + StubStoreAddrWidth'(age_q);
 
   a_read_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !run_q || flush_i) assoc_store_rd_en_o == reading);

@@ -67,7 +67,7 @@ module bht_egress_chk
 
   // vertex fields expected from the event's result, untagged without the histogrammer
   logic expected_tagged;
-  logic [7:0] expected_bin;
+  logic [VertexBinWidth-1:0] expected_bin;
   vertex_result_t vertex;
 
   assign vertex = vertex_egress_result_i[parity_q];

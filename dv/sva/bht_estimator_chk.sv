@@ -13,7 +13,7 @@ module bht_estimator_chk
     input cfg_t                   sched_track_cfg_i,
     // verilator lint_on UNUSEDSIGNAL
     input logic        [1:0]      line_sector_rd_parity_o,
-    input logic        [1:0][3:0] line_sector_rd_cand_o,
+    input logic        [1:0][CandIndexWidth-1:0] line_sector_rd_cand_o,
     input track_lane_t            line_merge_track_o,
     input logic                   line_reg_reject_o
 );
@@ -88,7 +88,7 @@ module bht_estimator_chk
   // candidate i of side j read at start + 2i + j
   a_read_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !run_q || flush_i)
-    reading |-> line_sector_rd_cand_o[read_slot[0]] == 4'(read_slot >> 1)
+    reading |-> line_sector_rd_cand_o[read_slot[0]] == CandIndexWidth'(read_slot >> 1)
         && line_sector_rd_parity_o[read_slot[0]]
             == (sched_track_i.start ? sched_track_i.index[0] : parity_q));
 
@@ -101,7 +101,7 @@ module bht_estimator_chk
       : prev_age_q - AgeWidth'(LatEstimator);
   assign emit_parity = emit_now ? parity_q : prev_parity_q;
   assign lane_ok = line_merge_track_o.sector == 3'(2 * PipeIndex + emit_slot[0])
-      && line_merge_track_o.cand == 4'(emit_slot >> 1);
+      && line_merge_track_o.cand == CandIndexWidth'(emit_slot >> 1);
 
   a_fixed_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !run_q)

@@ -9,7 +9,7 @@ module bht_track_line_chk
     input logic                   flush_i,
     input sched_t                 sched_track_i,
     input logic        [1:0]      line_sector_rd_parity_o,
-    input logic        [1:0][3:0] line_sector_rd_cand_o,
+    input logic        [1:0][CandIndexWidth-1:0] line_sector_rd_cand_o,
     input track_lane_t            line_merge_track_o,
     input logic                   line_reg_reject_o
 );
@@ -73,7 +73,7 @@ module bht_track_line_chk
   // candidate i of side j read at start + 2i + j
   a_read_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !run_q || flush_i)
-    reading |-> line_sector_rd_cand_o[read_slot[0]] == 4'(read_slot >> 1)
+    reading |-> line_sector_rd_cand_o[read_slot[0]] == CandIndexWidth'(read_slot >> 1)
         && line_sector_rd_parity_o[read_slot[0]]
             == (sched_track_i.start ? sched_track_i.index[0] : parity_q));
 
@@ -85,9 +85,9 @@ module bht_track_line_chk
       && prev_age_q < AgeWidth'(LatLine + Slots);
   assign lane_ok = emit_now
       ? line_merge_track_o.sector == 3'(2 * PipeIndex + emit_slot_now[0])
-          && line_merge_track_o.cand == 4'(emit_slot_now >> 1)
+          && line_merge_track_o.cand == CandIndexWidth'(emit_slot_now >> 1)
       : line_merge_track_o.sector == 3'(2 * PipeIndex + emit_slot_prev[0])
-          && line_merge_track_o.cand == 4'(emit_slot_prev >> 1);
+          && line_merge_track_o.cand == CandIndexWidth'(emit_slot_prev >> 1);
 
   a_fixed_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !run_q)
