@@ -14,9 +14,9 @@ module bht_estimator
     input cfg_t   sched_track_cfg_i,
     // verilator lint_on UNUSEDSIGNAL
 
-    output logic        [1:0]      line_sector_rd_parity_o,
-    output logic        [1:0][3:0] line_sector_rd_cand_o,
-    input  assoc_cand_t [1:0]      sector_line_rd_data_i,
+    output logic        [1:0]                     line_sector_rd_parity_o,
+    output logic        [1:0][CandIndexWidth-1:0] line_sector_rd_cand_o,
+    input  assoc_cand_t [1:0]                     sector_line_rd_data_i,
 
     output track_lane_t line_merge_track_o,
     output logic        line_reg_reject_o
@@ -77,7 +77,7 @@ module bht_estimator
     logic valid;
     logic parity;
     logic side;
-    logic [3:0] cand;
+    logic [CandIndexWidth-1:0] cand;
     logic fit;
     logic reject;
   } ctl_t;
@@ -196,7 +196,7 @@ module bht_estimator
           valid: (sched_track_i.start || read_active_q) && !flush_i,
           parity: sched_track_i.start ? sched_track_i.index[0] : read_parity_q,
           side: read_slot[0],
-          cand: 4'(read_slot[SlotWidth-1:1]),
+          cand: CandIndexWidth'(read_slot[SlotWidth-1:1]),
           fit: 1'b0,
           reject: 1'b0
       };

@@ -56,7 +56,7 @@ module bht_merger
   typedef struct packed {
     body_t body;
     logic [SectorWidth-1:0] sector;
-    logic [3:0] cand;
+    logic [CandIndexWidth-1:0] cand;
   } ranked_t;
 
   // the valid bit travels separately
