@@ -1,12 +1,14 @@
 # elaborate bht_top with SRAM macros and reject latches, loops and bad drivers
 set estimator $::env(ESTIMATOR_ENABLE)
 set vertex $::env(VERTEX_ENABLE)
+# rtl/bht_reduced.f elaborates the reduced size
+set file_list [expr {[info exists ::env(ELAB_FILE_LIST)] ? $::env(ELAB_FILE_LIST) : "rtl/bht.f"}]
 
 foreach file $::env(SRAM_VERILOG) {
   yosys read_verilog -lib -DFUNCTIONAL $file
 }
 
-yosys read_slang -D BHT_SRAM_MACROS -f rtl/bht.f --top bht_top \
+yosys read_slang -D BHT_SRAM_MACROS -f $file_list --top bht_top \
   -G EstimatorEnable=$estimator -G VertexEnable=$vertex
 yosys hierarchy -check -top bht_top
 yosys proc
