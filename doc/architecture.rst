@@ -242,6 +242,104 @@ carries the fields it needs down its pipeline. A re-lock or a reset drops
 every event in flight: the schedule stops issuing their pulses and every unit
 clears its control state.
 
+Size parameters
+---------------
+
+Every size of the block is a parameter of ``bht_pkg``, and the record types,
+index widths and schedule offsets are derived from it. Six of them can be set
+at compile time. A package parameter cannot be overridden per instance, so
+each of the six takes its value from a macro that ``bht_pkg.sv`` defines with
+the full-size default unless the compile has already defined it. The file list
+``rtl/bht_reduced.f`` defines the reduced set with ``+define+`` lines and then
+reads ``rtl/bht.f``. Verilator, slang and Yosys ``read_slang`` read it the same
+way, from the repository root. The full size is the default, and it is the
+only size that the specification, the testbenches and the synthesis cover. The
+reduced size serves the formal proofs, the layout of units and the
+elaboration checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macro
+     - Parameter
+     - Full
+     - Reduced
+     - Derived from it
+   * - ``BHT_STUBS_PER_FRAME``
+     - ``StubsPerFrame``
+     - 16
+     - 4
+     - ``FrameWords``, ``Period`` (36, 12), ``StubCycles`` (32, 8),
+       ``SectorCap`` (72, 24), the slot index, window cycle and stub store
+       address widths, the fill window anchor and every offset from it
+   * - ``BHT_SKEW_BUDGET``
+     - ``SkewBudget``
+     - 8
+     - 4
+     - ``ElasticDepth`` (6, 4), the event timer windows, ``OfsLaneFirst``
+       (16, 12) and every later offset
+   * - ``BHT_SECTOR_FIFO_DEPTH``
+     - ``SectorFifoDepth``
+     - 108
+     - 32
+     - the FIFO fill width; the depth must cover ``SectorFifoBound`` (106, 30)
+   * - ``BHT_NUM_COLS``
+     - ``NumCols``
+     - 32
+     - 8
+     - ``ColWidth``, the column range of the bend filter and its offset, the
+       q/pt of a bin centre
+   * - ``BHT_NUM_ROWS``
+     - ``NumRows``
+     - 32
+     - 8
+     - ``RowWidth``, ``BinWidth``, the scan length and ``OfsPeakDone``
+   * - ``BHT_NUM_CANDS``
+     - ``NumCands``
+     - 16
+     - 4
+     - ``CandIndexWidth``, ``MaxTracks`` (128, 32), ``OutSlots`` (32, 8),
+       ``OutFrameWords`` (34, 10) and the merger and output buffers
+
+``SectorFifoBound`` is a constant function of the package. It steps through
+the fill window and adds the copies of event N still waiting, 2 fewer per
+cycle from ``SectorCap``, to those of event N + 1 that have arrived, up to
+``NumPairs`` per cycle from window cycle ``Period - FillAnchor`` and at most
+``SectorCap``. The schedule ring holds every event started within the
+egress offset, eight at full size and sixteen at the reduced size.
+
+``bht_top`` stops the elaboration with an error when a size breaks the
+schedule:
+
+* the skew budget is below 2;
+* ``SectorCap`` copies cannot arrive on ``NumPairs`` lanes within the stub
+  cycles;
+* ``SectorFifoDepth`` is below ``SectorFifoBound``;
+* the scan (``NumRows``) or the candidate read with the duplicate decision
+  (``2 NumCands + 4``) is longer than a period;
+* association would still read a stub store slot when the fill window of
+  event N + 4 writes it (``LatVote + NumRows + LatPeak`` not below two
+  periods);
+* the output frame is longer than a period.
+
+The reduced build has a period of 12 cycles and a latency of 146 cycles, or
+130 without the estimator, as computed by ``latency()`` in ``bht_pkg`` and
+reported in the ``BUILD`` register. These are not measured in simulation,
+because no testbench runs at the reduced size.
+
+Some sizes are fixed because a word or register format of the specification
+carries them. The 18 input links appear in the output header (one error bit
+per link) and in the register map, the eight sectors in the track word and the
+counters, and the seven layers in the layer mask. The vertex histogram keeps
+its 256 bins, because the header's vertex bin field is 8 bits wide and the
+histogrammer's result must fill it exactly. The port widths of ``bht_top`` do
+not change at the reduced size.
+
+The reduced bin function keeps the fixed-point formats, so its columns span a
+quarter of the full q/pt range around zero and its rows a quarter of the phi0
+range. Results at the reduced size are therefore not comparable with the
+reference model.
+
 Synthesis and timing
 --------------------
 
