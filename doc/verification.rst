@@ -149,7 +149,7 @@ cuts are open unless a case sets them. A case is one event with its own
 configuration. Cases run every other period with empty events between them,
 and the configuration of a case is committed in the period before it.
 
-The ``hunt_`` tests of the duplicate remover use the same table and start from
+The ``merger_`` tests of the duplicate remover use the same table and start from
 the same configuration, and then set their own eta boundaries, margins and
 thresholds.
 
@@ -180,7 +180,7 @@ Every other test runs in full on every build. Two of them check less with the
 estimator, because a fitted q/pt and phi0 can stray into the next bin when the
 stubs are spread over their bins. ``hough_peaks`` then checks one output track
 per specified peak but not its bin, and ``hough_fill`` accepts the row-0 track
-within one row. Both open the residual cut in that build. The ``hunt_`` tests
+within one row. Both open the residual cut in that build. The ``merger_`` tests
 work out the tan lambda of a track by the rule of the build (the regression,
 or the line through the outermost layers).
 
@@ -354,46 +354,46 @@ covers.
      - The tracks outside the guard band never leave, duplicate removals and
        ownership drops are counted and read 0 after the clear
      - S4
-   * - ``hunt_eta_chain``
+   * - ``merger_eta_chain``
      - A narrow middle eta sector with wide margins, so a track reaches three
        eta sectors whose outer two are not duplicates of each other
      - Every output track, rank by rank, and the drop and reject counters
        against the fate of each candidate worked out from the specification
      - S4
-   * - ``hunt_same_sector``
+   * - ``merger_same_sector``
      - Two peaks of one track in one sector that share stubs through a wide
        bend tolerance
-     - As ``hunt_eta_chain``
+     - As ``merger_eta_chain``
      - S4
-   * - ``hunt_fit_reject``
+   * - ``merger_fit_reject``
      - A track in both phi sectors, one of which misses a layer and rejects
        its fit
-     - As ``hunt_eta_chain``. The other copy has no duplicate left and must
+     - As ``merger_eta_chain``. The other copy has no duplicate left and must
        leave.
      - S4
-   * - ``hunt_full_merger``
+   * - ``merger_full_event``
      - Events of 128 kept tracks back to back with small events that reuse
        their stub identities, equal qualities across all sectors
-     - As ``hunt_eta_chain``
+     - As ``merger_eta_chain``
      -
-   * - ``hunt_dup_saturate``
+   * - ``merger_removal_saturation``
      - Every track reaches two phi and two eta sectors, 96 removals per
        event, until the counter passes 65535
-     - As ``hunt_eta_chain``, the duplicate removal counter saturates
+     - As ``merger_eta_chain``, the duplicate removal counter saturates
      -
-   * - ``hunt_config_between``
+   * - ``merger_config_per_event``
      - Phi boundary, phi margin and eta margin committed in every period
-     - As ``hunt_eta_chain``, each event with its own set
+     - As ``merger_eta_chain``, each event with its own set
      - R8
-   * - ``hunt_wide_margins``
+   * - ``merger_wide_margins``
      - Margins wider than half a sector, so a stub reaches up to eight
        sectors
-     - As ``hunt_config_between``
+     - As ``merger_config_per_event``
      -
-   * - ``hunt_flush``
+   * - ``merger_flush``
      - A re-lock and a reset while the duplicate remover and the ranking hold
        a full event, each followed by events that reuse its stub identities
-     - As ``hunt_eta_chain`` for the events after each flush
+     - As ``merger_eta_chain`` for the events after each flush
      -
    * - ``vertex_cases``
      - Bench cases: equal window sums in two places, a vertex at bin 0 and at
@@ -531,16 +531,16 @@ run.
    * - 1-1
      - 35
      - none
-     - ``dup_sweep`` (listed), ``hunt_flush``
+     - ``dup_sweep`` (listed), ``merger_flush``
    * - 0-1
      - 32
      - ``fit_residual_cut``, ``fit_chi2``
-     - ``dup_sweep`` (listed), ``vertex``, ``hunt_flush``
+     - ``dup_sweep`` (listed), ``vertex``, ``merger_flush``
 
 In build 1-1 ``dup_sweep`` loses two tracks that both of their sectors reject
 as fits, as the known-issues list explains. In build 0-1 it misses one track
 whose bin-centre q/pt lies 25 units from the truth, one unit outside the
-match window. In ``hunt_flush`` three events after the
+match window. In ``merger_flush`` three events after the
 reset leave without tracks in the design and in the model, against the
 outcome that the test works out. Builds 1-0 and 0-0 were not run, so their
 figures are not given.

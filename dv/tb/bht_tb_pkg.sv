@@ -17,6 +17,6 @@ package bht_tb_pkg;
   `include "tests/bht_tests.svh"
   `include "tests/dup_tests.svh"
   `include "tests/fit_vertex_tests.svh"
-  `include "tests/hunt_tests.svh"
+  `include "tests/merger_tests.svh"
   `include "tests/bht_test_list.svh"
 endpackage

@@ -40,6 +40,65 @@ virtual class bht_test;
     end
   endfunction
 
+  // generated track that holds most stubs of a fitted track, -1 when noise stubs outnumber it
+  static function int track_origin(bht_event ev, bht_model_track_t track);
+    int votes[int];
+    int best = -1;
+    for (int l = 0; l < NumLayers; l++) begin
+      bht_stub stub;
+      int origin;
+      if (!track.mask[l]) continue;
+      stub = ev.slots[int'(track.stub_id[l][8:4])][int'(track.stub_id[l][3:0])];
+      origin = stub == null ? -1 : stub.track;
+      votes[origin] = votes.exists(origin) ? votes[origin] + 1 : 1;
+    end
+    foreach (votes[origin])
+      if (origin >= 0 && (best < 0 || votes[origin] > votes[best])) best = origin;
+    if (best >= 0 && votes.exists(-1) && votes[-1] > votes[best]) best = -1;
+    return best;
+  endfunction
+
+  // pairs of fitted tracks in eta sectors at most one apart, by the layers that hold the same
+  // stub in both and the smaller layer count, for true duplicates and for distinct tracks
+  function void shared_stub_report(bht_event events[$]);
+    int table_of[2][NumLayers+1][NumLayers+1];
+    string kind[2] = '{"duplicate", "distinct"};
+    foreach (table_of[k, n, m]) table_of[k][n][m] = 0;
+    foreach (events[e]) begin
+      bht_model_event model_event = env.model.event_of(events[e].id);
+      int origin[$];
+      if (model_event == null) continue;
+      foreach (model_event.fitted[i]) origin.push_back(track_origin(events[e], model_event.fitted[i]));
+      foreach (model_event.fitted[i]) begin
+        for (int j = i + 1; j < model_event.fitted.size(); j++) begin
+          bht_model_track_t a = model_event.fitted[i];
+          bht_model_track_t b = model_event.fitted[j];
+          int shared = 0;
+          int smaller = popcount(a.mask) < popcount(b.mask) ? popcount(a.mask) : popcount(b.mask);
+          if (a.sector / 2 - b.sector / 2 > 1 || b.sector / 2 - a.sector / 2 > 1) continue;
+          for (int l = 0; l < NumLayers; l++)
+            if (a.mask[l] && b.mask[l] && a.stub_id[l] == b.stub_id[l]) shared++;
+          table_of[origin[i] >= 0 && origin[i] == origin[j] ? 0 : 1][smaller][shared]++;
+          if ((origin[i] >= 0 && origin[i] == origin[j]) ? shared < 3 : shared >= 2)
+            $display("shared stubs: event %0d, tracks %0d and %0d, sectors %0d and %0d, masks %07b and %07b, quality %0d and %0d, %0d shared, guard band %0d and %0d",
+                     events[e].id, origin[i], origin[j], a.sector, b.sector, a.mask, b.mask,
+                     a.quality, b.quality, shared,
+                     bht_model_engine::in_guard(model_event.cfg, a),
+                     bht_model_engine::in_guard(model_event.cfg, b));
+        end
+      end
+    end
+    foreach (table_of[k, n]) begin
+      string line = "";
+      int total = 0;
+      foreach (table_of[k][n][m]) begin
+        line = {line, $sformatf(" %0d", table_of[k][n][m])};
+        total += table_of[k][n][m];
+      end
+      if (total > 0) $display("shared stubs: %s, smaller track %0d layers:%s", kind[k], n, line);
+    end
+  endfunction
+
   // truth tracks matched to output tracks by q/pt and phi0
   function int match_tracks(bht_event ev, bht_out_event out, bit print_misses, ref int considered);
     int found = 0;

@@ -100,6 +100,10 @@ function automatic bht_test create_test(string name, bht_env env);
       bht_dup_counter_test test = new(env);
       return test;
     end
+    "dup_shared_stubs": begin
+      bht_dup_shared_test test = new(env);
+      return test;
+    end
     "vertex_cases": begin
       bht_vertex_cases_test test = new(env);
       return test;
@@ -116,36 +120,36 @@ function automatic bht_test create_test(string name, bht_env env);
       bht_fit_chi2_test test = new(env);
       return test;
     end
-    "hunt_eta_chain": begin
-      bht_hunt_eta_chain_test test = new(env);
+    "merger_eta_chain": begin
+      bht_merger_eta_chain_test test = new(env);
       return test;
     end
-    "hunt_same_sector": begin
-      bht_hunt_same_sector_test test = new(env);
+    "merger_same_sector": begin
+      bht_merger_same_sector_test test = new(env);
       return test;
     end
-    "hunt_fit_reject": begin
-      bht_hunt_fit_reject_test test = new(env);
+    "merger_fit_reject": begin
+      bht_merger_fit_reject_test test = new(env);
       return test;
     end
-    "hunt_full_merger": begin
-      bht_hunt_full_merger_test test = new(env);
+    "merger_full_event": begin
+      bht_merger_full_event_test test = new(env);
       return test;
     end
-    "hunt_dup_saturate": begin
-      bht_hunt_dup_saturate_test test = new(env);
+    "merger_removal_saturation": begin
+      bht_merger_removal_saturation_test test = new(env);
       return test;
     end
-    "hunt_config_between": begin
-      bht_hunt_config_between_test test = new(env);
+    "merger_config_per_event": begin
+      bht_merger_config_per_event_test test = new(env);
       return test;
     end
-    "hunt_wide_margins": begin
-      bht_hunt_wide_margins_test test = new(env);
+    "merger_wide_margins": begin
+      bht_merger_wide_margins_test test = new(env);
       return test;
     end
-    "hunt_flush": begin
-      bht_hunt_flush_test test = new(env);
+    "merger_flush": begin
+      bht_merger_flush_test test = new(env);
       return test;
     end
     default: return null;

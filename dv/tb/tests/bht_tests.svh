@@ -250,8 +250,10 @@ class bht_efficiency_test extends bht_physics_test;
     // tracks over the whole phi and eta range, and half of them on a sector boundary
     env.gen.boundary_fraction = 0.5;
     for (int i = 0; i < 100; i++) events.push_back(env.gen.physics_event(6, 0, 0, 200));
+    env.model.keep_history = $test$plusargs("SHARED_STUBS");
     send_all(first, events);
     env.drain();
+    if (env.model.keep_history) shared_stub_report(events);
     check_clean(events);
     foreach (events[i]) found += match_unique(events[i], output_of(events[i].id), considered);
     value = considered ? 100.0 * found / considered : 0.0;

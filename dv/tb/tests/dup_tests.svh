@@ -222,6 +222,7 @@ virtual class bht_dup_test extends bht_test;
   task run_events(longint first);
     send_all(first, events);
     env.drain();
+    if ($test$plusargs("SHARED_STUBS")) shared_stub_report(events);
     check_events();
     foreach (miss_list[i]) $display("miss: %s", miss_list[i]);
     $display("%s: %0d of %0d tracks left as expected, %0d other tracks, %0d misses", name, found,
@@ -529,6 +530,177 @@ class bht_dup_counter_test extends bht_dup_test;
     settle();
     read_predicted(AddrDupDropCount, "duplicate removals of the second round", removals);
     read_predicted(AddrOwnerDropCount, "ownership drops of the second round", drops);
+  endtask
+endclass
+// two generated tracks from one vertex that cross between layers l and l + 1, where the second
+// has no stub of its own in those two layers and picks up the first track's stubs there; both
+// are separate tracks and must leave
+class bht_dup_shared_test extends bht_physics_test;
+  localparam int Layouts = 6;
+  localparam int Tries = 10000;
+  bht_model_lut lut;
+  bht_model_cfg model_cfg;
+  bht_model_engine engine;
+
+  function new(bht_env env);
+    super.new(env, "dup_shared_stubs");
+  endfunction
+
+  // the model's arithmetic on one event alone, every link good
+  function bht_model_event trial(bht_event ev);
+    bht_model_event result = new(0, model_cfg, 1'b1);
+    result.event_id = ev.id;
+    for (int link = 0; link < NumLinks; link++) begin
+      result.start_frame(link, {4'hA, 7'd0, 5'(link), 32'd0, ev.id});
+      for (int k = 0; k < StubsPerFrame; k++) result.slot[link][k] = ev.slot_word(link, k);
+      result.trailer_seen[link] = 1'b1;
+      result.trailer_crc[link]  = result.frame_crc(link);
+    end
+    engine.run(result, lut);
+    return result;
+  endfunction
+
+  // first track through every layer, second through its own five and the crossing
+  function bht_event layout(int shared_layer);
+    bht_event ev = new();
+    bht_track_truth tracks[2];
+    real k_field = real'(env.active.k);
+    real cross_radius = real'(LayerRadius[shared_layer] + LayerRadius[shared_layer+1]) / 2.0;
+    real tanl = (urange(0, 1) == 1 ? 0.5 : -0.5) + uniform(-0.15, 0.15);
+    real z0 = uniform(-40.0, 40.0);
+    real qpt = uniform(-24.0, 24.0);
+    real step = uniform(1.5, 6.0) * (urange(0, 1) == 1 ? 1.0 : -1.0);
+    real phi0 = (urange(0, 1) == 1 ? 12288.0 : 4096.0) + uniform(-1200.0, 1200.0);
+    tracks[0] = env.gen.track_at(phi0, tanl, z0, qpt);
+    tracks[1] = env.gen.track_at(phi0 - k_field * cross_radius * step / 65536.0, tanl, z0,
+                                 qpt + step);
+    foreach (tracks[t]) begin
+      tracks[t].index = t;
+      ev.tracks.push_back(tracks[t]);
+      for (int l = 0; l < NumLayers; l++) begin
+        bht_stub stub;
+        if (t == 1 && (l == shared_layer || l == shared_layer + 1)) continue;
+        stub = env.detector.make_stub(l, tracks[t].phi0, tracks[t].qpt_value, z0, tanl,
+                                      env.gen.bend_noise);
+        if (stub == null) return null;
+        stub.track = t;
+        ev.link_stubs[stub.link].push_back(stub);
+      end
+    end
+    env.gen.shuffle_links(ev);
+    ev.finalize();
+    return ev;
+  endfunction
+
+  static function int shared_count(bht_model_track_t a, bht_model_track_t b);
+    int shared = 0;
+    for (int l = 0; l < NumLayers; l++)
+      if (a.mask[l] && b.mask[l] && a.stub_id[l] == b.stub_id[l]) shared++;
+    return shared;
+  endfunction
+
+  // both fitted once, each near its own truth track, and sharing the first track's stubs in
+  // exactly the two crossing layers; an empty string when all of that holds
+  function string judge(bht_event ev, bht_model_event result, int shared_layer);
+    bht_model_track_t a, b;
+    if (result.fitted.size() != 2) return $sformatf("%0d fitted tracks", result.fitted.size());
+    a = result.fitted[0];
+    b = result.fitted[1];
+    if (track_origin(ev, a) == track_origin(ev, b) || track_origin(ev, a) < 0 ||
+        track_origin(ev, b) < 0)
+      return "fitted tracks not from the two generated tracks";
+    if (shared_count(a, b) != 2) return $sformatf("%0d shared stubs", shared_count(a, b));
+    for (int l = shared_layer; l <= shared_layer + 1; l++) begin
+      bht_stub stub;
+      if (!a.mask[l] || !b.mask[l] || a.stub_id[l] != b.stub_id[l])
+        return $sformatf("layer %0d not shared", l);
+      stub = ev.slots[int'(a.stub_id[l][8:4])][int'(a.stub_id[l][3:0])];
+      if (stub == null || stub.track != 0) return $sformatf("shared stub of layer %0d", l);
+    end
+    foreach (ev.tracks[t]) begin
+      int near = 0;
+      foreach (result.fitted[i]) begin
+        real dq = real'(result.fitted[i].qpt) - 8.0 * ev.tracks[t].qpt_value;
+        real dphi = real'(result.fitted[i].phi0) - ev.tracks[t].phi0;
+        if (dq <= 24.0 && dq >= -24.0 && dphi <= 384.0 && dphi >= -384.0) near++;
+      end
+      if (near != 1) return $sformatf("%0d fitted tracks near track %0d", near, t);
+    end
+    return "";
+  endfunction
+
+  task run();
+    longint first;
+    bht_event events[$];
+    int layers[$];
+    int tries = 0;
+    int failures = 0;
+    int rejected[string];
+    bit [31:0] words[16];
+    start(first);
+    env.model.keep_history = 1;
+    foreach (words[i]) words[i] = env.active.word(i);
+    model_cfg = new(words);
+    lut = new();
+    foreach (lut.entry[p, e]) lut.entry[p][e] = env.detector.table_entry(p, e);
+    engine = new(env.estimator_en, env.vertex_en);
+
+    // layouts drawn until the model finds them as wanted, then numbered in sending order
+    while (events.size() < Layouts && tries < Tries) begin
+      int shared_layer = urange(0, NumLayers - 2);
+      bht_event ev = layout(shared_layer);
+      string verdict;
+      tries++;
+      verdict = ev == null ? "a crossing outside every module" : judge(ev, trial(ev), shared_layer);
+      if (verdict != "") begin
+        rejected[verdict] = rejected.exists(verdict) ? rejected[verdict] + 1 : 1;
+        continue;
+      end
+      ev.id = env.gen.next_id++;
+      events.push_back(ev);
+      layers.push_back(shared_layer);
+    end
+    $display("dup_shared_stubs: %0d layouts in %0d tries", events.size(), tries);
+    if (events.size() < Layouts) begin
+      foreach (rejected[verdict]) $display("dup_shared_stubs: %0d tries with %s", rejected[verdict], verdict);
+      env.fail($sformatf("%0d of %0d layouts found in %0d tries", events.size(), Layouts, tries));
+    end
+    send_all(first, events);
+    env.drain();
+    check_clean(events);
+
+    // the design's tracks against the truth, the model's fitted tracks against the layout
+    foreach (events[i]) begin
+      bht_out_event out = output_of(events[i].id);
+      bht_model_event result = env.model.event_of(events[i].id);
+      string verdict;
+      int matched[2] = '{0, 0};
+      if (out == null || result == null) continue;
+      foreach (out.tracks[n]) begin
+        bit near = 0;
+        foreach (events[i].tracks[t]) begin
+          real dq = real'(out.tracks[n].qpt) - 8.0 * events[i].tracks[t].qpt_value;
+          real dphi = real'(out.tracks[n].phi0) - events[i].tracks[t].phi0;
+          if (dq <= 24.0 && dq >= -24.0 && dphi <= 384.0 && dphi >= -384.0) begin
+            matched[t]++;
+            near = 1;
+          end
+        end
+        if (!near) failures++;
+      end
+      verdict = judge(events[i], result, layers[i]);
+      if (verdict == "" && (result.fate[0] != BhtModelKept || result.fate[1] != BhtModelKept))
+        verdict = $sformatf("fates %s and %s", result.fate[0].name(), result.fate[1].name());
+      if (matched[0] != 1 || matched[1] != 1 || out.tracks.size() != 2 || verdict != "") begin
+        failures++;
+        env.fail($sformatf(
+                 "event %0d, layers %0d and %0d shared: %0d output tracks, %0d and %0d near %s, model: %s",
+                 events[i].id, layers[i], layers[i] + 1, out.tracks.size(), matched[0], matched[1],
+                 "the truth", verdict == "" ? "as laid out" : verdict));
+      end
+    end
+    env.read_check(AddrDupDropCount, 0, "duplicate removals");
+    $display("dup_shared_stubs: %0d events, %0d failures", events.size(), failures);
   endtask
 endclass
 // verilator lint_on DECLFILENAME

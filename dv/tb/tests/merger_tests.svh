@@ -5,14 +5,14 @@
 // verilator lint_off UNUSEDSIGNAL
 // verilator lint_off UNDRIVEN
 typedef enum int {
-  HuntKept,
-  HuntOwnershipDrop,
-  HuntDuplicateRemoval,
-  HuntFitReject
-} bht_hunt_fate_e;
+  MergerKept,
+  MergerOwnershipDrop,
+  MergerDuplicateRemoval,
+  MergerFitReject
+} bht_merger_fate_e;
 
 // a track laid out on the bench modules: one stub per layer, all in one bin of its phi sector
-class bht_hunt_track;
+class bht_merger_track;
   int sector = -1;
   int phi_sector;
   int row;
@@ -24,7 +24,7 @@ class bht_hunt_track;
 endclass
 
 // what one sector makes of a laid-out track, by the rules of the specification
-class bht_hunt_cand;
+class bht_merger_cand;
   int sector;
   int row;
   int col;
@@ -35,7 +35,7 @@ class bht_hunt_cand;
   int phi0;
   int tanl;
   bht_stub stubs[NumLayers];
-  bht_hunt_fate_e fate;
+  bht_merger_fate_e fate;
 
   function int address();
     return NumCands * sector + cand;
@@ -48,7 +48,7 @@ class bht_hunt_cand;
 endclass
 
 // expected outcomes worked out from the specification, independent of the model
-virtual class bht_hunt_test extends bht_bench_test;
+virtual class bht_merger_test extends bht_bench_test;
   int removals;
   int ownership_drops;
   int fit_rejects;
@@ -67,9 +67,9 @@ virtual class bht_hunt_test extends bht_bench_test;
   endfunction
 
   // a straight line in r-z, tan lambda in units of 1/512
-  function bht_hunt_track line_track(int phi_sector, int row, int col, int layers, real z0,
+  function bht_merger_track line_track(int phi_sector, int row, int col, int layers, real z0,
                                      real slope);
-    bht_hunt_track track = new();
+    bht_merger_track track = new();
     track.phi_sector = phi_sector;
     track.row = row;
     track.col = col;
@@ -82,15 +82,15 @@ virtual class bht_hunt_test extends bht_bench_test;
   endfunction
 
   // tan lambda of every layer placed on its own
-  function bht_hunt_track slope_track(int phi_sector, int row, int col, int layers,
+  function bht_merger_track slope_track(int phi_sector, int row, int col, int layers,
                                       real slopes[NumLayers]);
-    bht_hunt_track track = line_track(phi_sector, row, col, layers, 0.0, 0.0);
+    bht_merger_track track = line_track(phi_sector, row, col, layers, 0.0, 0.0);
     for (int l = 0; l < NumLayers; l++)
       track.z[l] = grid_z(slopes[l] * real'(LayerRadius[l]) / 512.0);
     return track;
   endfunction
 
-  function void place(bht_event ev, bht_hunt_track track);
+  function void place(bht_event ev, bht_merger_track track);
     for (int l = 0; l < NumLayers; l++) begin
       int sizes[NumLinks];
       if (!track.layers[l]) continue;
@@ -100,14 +100,14 @@ virtual class bht_hunt_test extends bht_bench_test;
     end
   endfunction
 
-  function bht_event track_event(bht_hunt_track tracks[$]);
+  function bht_event track_event(bht_merger_track tracks[$]);
     bht_event ev = env.gen.new_event();
     foreach (tracks[i]) place(ev, tracks[i]);
     ev.finalize();
     return ev;
   endfunction
 
-  static function int stub_phi(bht_hunt_track track, int layer);
+  static function int stub_phi(bht_merger_track track, int layer);
     return 8192 * track.phi_sector + 4 * (64 * track.row + 32 + floor_div(track.residual[layer], 64));
   endfunction
 
@@ -157,9 +157,9 @@ virtual class bht_hunt_test extends bht_bench_test;
   endfunction
 
   // candidates of a laid-out track in every sector that collects enough layers in its bin
-  function void predict(bht_config c, bht_hunt_track track, ref bht_hunt_cand cands[$]);
+  function void predict(bht_config c, bht_merger_track track, ref bht_merger_cand cands[$]);
     for (int s = 0; s < NumSectors; s++) begin
-      bht_hunt_cand cand = new();
+      bht_merger_cand cand = new();
       int count[NumLayers];
       int y[NumLayers][2];
       int p = s % 2;
@@ -206,7 +206,7 @@ virtual class bht_hunt_test extends bht_bench_test;
   endfunction
 
   // candidate numbers in comparator order, rows upwards and columns downwards
-  static function void number(ref bht_hunt_cand cands[$]);
+  static function void number(ref bht_merger_cand cands[$]);
     foreach (cands[i]) begin
       cands[i].cand = 0;
       foreach (cands[j]) begin
@@ -217,7 +217,7 @@ virtual class bht_hunt_test extends bht_bench_test;
     end
   endfunction
 
-  static function bit within_bounds(bht_config c, bht_hunt_cand track, int phi_margin, int eta_margin);
+  static function bit within_bounds(bht_config c, bht_merger_cand track, int phi_margin, int eta_margin);
     int p = track.sector % 2;
     int e = track.sector / 2;
     bit ok;
@@ -228,7 +228,7 @@ virtual class bht_hunt_test extends bht_bench_test;
     return ok;
   endfunction
 
-  static function bit are_duplicates(bht_hunt_cand a, bht_hunt_cand b);
+  static function bit are_duplicates(bht_merger_cand a, bht_merger_cand b);
     int shared = 0;
     int distance = a.sector / 2 - b.sector / 2;
     if (distance > 1 || distance < -1) return 0;
@@ -237,7 +237,7 @@ virtual class bht_hunt_test extends bht_bench_test;
     return shared >= 2;
   endfunction
 
-  static function bit beats(bht_config c, bht_hunt_cand x, bht_hunt_cand y);
+  static function bit beats(bht_config c, bht_merger_cand x, bht_merger_cand y);
     bit x_owned = within_bounds(c, x, 0, 0);
     bit y_owned = within_bounds(c, y, 0, 0);
     if (x_owned != y_owned) return x_owned;
@@ -246,13 +246,13 @@ virtual class bht_hunt_test extends bht_bench_test;
   endfunction
 
   // fate of every candidate of an event
-  static function void resolve(bht_config c, ref bht_hunt_cand cands[$]);
+  static function void resolve(bht_config c, ref bht_merger_cand cands[$]);
     number(cands);
     foreach (cands[i]) begin
       bit duplicated = 0;
       bit beaten = 0;
       if (!cands[i].fitted) begin
-        cands[i].fate = HuntFitReject;
+        cands[i].fate = MergerFitReject;
         continue;
       end
       foreach (cands[j]) begin
@@ -261,19 +261,19 @@ virtual class bht_hunt_test extends bht_bench_test;
         if (beats(c, cands[j], cands[i])) beaten = 1;
       end
       if (!duplicated)
-        cands[i].fate = within_bounds(c, cands[i], c.phi_margin, c.eta_margin) ? HuntKept : HuntOwnershipDrop;
-      else cands[i].fate = beaten ? HuntDuplicateRemoval : HuntKept;
+        cands[i].fate = within_bounds(c, cands[i], c.phi_margin, c.eta_margin) ? MergerKept : MergerOwnershipDrop;
+      else cands[i].fate = beaten ? MergerDuplicateRemoval : MergerKept;
     end
   endfunction
 
   // kept candidates in rank order
-  static function void ranked(bht_hunt_cand cands[$], ref bht_hunt_cand kept[$]);
+  static function void ranked(bht_merger_cand cands[$], ref bht_merger_cand kept[$]);
     kept.delete();
-    foreach (cands[i]) if (cands[i].fate == HuntKept) kept.push_back(cands[i]);
+    foreach (cands[i]) if (cands[i].fate == MergerKept) kept.push_back(cands[i]);
     for (int i = 1; i < kept.size(); i++) begin
       for (int j = i; j > 0; j--) begin
-        bht_hunt_cand a = kept[j-1];
-        bht_hunt_cand b = kept[j];
+        bht_merger_cand a = kept[j-1];
+        bht_merger_cand b = kept[j];
         if (a.quality > b.quality || (a.quality == b.quality && a.address() < b.address())) break;
         kept[j-1] = b;
         kept[j] = a;
@@ -288,16 +288,16 @@ virtual class bht_hunt_test extends bht_bench_test;
   endfunction
 
   // the event's output against the worked-out outcome, rank by rank
-  function void check_event(string what, bht_event ev, bht_config c, bht_hunt_cand cands[$]);
+  function void check_event(string what, bht_event ev, bht_config c, bht_merger_cand cands[$]);
     bht_out_event out = output_of(ev.id);
-    bht_hunt_cand kept[$];
+    bht_merger_cand kept[$];
     bit good = 1;
     resolve(c, cands);
     ranked(cands, kept);
     foreach (cands[i]) begin
-      if (cands[i].fate == HuntDuplicateRemoval) removals++;
-      if (cands[i].fate == HuntOwnershipDrop) ownership_drops++;
-      if (cands[i].fate == HuntFitReject) fit_rejects++;
+      if (cands[i].fate == MergerDuplicateRemoval) removals++;
+      if (cands[i].fate == MergerOwnershipDrop) ownership_drops++;
+      if (cands[i].fate == MergerFitReject) fit_rejects++;
     end
     events_checked++;
     if (out == null) begin
@@ -331,7 +331,7 @@ virtual class bht_hunt_test extends bht_bench_test;
   endtask
 
   // candidates of the tracks of one event
-  function void predict_all(bht_config c, bht_hunt_track tracks[$], ref bht_hunt_cand cands[$]);
+  function void predict_all(bht_config c, bht_merger_track tracks[$], ref bht_merger_cand cands[$]);
     cands.delete();
     foreach (tracks[i]) predict(c, tracks[i], cands);
   endfunction
@@ -342,19 +342,19 @@ endclass
 
 // a narrow middle eta sector with wide margins, so a track reaches three eta sectors and the
 // outer two are not duplicates of each other
-class bht_hunt_eta_chain_test extends bht_hunt_test;
+class bht_merger_eta_chain_test extends bht_merger_test;
   function new(bht_env env);
-    super.new(env, "hunt_eta_chain");
+    super.new(env, "merger_eta_chain");
   endfunction
 
-  function bht_hunt_track flat(int row, int col, real slope);
+  function bht_merger_track flat(int row, int col, real slope);
     real slopes[NumLayers];
     foreach (slopes[l]) slopes[l] = slope;
     return slope_track(0, row, col, 'h7F, slopes);
   endfunction
 
   // inner layers at one slope, outer layers at another
-  function bht_hunt_track bent(int row, int col, real inner, real outer, int split);
+  function bht_merger_track bent(int row, int col, real inner, real outer, int split);
     real slopes[NumLayers];
     foreach (slopes[l]) slopes[l] = l < split ? inner : outer;
     return slope_track(0, row, col, 'h7F, slopes);
@@ -364,8 +364,8 @@ class bht_hunt_eta_chain_test extends bht_hunt_test;
     longint first;
     bht_config c = bench_config();
     bht_event events[$];
-    bht_hunt_track layouts[$][$];
-    bht_hunt_track tracks[$];
+    bht_merger_track layouts[$][$];
+    bht_merger_track tracks[$];
     c.eta_boundary[1] = -48;
     c.eta_boundary[2] = 48;
     c.eta_boundary[3] = 400;
@@ -388,7 +388,7 @@ class bht_hunt_eta_chain_test extends bht_hunt_test;
     env.drain();
 
     foreach (events[i]) begin
-      bht_hunt_cand cands[$];
+      bht_merger_cand cands[$];
       predict_all(c, layouts[i], cands);
       check_event($sformatf("event %0d", i), events[i], c, cands);
     end
@@ -397,19 +397,19 @@ class bht_hunt_eta_chain_test extends bht_hunt_test;
 endclass
 
 // two peaks of one track in one sector, sharing stubs through a wide bend tolerance
-class bht_hunt_same_sector_test extends bht_hunt_test;
+class bht_merger_same_sector_test extends bht_merger_test;
   function new(bht_env env);
-    super.new(env, "hunt_same_sector");
+    super.new(env, "merger_same_sector");
   endfunction
 
   // shared layers vote in columns 10 to 14, the low group in 6 to 10 and the high group in 14
   // to 18, so columns 10 and 14 peak and the columns between them do not
   function void double_peak(bht_event ev, bht_config c, int phi_sector, int row, int shared,
-                            int low, int high, ref bht_hunt_cand cands[$]);
-    bht_hunt_track groups[3];
+                            int low, int high, ref bht_merger_cand cands[$]);
+    bht_merger_track groups[3];
     int cols[3] = '{12, 8, 16};
     int layers[3];
-    bht_hunt_cand peaks[2];
+    bht_merger_cand peaks[2];
     layers = '{shared, low, high};
     foreach (groups[g]) begin
       groups[g] = line_track(phi_sector, row, cols[g], layers[g], -100.0, 0.0);
@@ -450,8 +450,8 @@ class bht_hunt_same_sector_test extends bht_hunt_test;
     longint first;
     bht_config c = bench_config();
     bht_config strict;
-    bht_hunt_cand expected[$][$];
-    bht_hunt_cand cands[$];
+    bht_merger_cand expected[$][$];
+    bht_merger_cand cands[$];
     bht_event ev;
     c.bend_tol = 72;
     c.peak_threshold = 5;
@@ -493,16 +493,16 @@ endclass
 
 // a track copied into both phi sectors where one sector misses a layer and rejects its fit;
 // the other copy has no duplicate left and must leave
-class bht_hunt_fit_reject_test extends bht_hunt_test;
+class bht_merger_fit_reject_test extends bht_merger_test;
   function new(bht_env env);
-    super.new(env, "hunt_fit_reject");
+    super.new(env, "merger_fit_reject");
   endfunction
 
   function void add_one(string label, bht_config base, int row, int odd_residual, int boundary,
-                        int margin, ref bht_hunt_track layouts[$]);
+                        int margin, ref bht_merger_track layouts[$]);
     bht_config c = base.copy();
-    bht_hunt_track track = line_track(0, row, 16, 'h7F, -100.0, 0.0);
-    bht_hunt_track tracks[$];
+    bht_merger_track track = line_track(0, row, 16, 'h7F, -100.0, 0.0);
+    bht_merger_track tracks[$];
     track.residual[0] = odd_residual;
     c.phi_boundary = 256 * row + boundary;
     c.phi_margin = margin;
@@ -516,7 +516,7 @@ class bht_hunt_fit_reject_test extends bht_hunt_test;
   task run();
     longint first;
     bht_config c = bench_config();
-    bht_hunt_track layouts[$];
+    bht_merger_track layouts[$];
     c.phi_origin[1] = c.phi_origin[0];
     c.peak_threshold = 6;
     c.min_layers = 7;
@@ -531,7 +531,7 @@ class bht_hunt_fit_reject_test extends bht_hunt_test;
     add_one("both sectors complete, sector 1 owns", c, 10, 0, 100, 300, layouts);
     run_cases(first);
     foreach (cases[i]) begin
-      bht_hunt_cand cands[$];
+      bht_merger_cand cands[$];
       predict(case_configs[i], layouts[i], cands);
       check_event(case_names[i], cases[i], case_configs[i], cands);
     end
@@ -541,13 +541,13 @@ endclass
 
 // events of 128 kept tracks back to back with small events whose stubs reuse the identities
 // of the full event before them; ranks over equal qualities across all sectors
-class bht_hunt_full_merger_test extends bht_hunt_test;
+class bht_merger_full_event_test extends bht_merger_test;
   bht_config c;
   bht_event events[$];
-  bht_hunt_track layouts[$][$];
+  bht_merger_track layouts[$][$];
   string labels[$];
 
-  function new(bht_env env, string name = "hunt_full_merger");
+  function new(bht_env env, string name = "merger_full_event");
     super.new(env, name);
   endfunction
 
@@ -563,7 +563,7 @@ class bht_hunt_full_merger_test extends bht_hunt_test;
 
   // 16 candidates in every sector, some with a third layer
   function void add_full(int pattern);
-    bht_hunt_track tracks[$];
+    bht_merger_track tracks[$];
     for (int s = 0; s < NumSectors; s++) begin
       for (int n = 0; n < NumCands; n++) begin
         int e = s / 2;
@@ -583,10 +583,10 @@ class bht_hunt_full_merger_test extends bht_hunt_test;
   function void add_moved(int from, int sector);
     bht_event source = events[from];
     bht_event ev = env.gen.new_event();
-    bht_hunt_track tracks[$];
+    bht_merger_track tracks[$];
     foreach (layouts[from][i]) begin
-      bht_hunt_track old = layouts[from][i];
-      bht_hunt_track track;
+      bht_merger_track old = layouts[from][i];
+      bht_merger_track track;
       if (old.sector != sector) continue;
       track = new();
       track.sector = sector + 1;
@@ -621,7 +621,7 @@ class bht_hunt_full_merger_test extends bht_hunt_test;
   endfunction
 
   function void add_empty();
-    bht_hunt_track none[$];
+    bht_merger_track none[$];
     events.push_back(env.gen.empty_event());
     layouts.push_back(none);
     labels.push_back("empty event");
@@ -629,7 +629,7 @@ class bht_hunt_full_merger_test extends bht_hunt_test;
 
   function void check_all();
     foreach (events[i]) begin
-      bht_hunt_cand cands[$];
+      bht_merger_cand cands[$];
       predict_all(c, layouts[i], cands);
       check_event($sformatf("%s (event %0d)", labels[i], i), events[i], c, cands);
     end
@@ -658,14 +658,14 @@ endclass
 
 // duplicate removals beyond 65535: every track reaches two phi and two eta sectors, so each
 // event removes 96 copies
-class bht_hunt_dup_saturate_test extends bht_hunt_test;
+class bht_merger_removal_saturation_test extends bht_merger_test;
   localparam int PerEvent = 96;
   bht_event samples[$];
-  bht_hunt_cand sample_cands[$][$];
+  bht_merger_cand sample_cands[$][$];
   longint first_start;
 
   function new(bht_env env);
-    super.new(env, "hunt_dup_saturate");
+    super.new(env, "merger_removal_saturation");
   endfunction
 
   function bht_config overlap_config();
@@ -682,7 +682,7 @@ class bht_hunt_dup_saturate_test extends bht_hunt_test;
     return value;
   endfunction
 
-  function void layout(ref bht_hunt_track tracks[$]);
+  function void layout(ref bht_merger_track tracks[$]);
     tracks.delete();
     for (int n = 0; n < NumCands; n++) begin
       tracks.push_back(line_track(0, 1 + 2 * (n % 8), n < 8 ? 14 : 10, 'h09, -4.0, -256.0));
@@ -700,17 +700,17 @@ class bht_hunt_dup_saturate_test extends bht_hunt_test;
   task round(bht_config c, int count, int expected, longint start, ref int sent);
     bht_event events[$];
     for (int i = 0; i < count; i++) begin
-      bht_hunt_track tracks[$];
+      bht_merger_track tracks[$];
       layout(tracks);
       events.push_back(track_event(tracks));
       if (i % 64 == 0) begin
-        bht_hunt_cand cands[$];
+        bht_merger_cand cands[$];
         int per_event = 0;
         predict_all(c, tracks, cands);
         resolve(c, cands);
-        foreach (cands[n]) if (cands[n].fate == HuntDuplicateRemoval) per_event++;
+        foreach (cands[n]) if (cands[n].fate == MergerDuplicateRemoval) per_event++;
         if (per_event != PerEvent)
-          $fatal(1, "hunt_dup_saturate: the layout removes %0d copies, not %0d", per_event, PerEvent);
+          $fatal(1, "merger_removal_saturation: the layout removes %0d copies, not %0d", per_event, PerEvent);
         samples.push_back(events[$]);
         sample_cands.push_back(cands);
       end
@@ -752,10 +752,10 @@ endclass
 
 // phi boundary, phi margin and eta margin committed in every period, each event checked with
 // its own set
-class bht_hunt_config_between_test extends bht_hunt_test;
+class bht_merger_config_per_event_test extends bht_merger_test;
   int event_count = 40;
 
-  function new(bht_env env, string name = "hunt_config_between");
+  function new(bht_env env, string name = "merger_config_per_event");
     super.new(env, name);
   endfunction
 
@@ -801,7 +801,7 @@ class bht_hunt_config_between_test extends bht_hunt_test;
   endfunction
 
   // tracks on both sides of the middle eta boundary
-  function void layout(ref bht_hunt_track tracks[$]);
+  function void layout(ref bht_merger_track tracks[$]);
     tracks.delete();
     for (int n = 0; n < 8; n++)
       tracks.push_back(line_track(0, 1 + 2 * n, 16, 'h09, -4.0, n % 2 ? 40.0 : -40.0));
@@ -812,11 +812,11 @@ class bht_hunt_config_between_test extends bht_hunt_test;
     bht_config c = base_config();
     bht_config sets[$];
     bht_event events[$];
-    bht_hunt_track layouts[$][$];
+    bht_merger_track layouts[$][$];
     int words[3] = '{2, 4, 5};
     bench_start(first, c);
     for (int i = 0; i < event_count; i++) begin
-      bht_hunt_track tracks[$];
+      bht_merger_track tracks[$];
       layout(tracks);
       events.push_back(track_event(tracks));
       layouts.push_back(tracks);
@@ -843,7 +843,7 @@ class bht_hunt_config_between_test extends bht_hunt_test;
     env.drain();
 
     foreach (events[i]) begin
-      bht_hunt_cand cands[$];
+      bht_merger_cand cands[$];
       predict_all(sets[i], layouts[i], cands);
       check_event($sformatf("event %0d, phi boundary %0d margin %0d, eta margin %0d", i,
                             sets[i].phi_boundary, sets[i].phi_margin, sets[i].eta_margin),
@@ -854,9 +854,9 @@ class bht_hunt_config_between_test extends bht_hunt_test;
 endclass
 
 // margins wider than half a sector, so a stub reaches up to eight sectors
-class bht_hunt_wide_margins_test extends bht_hunt_config_between_test;
+class bht_merger_wide_margins_test extends bht_merger_config_per_event_test;
   function new(bht_env env);
-    super.new(env, "hunt_wide_margins");
+    super.new(env, "merger_wide_margins");
     event_count = 24;
   endfunction
 
@@ -873,9 +873,9 @@ endclass
 
 // a re-lock and a reset while the duplicate remover and the ranking hold a full event, each
 // followed by events that reuse the flushed event's stub identities
-class bht_hunt_flush_test extends bht_hunt_full_merger_test;
+class bht_merger_flush_test extends bht_merger_full_event_test;
   function new(bht_env env);
-    super.new(env, "hunt_flush");
+    super.new(env, "merger_flush");
   endfunction
 
   task flushed_round(longint start, bit by_reset, output longint next);
@@ -902,7 +902,7 @@ class bht_hunt_flush_test extends bht_hunt_full_merger_test;
     end else begin
       env.write(AddrCtrl, 32'h2);
     end
-    $display("hunt_flush: %s at cycle %0d, %0d cycles after the period start of event %0d", flush,
+    $display("merger_flush: %s at cycle %0d, %0d cycles after the period start of event %0d", flush,
              when, when - start, events[base].id);
 
     // after the lock, the flushed sector moved to a neighbour, then a full event
@@ -914,7 +914,7 @@ class bht_hunt_flush_test extends bht_hunt_full_merger_test;
     fillers(start + PeriodCycles * (events.size() - base - 2), 2);
     env.drain();
     for (int i = base + 2; i < events.size(); i++) begin
-      bht_hunt_cand cands[$];
+      bht_merger_cand cands[$];
       predict_all(c, layouts[i], cands);
       check_event($sformatf("%s (after the %s)", labels[i], flush), events[i], c, cands);
     end
