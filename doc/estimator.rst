@@ -342,4 +342,9 @@ layers, a quality from its layer count less two up to its layer count, and no
 stub identity outside its mask.
 
 The unit testbench (``dv/unit/estimator``) compares every slot with the
-estimator arithmetic of the reference model.
+estimator arithmetic of the reference model, and checks the stub choice
+against its own implementation of the first estimate and the selection. Its
+directed cases include stubs on a sloped line (a peak a column off the track)
+where a flat estimate would drop a layer, zero, one, two and seven single-stub
+layers, estimates below the innermost and above the outermost single-stub
+layer, and ties in layers on both sides of them.
