@@ -398,15 +398,18 @@ class bht_model_engine;
     return phi_ok && eta_ok;
   endfunction
 
-  // tracks of one sector or of neighbouring sectors with two stubs in common layers
+  // tracks of eta sectors at most one apart that share at least two stubs, and at least half
+  // the layers of the shorter track
   static function bit duplicates(bht_model_track_t a, bht_model_track_t b);
     int shared;
+    int shorter;
     if (abs_value(a.sector / 2 - b.sector / 2) > 1) return 1'b0;
     shared = 0;
     for (int l = 0; l < 7; l++) begin
       if (a.mask[l] && b.mask[l] && a.stub_id[l] == b.stub_id[l]) shared++;
     end
-    return shared >= 2;
+    shorter = popcount(a.mask) < popcount(b.mask) ? popcount(a.mask) : popcount(b.mask);
+    return shared >= 2 && 2 * shared >= shorter;
   endfunction
 
   static function bit beats(bht_model_cfg cfg, bht_model_track_t x, bht_model_track_t y);

@@ -231,10 +231,11 @@ virtual class bht_merger_test extends bht_bench_test;
   static function bit are_duplicates(bht_merger_cand a, bht_merger_cand b);
     int shared = 0;
     int distance = a.sector / 2 - b.sector / 2;
+    int shorter = popcount(a.mask) < popcount(b.mask) ? popcount(a.mask) : popcount(b.mask);
     if (distance > 1 || distance < -1) return 0;
     for (int l = 0; l < NumLayers; l++)
       if (a.stubs[l] != null && a.stubs[l] == b.stubs[l]) shared++;
-    return shared >= 2;
+    return shared >= 2 && 2 * shared >= shorter;
   endfunction
 
   static function bit beats(bht_config c, bht_merger_cand x, bht_merger_cand y);

@@ -772,6 +772,19 @@ module tb_model;
       expect_fates(engine, cfg, '{expect_kept ? BhtModelKept : BhtModelOwnershipDrop}, what);
     endfunction
 
+    // two owned tracks of one sector with the given masks, sharing the stubs of the layers in
+    // shared and holding other stubs elsewhere
+    function void expect_shared(bht_model_engine engine, bht_model_cfg cfg, int mask_a, int mask_b,
+                                int shared, bit duplicate, string what);
+      int ids_a[7] = '{10, 11, 12, 13, 14, 15, 16};
+      int ids_b[7];
+      foreach (ids_b[l]) ids_b[l] = shared[l] ? ids_a[l] : 100 + l;
+      engine.fitted = '{dup_track(2, 3, 5000, -100, mask_a, ids_a),
+                        dup_track(2, 7, 5000, -100, mask_b, ids_b)};
+      expect_fates(engine, cfg, duplicate ? '{BhtModelKept, BhtModelDuplicateRemoval} :
+                   '{BhtModelKept, BhtModelKept}, what);
+    endfunction
+
     // duplicate rule on hand-made tracks, default boundaries and margins
     function void test_duplicate_rule();
       bht_model_engine engine;
@@ -780,18 +793,18 @@ module tb_model;
       int ids_a[7] = '{16, 33, 50, 67, 84, 101, 118};
       int ids_b[7];
       int ids_c[7];
+      int ids_four[7] = '{16, 33, 201, 67, 84, 203, 204};
       for (int i = 0; i < 16; i++) words[i] = bht_model::stage_reset(i);
       cfg = new(words);
       engine = new(1'b0, 1'b0);
 
-      // two sectors sharing layers 0 and 3, the owned one wins
-      ids_b = '{16, 200, 201, 67, 202, 203, 204};
+      // two sectors sharing layers 0, 1, 3 and 4, the owned one wins
       engine.fitted = '{dup_track(2, 0, 8100, -100, 7'h7F, ids_a),
-                        dup_track(3, 0, 8100, -100, 7'h7F, ids_b)};
-      expect_fates(engine, cfg, '{BhtModelKept, BhtModelDuplicateRemoval}, "two shared, owner first");
+                        dup_track(3, 0, 8100, -100, 7'h7F, ids_four)};
+      expect_fates(engine, cfg, '{BhtModelKept, BhtModelDuplicateRemoval}, "four shared, owner first");
       engine.fitted = '{dup_track(2, 4, 8200, -100, 7'h7F, ids_a),
-                        dup_track(3, 9, 8200, -100, 7'h7F, ids_b)};
-      expect_fates(engine, cfg, '{BhtModelDuplicateRemoval, BhtModelKept}, "two shared, owner second");
+                        dup_track(3, 9, 8200, -100, 7'h7F, ids_four)};
+      expect_fates(engine, cfg, '{BhtModelDuplicateRemoval, BhtModelKept}, "four shared, owner second");
 
       // one shared stub, or a match in a layer outside one mask, is no duplicate
       ids_b = '{16, 200, 201, 68, 202, 203, 204};
@@ -805,6 +818,20 @@ module tb_model;
       engine.fitted = '{dup_track(2, 0, 8100, -100, 7'h7F, ids_a),
                         dup_track(3, 0, 7679, -100, 7'h77, ids_b)};
       expect_fates(engine, cfg, '{BhtModelKept, BhtModelOwnershipDrop}, "one shared, outside");
+
+      // shared stubs against half the layers of the shorter track, and never fewer than two
+      expect_shared(engine, cfg, 7'h7F, 7'h7F, 7'h07, 0, "three of seven");
+      expect_shared(engine, cfg, 7'h7F, 7'h7F, 7'h0F, 1, "four of seven");
+      expect_shared(engine, cfg, 7'h7F, 7'h1F, 7'h03, 0, "two of five");
+      expect_shared(engine, cfg, 7'h7F, 7'h1F, 7'h07, 1, "three of five");
+      expect_shared(engine, cfg, 7'h3F, 7'h7E, 7'h06, 0, "two of six");
+      expect_shared(engine, cfg, 7'h3F, 7'h7E, 7'h0E, 1, "three of six");
+      expect_shared(engine, cfg, 7'h7F, 7'h0F, 7'h03, 1, "two of four");
+      expect_shared(engine, cfg, 7'h7F, 7'h0F, 7'h01, 0, "one of four");
+      expect_shared(engine, cfg, 7'h07, 7'h07, 7'h01, 0, "one of three");
+      expect_shared(engine, cfg, 7'h07, 7'h07, 7'h03, 1, "two of three");
+      expect_shared(engine, cfg, 7'h03, 7'h03, 7'h01, 0, "one of two");
+      expect_shared(engine, cfg, 7'h03, 7'h03, 7'h03, 1, "two of two");
 
       // three sectors at a corner, only sector 4 owns the track
       engine.fitted = '{dup_track(2, 0, 8150, 10, 7'h7F, ids_a),
@@ -842,7 +869,7 @@ module tb_model;
 
       // chain: 2 beats 4 beats 6, sectors 2 and 6 are two eta sectors apart
       ids_b = '{16, 33, 300, 301, 302, 101, 118};
-      ids_c = '{16, 33, 400, 401, 402, 101, 118};
+      ids_c = '{16, 33, 300, 301, 302, 101, 118};
       engine.fitted = '{dup_track(2, 0, 5000, -10, 7'h7F, ids_a),
                         dup_track(4, 0, 5000, -10, 7'h7F, ids_b),
                         dup_track(6, 0, 5000, -10, 7'h7F, ids_c)};
@@ -870,12 +897,11 @@ module tb_model;
                    "one sector, three peaks");
 
       // two peaks of one sector, only the second fit lies in the sector
-      ids_b = '{16, 200, 201, 67, 202, 203, 204};
       engine.fitted = '{dup_track(2, 3, 5000, 10, 7'h7F, ids_a),
-                        dup_track(2, 7, 5000, -100, 7'h7F, ids_b)};
+                        dup_track(2, 7, 5000, -100, 7'h7F, ids_four)};
       expect_fates(engine, cfg, '{BhtModelDuplicateRemoval, BhtModelKept}, "one sector, owner");
       engine.fitted = '{dup_track(3, 3, 8100, -100, 7'h7F, ids_a),
-                        dup_track(3, 7, 8300, -100, 7'h7F, ids_b)};
+                        dup_track(3, 7, 8300, -100, 7'h7F, ids_four)};
       expect_fates(engine, cfg, '{BhtModelDuplicateRemoval, BhtModelKept},
                    "one sector, phi owner");
 
@@ -886,20 +912,19 @@ module tb_model;
       expect_fates(engine, cfg, '{BhtModelKept, BhtModelKept}, "one sector, one shared");
 
       // quality decides between two owned or two unowned tracks, then the address
-      ids_b = '{16, 200, 201, 67, 202, 203, 204};
       engine.fitted = '{dup_track(2, 3, 5000, -100, 7'h7F, ids_a),
-                        dup_track(2, 7, 5000, -100, 7'h7F, ids_b)};
+                        dup_track(2, 7, 5000, -100, 7'h7F, ids_four)};
       engine.fitted[1].quality = 6;
       expect_fates(engine, cfg, '{BhtModelDuplicateRemoval, BhtModelKept}, "higher quality");
       engine.fitted = '{dup_track(2, 0, 8200, 10, 7'h7F, ids_a),
-                        dup_track(3, 0, 8100, 10, 7'h7F, ids_b)};
+                        dup_track(3, 0, 8100, 10, 7'h7F, ids_four)};
       engine.fitted[1].quality = 4;
       expect_fates(engine, cfg, '{BhtModelKept, BhtModelDuplicateRemoval}, "unowned, quality");
       engine.fitted[0].quality = 3;
       expect_fates(engine, cfg, '{BhtModelDuplicateRemoval, BhtModelKept},
                    "unowned, quality over address");
       engine.fitted = '{dup_track(2, 0, 8100, -100, 7'h7F, ids_a),
-                        dup_track(3, 0, 8100, -100, 7'h7F, ids_b)};
+                        dup_track(3, 0, 8100, -100, 7'h7F, ids_four)};
       engine.fitted[1].quality = 7;
       expect_fates(engine, cfg, '{BhtModelKept, BhtModelDuplicateRemoval}, "owned over quality");
 
