@@ -80,6 +80,12 @@ writes only its own 32 addresses, so an entry has one write source and needs
 no arbitration. The sector flags are sampled at the start pulse from
 ``sector_merge_flags_i[s][index[0]]``.
 
+The intake and the ranking each count their 32 steps with a ``bht_event_seq``.
+The start pulse is step 0 and carries the event parity. The sequencer then
+runs one step per cycle until the last step or a flush, and it keeps the
+parity of the last event started after the steps end, because the duplicate
+decision and the rank bases of the intake come after its last step.
+
 Duplicate remover
 ~~~~~~~~~~~~~~~~~
 
@@ -117,8 +123,8 @@ only until the decision, which comes two cycles before the next intake starts.
    * - ``line_dup_track_i``
      - in
      - 4 x ``track_lane_t``
-     - arriving tracks, of which phi0, tan lambda, mask and stub identities
-       are used
+     - arriving tracks, of which phi0, tan lambda, mask, quality and stub
+       identities are used
    * - ``dup_merge_done_o``
      - out
      - 1
@@ -140,6 +146,9 @@ only until the decision, which comes two cycles before the next intake starts.
      - set on arrival, cleared by the start pulse
    * - owned, guard
      - 2
+     - on arrival
+   * - quality
+     - 3
      - on arrival
    * - layer mask
      - 7
@@ -174,17 +183,17 @@ and a test for at least ``DupMinShared`` (2) matches, so the remover holds
 one sector needs no comparator of its own. Both phi sectors of an eta sector
 share one set of comparators, because the phi sector of an arrival is known
 only at run time. Leaving out the arrival's own entry takes a 5-bit address
-match on each of the 32 entries of its eta sector, and within one sector the
-winner of a pair is decided by the 4-bit candidate index.
+match on each of the 32 entries of its eta sector.
 
 The comparison results are registered and applied in the next cycle. For a
 duplicate pair, both entries get their has-duplicate bit and the entry that
 loses gets its beaten bit. The addresses of a pair always differ, so exactly
-one of the two beats the other. The earlier member is updated from its column
-of the result matrix and the arrival from the OR of its row, so the bank is
-never searched. The compare stage thus holds the identity compares and the
-two-of-seven test, and the update stage the beats test and an OR over at most
-96 results.
+one of the two beats the other. The beats test compares the owned flags, the
+3-bit qualities and the 7-bit addresses of the pair in parallel. The earlier
+member is updated from its column of the result matrix and the arrival from
+the OR of its row, so the bank is never searched. The compare stage thus holds
+the identity compares and the two-of-seven test, and the update stage the
+beats test and an OR over at most 96 results.
 
 Three cycles after the last intake step the decision is made for all 128
 entries at once:
@@ -424,9 +433,9 @@ Storage
    * - Structure
      - Size
    * - duplicate remover intake bank
-     - 128 x 75 flops
+     - 128 x 78 flops
    * - duplicate remover comparison stages
-     - about 630 flops
+     - about 650 flops
    * - merger track buffers
      - 2 x 128 x 61 flops
    * - merger outcome bits
