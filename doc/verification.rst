@@ -354,6 +354,15 @@ covers.
      - The tracks outside the guard band never leave, duplicate removals and
        ownership drops are counted and read 0 after the clear
      - S4
+   * - ``dup_shared_stubs``
+     - Two tracks from one vertex that cross between two adjacent layers,
+       where the second has no stub of its own in those layers and picks up
+       the first track's two stubs. Six such events, each drawn until the
+       model fits both tracks, each from its own truth, with exactly those two
+       stubs in common.
+     - Both tracks leave, each matched to its own truth, and no duplicate
+       removal is counted
+     - S4
    * - ``merger_eta_chain``
      - A narrow middle eta sector with wide margins, so a track reaches three
        eta sectors whose outer two are not duplicates of each other
