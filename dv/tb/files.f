@@ -13,6 +13,7 @@ dv/sva/bht_ram_1p_chk.sv
 dv/sva/bht_ram_1r1w_chk.sv
 dv/sva/bht_regfile_chk.sv
 dv/sva/bht_sector_fifo_chk.sv
+dv/sva/bht_schedule_chk.sv
 dv/sva/bht_stub_store_chk.sv
 dv/sva/bht_track_line_chk.sv
 dv/sva/bht_estimator_chk.sv
