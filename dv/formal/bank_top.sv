@@ -1,0 +1,130 @@
+module bank_top
+  import bht_pkg::*;
+#(
+    parameter int unsigned Links = 2,
+    parameter int unsigned Cols = 2
+) (
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic         [Links-1:0] rx_timer_header_i,
+    input logic         [Links-1:0] reg_timer_enable_i,
+    input logic                     reg_timer_relock_i,
+    input cfg_t                     reg_sched_cfg_i,
+    input geom_stub_t               geom_dist_stub_i,
+    input sector_stub_t [      1:0] dist_acc_pop_stub_i
+);
+
+  // reset in the first cycle, the only initial value the proof relies on
+  logic first_q = 1'b1;
+  logic rst_n;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+  end
+
+  assign rst_n = rst_ni && !first_q;
+
+  // event timer, schedule, the distributor's fill window and one accumulator
+  logic period_start;
+  logic flush;
+  sched_t sched_dist_in;
+  cfg_t sched_dist_in_cfg;
+  sched_t sched_fill;
+  cfg_t sched_fill_cfg;
+  sched_t sched_scan;
+  logic pop_valid;
+  logic [1:0] pop_index;
+
+  bht_event_timer #(
+      .Links(Links),
+      .Stubs(StubsPerFrame),
+      .Skew (SkewBudget)
+  ) u_timer (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .rx_timer_header_i   (rx_timer_header_i),
+      .reg_timer_enable_i  (reg_timer_enable_i),
+      .reg_timer_relock_i  (reg_timer_relock_i),
+      .timer_period_start_o(period_start),
+      .timer_window_o      (),
+      .timer_read_o        (),
+      .timer_read_index_o  (),
+      .timer_flush_o       (flush),
+      .timer_locked_o      (),
+      .timer_lock_o        ()
+  );
+
+  bht_schedule #(
+      .EstimatorEnable(1'b1)
+  ) u_schedule (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_n),
+      .align_sched_period_start_i(period_start),
+      .align_sched_flush_i       (flush),
+      .align_sched_desc_valid_i  (1'b0),
+      .align_sched_desc_i        ('0),
+      .reg_sched_cfg_i           (reg_sched_cfg_i),
+      .sched_geom_o              (),
+      .sched_geom_cfg_o          (),
+      .sched_dist_in_o           (sched_dist_in),
+      .sched_dist_in_cfg_o       (sched_dist_in_cfg),
+      .sched_fill_o              (sched_fill),
+      .sched_fill_cfg_o          (sched_fill_cfg),
+      .sched_scan_o              (sched_scan),
+      .sched_scan_cfg_o          (),
+      .sched_assoc_o             (),
+      .sched_assoc_cfg_o         (),
+      .sched_assoc_desc_o        (),
+      .sched_track_o             (),
+      .sched_track_cfg_o         (),
+      .sched_merge_o             (),
+      .sched_merge_cfg_o         (),
+      .sched_rank_o              (),
+      .sched_rank_cfg_o          (),
+      .sched_egress_o            (),
+      .sched_egress_desc_o       ()
+  );
+
+  bht_distributor #(
+      .NumLanes    (1),
+      .Cap         (2),
+      .FifoDepth   (2),
+      .IntakeCycles(StubCycles),
+      .WindowCycles(Period)
+  ) u_distributor (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_n),
+      .flush_i                (flush),
+      .sched_dist_in_i        (sched_dist_in),
+      .sched_dist_in_cfg_i    (sched_dist_in_cfg),
+      .sched_fill_i           (sched_fill),
+      .geom_dist_stub_i       (geom_dist_stub_i),
+      .dist_sector_pop_valid_o(pop_valid),
+      .dist_sector_pop_index_o(pop_index),
+      .dist_sector_pop_addr_o (),
+      .dist_sector_pop_stub_o (),
+      .dist_sector_truncated_o(),
+      .dist_reg_trunc_o       ()
+  );
+
+  // any stubs in the window, a superset of what the distributor pops
+  bht_accumulator #(
+      .Cols (Cols),
+      .Rows (NumRows),
+      .Lanes(2)
+  ) u_accumulator (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_n),
+      .flush_i              (flush),
+      .dist_acc_pop_valid_i (pop_valid),
+      .dist_acc_pop_parity_i(pop_index[0]),
+      .dist_acc_pop_stub_i  (dist_acc_pop_stub_i),
+      .sched_acc_k_field_i  (sched_fill_cfg.k_field),
+      .sched_scan_i         (sched_scan),
+      .acc_peak_row_valid_o (),
+      .acc_peak_row_parity_o(),
+      .acc_peak_row_index_o (),
+      .acc_peak_row_bins_o  ()
+  );
+
+endmodule
