@@ -11,6 +11,7 @@ package bht_tb_pkg;
   `include "env/bht_apb_master.svh"
   `include "env/bht_out_monitor.svh"
   `include "env/bht_scoreboard.svh"
+  `include "env/bht_coverage.svh"
   `include "env/bht_env.svh"
   `include "tests/bht_test.svh"
   `include "tests/model_tests.svh"

@@ -10,6 +10,7 @@ class bht_env;
   bht_detector detector;
   bht_event_gen gen;
   bht_config active;
+  bht_coverage coverage;
 
   longint cycle;
   event cycle_done;
@@ -54,6 +55,7 @@ class bht_env;
     detector = new();
     gen = new(detector);
     active = new();
+    coverage = new(model, this.estimator_en, this.vertex_en);
     latency = this.estimator_en ? LatencyEstimator : LatencyLine;
     reset_from.push_back(1);
     reset_to.push_back(5);
@@ -121,10 +123,12 @@ class bht_env;
       for (int l = 0; l < NumOutLinks; l++) tx_data[l] = vif.tx_data[l];
 
       if (reset_now && !reset_before) begin
+        coverage.reset_assert(cycle);
         model.reset_assert(cycle);
         monitor.reset_links();
       end
       if (!reset_now && reset_before) begin
+        coverage.reset_release(cycle);
         model.reset_release(cycle);
         reset_release_cycle = cycle;
       end
@@ -141,6 +145,7 @@ class bht_env;
       if (item != null) apb_complete(item);
 
       model.end_cycle(cycle);
+      coverage.end_cycle(cycle, reset_release_cycle, rx_valid, rx_ctrl, rx_data, tx_valid);
       scoreboard.collect(cycle);
       if (loopback) scoreboard.expected(cycle, tx_valid, tx_ctrl, tx_data);
       scoreboard.compare(cycle, tx_valid, tx_ctrl, tx_data);
@@ -162,6 +167,7 @@ class bht_env;
     bit [31:0] rdata;
     bit slverr;
     bit exact;
+    coverage.apb(item, cycle, reset_release_cycle);
     model.apb_access(cycle, item.write, item.addr, item.wdata, item.strb, rdata, slverr, exact);
     item.predicted = 1;
     item.expected_rdata = rdata;
@@ -318,6 +324,7 @@ class bht_env;
   function void send_faults(longint start, bht_event ev, bht_fault faults[$],
                             bit expect_output = 1);
     phy.send_event(start, ev, faults);
+    coverage.faults(faults);
     if (expect_output) t0_of_id[int'(ev.id)] = start;
   endfunction
 
