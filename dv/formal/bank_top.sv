@@ -127,4 +127,85 @@ module bank_top
       .acc_peak_row_bins_o  ()
   );
 
+  // lemmas for the induction: the window, the vote pipeline and the scan hold exactly the
+  // period starts that the schedule checker's line holds at their offsets
+  localparam int unsigned VoteStages = LatBin;
+
+  logic [OfsScan+NumRows-1:1] due;
+  logic [OfsScan+NumRows-1:1][1:0] due_number;
+
+  for (genvar ofs = 1; ofs < OfsScan + NumRows; ofs++) begin : g_due
+    assign due[ofs] = u_schedule.u_chk.due_q[ofs];
+    assign due_number[ofs] = u_schedule.u_chk.due_number_q[ofs][1:0];
+  end
+
+  // a period start less than a period back is the timer's last one
+  for (genvar ofs = 1; ofs < Period; ofs++) begin : g_timer
+    timer_start_lemma :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        !due[ofs] || (u_timer.locked_q && u_timer.u_chk.started_q &&
+                      32'(u_timer.u_chk.since_start_q) == ofs));
+  end
+
+  window_active_lemma :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      u_distributor.window_active_q == |due[OfsFill+Period-1:OfsFill+1]);
+
+  for (genvar cycle = 1; cycle < Period; cycle++) begin : g_window
+    window_cycle_lemma :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        !due[OfsFill+cycle] || (32'(u_distributor.window_cycle_q) == cycle &&
+                                u_distributor.window_index_q == due_number[OfsFill+cycle]));
+  end
+
+  for (genvar stage = 1; stage <= VoteStages + 1; stage++) begin : g_vote
+    logic valid;
+    logic bank;
+
+    if (stage <= VoteStages) begin : g_pipe
+      assign valid = u_accumulator.vote_valid_q[stage];
+      assign bank  = u_accumulator.vote_bank_q[stage];
+    end else begin : g_s5
+      assign valid = u_accumulator.valid_s5;
+      assign bank  = u_accumulator.bank_s5;
+    end
+
+    vote_valid_lemma :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        valid == |due[OfsFill+Period-1+stage:OfsFill+stage]);
+
+    for (genvar ofs = OfsFill + stage; ofs < OfsFill + Period + stage; ofs++) begin : g_bank
+      vote_bank_lemma :
+      assert property (@(posedge clk_i) disable iff (!rst_n)
+          !due[ofs] || bank == due_number[ofs][0]);
+    end
+  end
+
+  hit_valid_lemma :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      !(|u_accumulator.hit_s5) || u_accumulator.valid_s5);
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_hit
+    logic [OfsFill+Period+LatVote-1:OfsFill+LatVote] voting;
+
+    for (genvar ofs = OfsFill + LatVote; ofs < OfsFill + Period + LatVote; ofs++) begin : g_ofs
+      assign voting[ofs] = due[ofs] && due_number[ofs][0] == bank[0];
+    end
+
+    hit_bank_lemma :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        !(|u_accumulator.hit_s6[bank]) || |voting);
+  end
+
+  scan_active_lemma :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      u_accumulator.scan_active_q == |due[OfsScan+NumRows-1:OfsScan+1]);
+
+  for (genvar row = 1; row < NumRows; row++) begin : g_scan
+    scan_row_lemma :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        !due[OfsScan+row] || (32'(u_accumulator.scan_row_q) == row &&
+                              u_accumulator.scan_bank_q == due_number[OfsScan+row][0]));
+  end
+
 endmodule

@@ -10,10 +10,12 @@ mkdir -p "$BUILD/test" "$BUILD/formal"
 
 # sby_run,dir,source root,sby file,task: prints the sby verdict (PASS, FAIL, ERROR, UNKNOWN or timeout)
 sby_run() {
-  local dir=$1 src=$2 sby=$3 task=$4 rc=0
+  local dir=$1 src=$2 sby=$3 task=$4 rc=0 timer=()
   rm -rf "$dir/run"
-  (cd "$src/dv/formal" && TMPDIR=/tmp timeout "$FORMAL_TIMEOUT" sby -f "$sby.sby" $task -d "$dir/run") \
-    > "$dir/sby.log" 2>&1 || rc=$?
+  # the processor time goes to cpu.txt, because a loaded machine stretches the wall time
+  if [[ -x /usr/bin/time ]]; then timer=(/usr/bin/time -f 'cpu %U %S' -o "$dir/cpu.txt"); fi
+  (cd "$src/dv/formal" && TMPDIR=/tmp "${timer[@]}" timeout "$FORMAL_TIMEOUT" sby -f "$sby.sby" $task \
+    -d "$dir/run") > "$dir/sby.log" 2>&1 || rc=$?
   if [[ $rc == 124 ]]; then
     echo timeout
   else
