@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could show.
 A second reading of the plan added cases S1 to S5, and writing the schedule
-added S6. Each row gives the failing case, its severity, the fix now in the
+added S6. A code review of the back end and the synthesis scripts added C1
+to C5. Each row gives the failing case, its severity, the fix now in the
 specification or the reason for none, and the test or run that covers it.
 Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
 (unit testbenches).
@@ -26,7 +27,7 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
      - The fill window opens a fixed time after the first stub, the intake
        FIFO holds one event's tail and the next event's head, and truncation
        happens only beyond 72 copies.
-     - ``hough_fill`` (72 copies in the last 8 stub cycles, then 72 in the first 8 of the next event, and 73 copies), unit ``distributor`` (R1 burst), conservation assertion in ``bht_distributor_chk``. The formal proof is not built yet.
+     - ``hough_fill`` (72 copies in the last 8 stub cycles, then 72 in the first 8 of the next event, and 73 copies), unit ``distributor`` (R1 burst), conservation assertion in ``bht_distributor_chk``. The proof ``formal.dist_conservation`` of ``make formal``.
    * - R2
      - A stub popped in the window's last cycle reached the bins after the
        scan had read its row, so its vote leaked into a later event and the
@@ -34,7 +35,7 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
      - data corruption
      - The scan starts the cycle after the event's last vote update. The
        bank-exclusion assertion sits at the read-modify-write stage.
-     - ``hough_fill`` (a row-0 track completed by the window's last copy), unit ``accumulator`` (last stub into row 0), assertion ``no_vote_during_scan`` in ``bht_accumulator_chk``. The formal proof is not built yet.
+     - ``hough_fill`` (a row-0 track completed by the window's last copy), unit ``accumulator`` (last stub into row 0), assertion ``no_vote_during_scan`` in ``bht_accumulator_chk``, and the proof ``formal.bank_exclusive`` of ``make formal``.
    * - R3
      - A single peak list was rewritten by event N + 1 while the associator
        still read event N.
@@ -98,7 +99,9 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
      - lesser
      - The stubs per frame and the skew budget are package parameters, so the
        proof can run at a short period.
-     - not built yet: make formal comes with the closure work
+     - ``formal.latency_bound`` and ``formal.latency_bound_line`` of
+       ``make formal``, which prove the schedule controller by induction
+       (see the Formal proofs section of the verification document)
    * - S1
      - With the window opened 24 cycles after the first stub reached the
        distributor, 72 copies arriving in stub cycles 24 to 31 could not all be
@@ -125,17 +128,15 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
      - data loss
      - Every kept stub and track carries its stub identities, and the
        duplicate remover in the merger treats two fitted tracks of one sector
-       or of neighbouring sectors that share two stubs as duplicates. One of
-       them leaves, the owned one first and then the lower address. A track
-       without a duplicate leaves when it lies inside its sector widened by
-       the overlap margins.
+       or of neighbouring sectors that share enough stubs as duplicates (see
+       C2). One of them leaves, the owned one first, then the higher quality
+       and then the lower address. A track without a duplicate leaves when it
+       lies inside its sector widened by the overlap margins.
      - ``dup_sweep`` (phi0 across the phi boundary, tan lambda across each
        eta boundary and through a four-sector corner, row grids not aligned,
        checked against the generator's truth), ``dup_truncated``,
-       ``dup_overflow``, ``dup_counter``, the ``hunt_*`` tests and unit
-       ``backend``. ``dup_sweep`` still misses 2 of 312 tracks with the
-       estimator, both fit-rejected in every sector that finds them, and is
-       listed as a known issue.
+       ``dup_overflow``, ``dup_counter``, the ``merger_*`` tests and unit
+       ``backend``.
    * - S5
      - A 64-bit table entry written as two 32-bit halves could be used half
        old and half new by a whole event.
@@ -149,3 +150,30 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
      - data corruption
      - The stub store has four slots.
      - ``random``, ``full_occupancy``, assertion in ``bht_stub_store_chk`` that a slot is never written while it is read
+   * - C1
+     - A set of duplicates kept the owned member and then the lower address,
+       so a 5-layer copy of a track beat its 7-layer copy in the same sector.
+     - missed requirement
+     - Duplicates are ranked by ownership, then by quality, then by address.
+     - ``dup_sweep`` on the build without the estimator, unit ``backend``
+       (quality order)
+   * - C2
+     - Two distinct tracks that shared two stubs were called duplicates, so a
+       real 7-layer track was dropped.
+     - data loss
+     - Two tracks are duplicates when they share at least two stubs and at
+       least half the layers of the shorter track. The shared-stub counts of
+       true duplicates and of distinct pairs, measured on the reference model,
+       are in the verification document.
+     - ``dup_shared_stubs`` (two generated tracks that share two stubs both
+       leave), ``dup_sweep``, ``efficiency``, unit ``backend``
+   * - C3
+     - A peak one column off its track leaves the residuals on a sloped line,
+       so the flat first estimate with a cut of 1024 kept 3 layers and both
+       sectors rejected the fit of a boundary track.
+     - data loss
+     - The first estimate is the line through the innermost and outermost
+       single-stub layers.
+     - ``dup_sweep`` on the builds with the estimator, ``efficiency``, unit
+       ``estimator`` (sloped lines, zero to seven single layers,
+       extrapolation, ties)
