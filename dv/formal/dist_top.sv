@@ -12,7 +12,9 @@ module dist_top
     input logic                      flush_i,
     input logic                      period_start_i,
     input cfg_t                      cfg_i,
-    input geom_stub_t [NumLanes-1:0] geom_dist_stub_i
+    input geom_stub_t [NumLanes-1:0] geom_dist_stub_i,
+    input stub_id_t                  watch_id_i,
+    input logic                      watch_pick_i
 );
 
   // the fill window opens when the last cap's worth of copies can first be popped
@@ -63,6 +65,24 @@ module dist_top
 
   always_ff @(posedge clk_i) begin
     fill_index_q <= {fill_index_q[FillDelay-1:1], index_q};
+  end
+
+  // the stub id that the checker follows, the same in every cycle, and the free choice of event
+  stub_id_t watch_id;
+  stub_id_t watch_id_q;
+  logic watch_pick;
+
+  assign watch_id   = watch_id_i;
+  assign watch_pick = watch_pick_i;
+
+  always_ff @(posedge clk_i) begin
+    watch_id_q <= watch_id_i;
+  end
+
+  always_comb begin
+    if (!first_q) begin
+      assume (watch_id_i == watch_id_q);
+    end
   end
 
   // configuration changes only with an intake start, as the schedule hands it on

@@ -216,9 +216,19 @@ module bht_distributor_chk
     return members;
   endfunction
 
-`ifdef FORMAL
-  (* anyconst *) stub_id_t watch_id;
-  (* anyseq *) logic watch_pick;
+`ifdef FORMAL_DIST_WATCH
+  // the conservation proof's harness gives a free constant id and a free pick
+  stub_id_t watch_id;
+  logic watch_pick;
+
+  assign watch_id   = dist_top.watch_id;
+  assign watch_pick = dist_top.watch_pick;
+`elsif FORMAL
+  stub_id_t watch_id;
+  logic watch_pick;
+
+  assign watch_id   = '0;
+  assign watch_pick = 1'b0;
 `else
   // simulation watches another stub id between intake events
   stub_id_t watch_id;
