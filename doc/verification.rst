@@ -514,6 +514,265 @@ of them by 3 bins and one by 4, because z0 then comes from the line through
 two stubs. The ``vertex`` test therefore fails in that build and is listed in
 ``dv/known_issues.list``.
 
+Formal proofs
+-------------
+
+SymbiYosys proves four properties at small sizes. Each property is a set of
+assertions of the bound checkers in ``dv/sva``, so the same assertions also
+run in every simulation. A proof reads the units, their checkers and a small
+harness in ``dv/formal``, which drives every input of the units freely, resets
+them in the first cycle and may reset them again at any later cycle. The
+checkers state their properties as single expressions over counters and
+shadow registers, because Yosys does not read implications or sequences.
+``make formal`` runs the proofs and the deliberate test bugs of
+``dv/formal/bugs.tsv`` and prints a summary. Every run writes its result to
+``build/test/formal.<name>``. A proof that fails, times out or ends undecided
+is a failure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Units and size
+     - Engine
+     - Depth
+   * - ``dist_conservation``
+     - ``bht_distributor`` with its FIFOs, 2 lanes, a cap of 4 copies, FIFO
+       depth 8, 4 intake cycles, period and fill window of 6 cycles, sectors
+       0 and 1 checked
+     - abc bmc3
+     - bounded, 24 cycles from reset (four periods)
+   * - ``bank_exclusive``
+     - event timer (2 links), ``bht_schedule``, the distributor's fill window
+       (1 lane, cap 2, FIFO depth 2) and one accumulator of 2 columns by 32
+       rows, all at the full period of 36 cycles
+     - smtbmc, yices
+     - unbounded, k-induction of depth 4
+   * - ``latency_bound``
+     - event timer (3 links) and ``bht_schedule``, build with the estimator,
+       at the full period
+     - smtbmc, yices
+     - unbounded, k-induction of depth 20
+   * - ``latency_bound_line``
+     - as ``latency_bound``, build without the estimator
+     - smtbmc, yices
+     - unbounded, k-induction of depth 20
+
+Distributor conservation
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The checker follows one stub, chosen freely by the solver, from the cycle it
+enters the intake. The stub must leave once in the fill window of its own
+event to every sector of its membership set, unless the cap truncates that
+copy, and never to any other sector. Each copy must leave unchanged, in the
+local frame of its sector, and behind exactly as many copies of the same
+event as entered that sector ahead of it (earlier cycles, then lower lanes).
+Because any stub can be the chosen one, nothing is lost, duplicated or
+reordered. The truncation counter must report, one cycle after each
+acceptance decision, exactly the copies that the cap refused. The harness
+starts intake events at least a period apart, opens each fill window at the
+fixed delay of the schedule (``FillAnchor`` plus ``LatDistPop``, derived for
+the reduced sizes by the formula of ``bht_pkg``), and changes the
+configuration only with an intake start. Flushes may come in any cycle.
+
+The proof leaves out the following:
+
+* The membership set is the unit's own decision at its third stage. The
+  multipliers of the eta test are cut, so their products are free and the
+  proof holds for every membership set. The membership rule itself (the home
+  sector and every neighbour within the margins) is the assertion
+  ``membership_rule``, which runs only in simulation.
+* The stub is recognised by its link and slot index. An event in which that
+  pair occurs twice is not followed, which real traffic never produces. In
+  the formal run the watched id is a free constant and the choice of event a
+  free input. In simulation the id changes between intake events and the
+  first stub with it is followed.
+* The depth is 24 cycles from reset, which covers four periods with the tail
+  of one event overlapping the head of the next, but no longer histories.
+* Only sectors 0 and 1 are checked, one of each phi half. The other six
+  sectors have the same acceptance logic and FIFO and differ only in their
+  membership bits, which are free. Their FIFO contents are cut, which keeps
+  the run short.
+* The FIFO depth is twice the cap, so the proof does not show that the full
+  build's depth of 108 entries is enough. The full-size FIFO is checked in
+  simulation (``no_overflow`` of ``bht_sector_fifo_chk`` and ``hough_fill``).
+
+Bank exclusion
+~~~~~~~~~~~~~~
+
+The assertion ``no_vote_during_scan`` of ``bht_accumulator_chk`` sits at the
+read-modify-write stage (``hit_s6``). No bank may take a vote in a cycle in
+which the scan reads and clears one of its rows. The proof runs the real event
+timer and schedule, so period starts, re-lock flushes and resets fall in any
+cycle that these allow, and the accumulator's stubs are free whenever the fill
+window is open, which is a superset of what the distributor pops.
+
+Lemmas make the proof inductive. ``bht_schedule_chk`` asserts that period
+starts come at least a period apart (``period_spacing``, ``due_spacing``),
+which the event timer ensures, and that consecutive events carry consecutive
+numbers (``newest_number``, ``due_numbers_consecutive``), so two events less
+than two periods apart use different banks. The harness ``bank_top`` adds
+lemmas that tie the fill window, every stage of the vote pipeline, the scan
+row and the timer's last period start to the period starts held by the
+schedule checker. The event timer's ``lock_on_header`` is left to the latency
+proof, because it needs a deeper induction.
+
+A flush clears both banks at once. Votes still in flight in that cycle are
+discarded with the rest of their event, as the specification states for a
+re-lock, and the property does not cover that cycle.
+
+Latency
+~~~~~~~
+
+A bounded proof of the whole block would have to unroll more than 300 cycles.
+The proof covers instead the two units that fix every event's timing, the
+event timer and the schedule controller, by induction and at full period.
+
+``bht_event_timer_chk`` shows that the lock places the period phase so that
+the first period start falls exactly one period after the cycle of the locking
+cluster's first header (``lock_on_header``, ``first_start_phase``), that
+period starts then follow exactly every 36 cycles (``start_spacing``) until a
+flush, and that a re-lock request flushes in the next cycle and unlocks the
+timer. While locked, the timer ignores headers, so occupancy, truncation,
+late or missing links and CRC errors cannot move a period start.
+``bht_schedule_chk`` shows that every unit (geometry, distributor intake,
+fill window, scan, association, track line, merger, ranking and egress)
+starts exactly its ``Ofs`` constant after the period start, with that event's
+index, and never starts for an event that a flush has cut.
+
+The pin-to-pin figure follows from these facts. The header flag that the timer
+reads is combinational from the input pins, so the period start is the cycle
+T0 of the first header on the pins. The egress starts ``ofs_egress`` cycles
+after T0 (262 without and 278 with the estimator). Its frame timing, header two
+cycles and trailer 35 cycles after the start, is asserted by
+``frame_timing`` and ``control_timing`` of ``bht_egress_chk``. The trailer
+therefore leaves at L = ``ofs_egress`` + 35, which is 297 and 313 cycles, and
+the harness asserts that L is at most 320 (``latency_within_limit``). No unit
+between the period start and the egress feeds back into the schedule, and no
+unit can stall, so the figure is the same for every event.
+
+The proof leaves out the link receivers, which add no cycle to the header
+flag, and the egress frame timing, which is checked only in simulation. The
+timer runs with 3 links instead of 18, which changes only the width of the
+majority count. The ``latency`` and ``full_occupancy`` tests measure L at the
+pins.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+Each row of ``dv/formal/bugs.tsv`` is one fault, applied by ``make formal`` to
+a copy of the RTL, never to the source tree. Its proof must fail on the copy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bug
+     - Fault
+     - Proof
+   * - F01
+     - the cap accepts one copy too many
+     - ``dist_conservation``
+   * - F02
+     - the FIFO pops entries of any event in a fill window
+     - ``dist_conservation``
+   * - F03
+     - the scan starts one cycle before the last vote of its event
+     - ``bank_exclusive``
+   * - F04
+     - votes go to the bank of the other parity
+     - ``bank_exclusive``
+   * - F05
+     - a flush leaves the events in flight in the schedule
+     - ``latency_bound``
+   * - F06
+     - the event timer counts a period of 35 cycles
+     - ``latency_bound``
+   * - F07
+     - every unit starts one cycle early
+     - ``latency_bound_line``
+   * - F08
+     - the two FIFO read ports are swapped
+     - ``dist_conservation``
+   * - F09
+     - every copy takes the local phi of phi sector 0
+     - ``dist_conservation``
+
+Results
+~~~~~~~
+
+Every run of ``make formal`` was made on one machine that other jobs kept at
+a load of about 40 on 8 cores, so the wall times below are several times
+those of an idle machine. The processor times are those of the run and its
+solvers, and they add up to about 12 minutes, which four cores share, with
+``dist_conservation`` the longest single run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Wall (s)
+     - Processor (s)
+   * - ``dist_conservation``
+     - proved to depth 24
+     - 676
+     - 270
+   * - ``bank_exclusive``
+     - proved
+     - 302
+     - 91
+   * - ``latency_bound``
+     - proved
+     - 127
+     - 37
+   * - ``latency_bound_line``
+     - proved
+     - 114
+     - 35
+   * - F01
+     - fails, ``accepted_within_cap``
+     - 68
+     - 25
+   * - F02
+     - fails, ``pop_not_beyond_accepted``
+     - 107
+     - 35
+   * - F03
+     - induction step fails, ``no_vote_during_scan``
+     - 109
+     - 45
+   * - F04
+     - induction step fails, ``hit_bank_lemma``
+     - 114
+     - 45
+   * - F05
+     - induction step fails, ``age_matches_starts``
+     - 49
+     - 23
+   * - F06
+     - induction step fails, ``phase_after_start``
+     - 48
+     - 23
+   * - F07
+     - induction step fails, ``unit_start_at_offset``
+     - 38
+     - 21
+   * - F08
+     - fails, ``watched_copy_in_place``
+     - 64
+     - 28
+   * - F09
+     - fails, ``watched_copy_in_place``
+     - 110
+     - 32
+
+A bug in an inductive proof shows up as a failed induction step, because its
+counterexample starts deeper than the base case reaches. ``make formal``
+counts a failed step as a failed proof, for the proofs and for the bugs
+alike. The merger's exclusive ownership (each kept track in exactly one
+output slot) has no proof yet. It is checked in simulation by
+``no_shared_rank`` of ``bht_merger_chk``.
+
 Runs
 ----
 
