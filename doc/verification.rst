@@ -526,8 +526,9 @@ checkers state their properties as single expressions over counters and
 shadow registers, because Yosys does not read implications or sequences.
 ``make formal`` runs the proofs and the deliberate test bugs of
 ``dv/formal/bugs.tsv`` and prints a summary. Every run writes its result to
-``build/test/formal.<name>``. A proof that fails, times out or ends undecided
-is a failure.
+``build/test/formal.<name>``. A proof that fails, times out (after
+``FORMAL_TIMEOUT``, 900 s of wall time per run) or ends undecided is a
+failure.
 
 .. list-table::
    :header-rows: 1
@@ -700,9 +701,9 @@ a copy of the RTL, never to the source tree. Its proof must fail on the copy.
 Results
 ~~~~~~~
 
-Every run of ``make formal`` was made on one machine that other jobs kept at
-a load of about 40 on 8 cores, so the wall times below are several times
-those of an idle machine. The processor times are those of the run and its
+The runs below were made with the targets of ``make formal`` on a machine
+that other jobs kept at a load of about 40 on 8 cores, so the wall times are
+several times those of an idle machine. The processor times are those of the run and its
 solvers, and they add up to about 12 minutes, which four cores share, with
 ``dist_conservation`` the longest single run.
 
