@@ -705,7 +705,8 @@ The runs below were made with the targets of ``make formal`` on a machine
 that other jobs kept at a load of about 40 on 8 cores, so the wall times are
 several times those of an idle machine. The processor times are those of the run and its
 solvers, and they add up to about 12 minutes, which four cores share, with
-``dist_conservation`` the longest single run.
+``dist_conservation`` the longest single run. A whole ``make formal`` at that
+load took 8 minutes and reported 13 runs passed and none failed.
 
 .. list-table::
    :header-rows: 1

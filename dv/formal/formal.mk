@@ -17,7 +17,7 @@ FORMAL_ENV := BUILD=$(BUILD) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) FORMAL_PROOFS="$(s
 
 .PHONY: formal formal-summary $(FORMAL_RUNS)
 
-# every run takes one core, and the dist_conservation run takes about 2 GB
+# every run takes one core
 $(foreach proof,$(FORMAL_PROOFS),$(eval formal.$(call formal_name,$(proof)): ; \
   @$(FORMAL_ENV) dv/formal/run.sh proof $(subst :, ,$(proof))))
 

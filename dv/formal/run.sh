@@ -4,7 +4,7 @@
 set -eu -o pipefail
 
 BUILD=${BUILD:-build}
-FORMAL_TIMEOUT=${FORMAL_TIMEOUT:-420}
+FORMAL_TIMEOUT=${FORMAL_TIMEOUT:-900}
 root=$(pwd)
 mkdir -p "$BUILD/test" "$BUILD/formal"
 
