@@ -642,8 +642,10 @@ starts exactly its ``Ofs`` constant after the period start, with that event's
 index, and never starts for an event that a flush has cut.
 
 The pin-to-pin figure follows from these facts. The header flag that the timer
-reads is combinational from the input pins, so the period start is the cycle
-T0 of the first header on the pins. The egress starts ``ofs_egress`` cycles
+reads is combinational from the input pins, so every period start falls whole
+periods after the cycle in which the locking cluster's first header was on the
+pins. With the links running at the nominal period, that is the cycle T0 of
+each later event's first header. The egress starts ``ofs_egress`` cycles
 after T0 (262 without and 278 with the estimator). Its frame timing, header two
 cycles and trailer 35 cycles after the start, is asserted by
 ``frame_timing`` and ``control_timing`` of ``bht_egress_chk``. The trailer
