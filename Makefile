@@ -104,7 +104,17 @@ ONLY ?=
 selected = $(if $(ONLY),$(filter $(ONLY),$(1)),$(1))
 
 UNIT_RUNS := $(foreach unit,$(call selected,$(UNITS)),$(foreach seed,$(SEEDS),unit.$(unit).$(seed)))
-TOP_RUNS := $(foreach build,$(BUILDS),$(foreach test,$(TOP_TESTS),\
+
+# the builds without the estimator or the histogrammer run the main path
+# (smoke to efficiency) and the tests whose tracks, qualities, counters, flags or
+# skips the omission changes; the default build runs every test
+OMISSION_TESTS := smoke random full_occupancy latency efficiency \
+  counters config_traffic dup_sweep hunt_fit_reject hunt_full_merger fit_residual_cut fit_chi2 \
+  vertex vertex_cases vertex_config
+build_tests = $(if $(filter 1-1,$(1)),$(TOP_TESTS),\
+  $(foreach test,$(TOP_TESTS),$(if $(filter $(lastword $(subst @, ,$(test))),$(OMISSION_TESTS)),$(test))))
+
+TOP_RUNS := $(foreach build,$(BUILDS),$(foreach test,$(call build_tests,$(build)),\
   $(if $(call selected,$(lastword $(subst @, ,$(test)))),top.$(build).$(firstword $(subst @, ,$(test))))))
 # top-level runs first, so that the long testbench builds start first
 RUNS := $(TOP_RUNS) $(UNIT_RUNS)
@@ -183,8 +193,11 @@ test: tools
 	@$(MAKE) -j$(NPROC) test-runs || true
 	@$(MAKE) test-summary
 
+# a misspelt name in OMISSION_TESTS would quietly drop a test from three builds
 test-summary:
 	@[[ -n "$(strip $(RUNS))" ]] || { echo "error: no testbench found in dv/unit or dv/tb"; exit 1; }
+	@unknown="$(filter-out $(foreach test,$(TOP_TESTS),$(lastword $(subst @, ,$(test)))),$(OMISSION_TESTS))"; \
+	  [[ -z "$$unknown" ]] || { echo "error: OMISSION_TESTS names tests not in dv/tb/tests.list: $$unknown"; exit 1; }
 	@cd $(BUILD)/test && for run in $(RUNS); do head -n 1 $$run 2> /dev/null || echo "FAIL $$run"; done \
 	  | awk '{ n[$$1]++ } \
 	  END { printf "%d passed, %d failed", n["PASS"], n["FAIL"] + n["BUILD"]; \
