@@ -15,10 +15,13 @@ vertex = $(word 2,$(subst -, ,$(1)))
 include syn/sram.mk
 
 RTL := $(shell grep -v '^\s*\(#\|$$\)' rtl/bht.f)
-TOOLS := verilator slang yosys eqy sby timeout
+TOOLS := verilator verilator_coverage slang yosys eqy sby timeout
 
-VERILATOR_SIM := verilator --main --exe --timing --assert -Wall -Wno-fatal \
-  --x-initial unique --x-assign unique
+# every testbench is built with line, branch and cover point counters, so
+# make test and make coverage share one build and one run of each test
+COVERAGE_FLAGS ?= --coverage-line --coverage-user
+VERILATOR_SIM = verilator --main --exe --timing --assert -Wall -Wno-fatal \
+  --x-initial unique --x-assign unique $(COVERAGE_FLAGS)
 SIM_ARGS := +verilator+rand+reset+2
 
 # sim_build,dir,top,jobs,options: the C++ is compiled after Verilator has
@@ -33,17 +36,19 @@ define sim_build
 	  || rm -f $(1)/sim
 endef
 
-.PHONY: ci lint elab test mutants tools rtl-files
+.PHONY: ci lint elab test coverage formal mutants tools rtl-files
 
-# lint, elab, the simulations and the mutants share the cores, and the test
-# summary comes last
+# lint, elab, the simulations, the proofs and the mutants share the cores, the
+# long elaboration and testbench builds start first, and the coverage report
+# and the test summary come last
 ci: tools rtl-files
-	@rm -rf $(BUILD)/test $(BUILD)/mutants && mkdir -p $(BUILD)/test
+	@rm -rf $(BUILD)/test $(BUILD)/coverage $(BUILD)/mutants && mkdir -p $(BUILD)/test $(BUILD)/coverage
 	@status=0; \
-	$(MAKE) -k -j$(NPROC) --output-sync=target CHECKED=1 $(BUILDS:%=elab-%) $(BUILDS:%=lint-%) test-runs \
-	  mutant-runs || status=1; \
+	$(MAKE) -k -j$(NPROC) --output-sync=target CHECKED=1 $(BUILDS:%=elab-%) test-runs $(BUILDS:%=lint-%) \
+	  formal-runs mutant-runs || status=1; \
 	$(MAKE) mutant-summary || status=1; \
-	$(MAKE) test-summary || status=1; \
+	$(MAKE) coverage-report || status=1; \
+	$(MAKE) test-summary SUMMARY_RUNS="$(RUNS) $(FORMAL_RUNS)" || status=1; \
 	exit $$status
 
 tools:
@@ -127,14 +132,16 @@ TOP_BUILD_JOBS := $(shell echo $$(( $(NPROC) / $(TOP_BUILDS_AT_ONCE) > 0 ? $(NPR
 
 # run_sim,name,test,binary,args: writes one result line (PASS, FAIL, SKIP, KNOWN
 # or BUILD), the outcome (pass, fail, skip, timeout, build) and the seconds the
-# run took, which set the time limit of the mutants; a top-level test is named
-# test@build, and a line of dv/known_issues.list names either form
+# run took, which set the time limit of the mutants, and keeps the coverage
+# counts of the run; a top-level test is named test@build, and a line of
+# dv/known_issues.list names either form
 define run_sim
 	log=$(BUILD)/test/$@.log; \
 	SECONDS=0; \
 	if [[ ! -x $(3) ]]; then result=BUILD; kind=build; \
 	else \
-	  rc=0; timeout $(TEST_TIMEOUT) $(3) $(4) > $$log 2>&1 || rc=$$?; \
+	  rc=0; timeout $(TEST_TIMEOUT) $(3) $(4) $(if $(COVERAGE_FLAGS),+verilator+coverage+file+$(BUILD)/coverage/$@.dat) \
+	    > $$log 2>&1 || rc=$$?; \
 	  if [[ $$rc == 0 ]] && grep -qx 'TEST PASSED' $$log; then result=PASS; kind=pass; \
 	  elif [[ $$rc == 0 ]] && grep -qx 'TEST SKIPPED' $$log; then result=SKIP; kind=skip; \
 	  elif [[ $$rc == 124 ]]; then result=FAIL; kind=timeout; \
@@ -189,20 +196,47 @@ FORCE:
 test-runs: $(RUNS)
 
 test: tools
-	@rm -rf $(BUILD)/test && mkdir -p $(BUILD)/test
+	@rm -rf $(BUILD)/test $(BUILD)/coverage && mkdir -p $(BUILD)/test $(BUILD)/coverage
 	@$(MAKE) -j$(NPROC) test-runs || true
 	@$(MAKE) test-summary
 
 # a misspelt name in OMISSION_TESTS would quietly drop a test from three builds
+SUMMARY_RUNS ?= $(RUNS)
 test-summary:
 	@[[ -n "$(strip $(RUNS))" ]] || { echo "error: no testbench found in dv/unit or dv/tb"; exit 1; }
 	@unknown="$(filter-out $(foreach test,$(TOP_TESTS),$(lastword $(subst @, ,$(test)))),$(OMISSION_TESTS))"; \
 	  [[ -z "$$unknown" ]] || { echo "error: OMISSION_TESTS names tests not in dv/tb/tests.list: $$unknown"; exit 1; }
-	@cd $(BUILD)/test && for run in $(RUNS); do head -n 1 $$run 2> /dev/null || echo "FAIL $$run"; done \
+	@cd $(BUILD)/test && for run in $(SUMMARY_RUNS); do head -n 1 $$run 2> /dev/null || echo "FAIL $$run"; done \
 	  | awk '{ n[$$1]++ } \
 	  END { printf "%d passed, %d failed", n["PASS"], n["FAIL"] + n["BUILD"]; \
 	    if (n["KNOWN"] + n["SKIP"]) printf ", %d skipped", n["KNOWN"] + n["SKIP"]; printf "\n"; \
 	    exit (n["FAIL"] + n["BUILD"] > 0) }'
+
+# coverage of rtl/ over every unit and top-level run of make test
+
+.PHONY: coverage-report
+coverage: tools
+	@rm -rf $(BUILD)/test $(BUILD)/coverage && mkdir -p $(BUILD)/test $(BUILD)/coverage
+	@$(MAKE) -j$(NPROC) test-runs || true
+	@$(MAKE) coverage-report
+
+coverage-report:
+	@[[ -n "$(COVERAGE_FLAGS)" ]] || { echo "error: the testbenches were built without coverage"; exit 1; }
+	@dv/coverage/report.sh $(BUILD)/coverage $(RUNS)
+
+# proofs, counted with the tests; dv/formal/formal.mk names them in FORMAL_RUNS
+# and each writes a result in $(BUILD)/test as run_sim does
+
+FORMAL_RUNS ?=
+
+.PHONY: $(FORMAL_RUNS) formal-runs
+formal-runs: $(FORMAL_RUNS)
+
+formal: tools
+	@[[ -n "$(strip $(FORMAL_RUNS))" ]] || { echo "error: no proof named in FORMAL_RUNS"; exit 1; }
+	@rm -rf $(BUILD)/test && mkdir -p $(BUILD)/test
+	@$(MAKE) -k -j$(NPROC) formal-runs || true
+	@$(MAKE) test-summary SUMMARY_RUNS="$(FORMAL_RUNS)"
 
 # mutants, each against its own unit testbench once that unit's tests pass
 
