@@ -67,11 +67,14 @@ awk -F '\t' -v waive="$lines_waive" -v line_goal=$line_goal -v branch_goal=$bran
   }
   $1 == "line" || $1 == "branch" {
     if ($2 !~ /^rtl\//) next
-    first = last = $5
-    if ($5 ~ /-/) { split($5, span, "-"); first = span[1]; last = span[2] }
-    for (line = first; line <= last; line++) {
-      where = $2 ":" line
-      lines[where] += $8
+    pieces = split($5, piece, ",")
+    for (i = 1; i <= pieces; i++) {
+      first = last = piece[i]
+      if (piece[i] ~ /-/) { split(piece[i], span, "-"); first = span[1]; last = span[2] }
+      for (line = first + 0; line <= last + 0; line++) {
+        where = $2 ":" line
+        lines[where] += $8
+      }
     }
     if ($1 == "branch") {
       where = $2 ":" $3
