@@ -68,6 +68,8 @@ lint: $(BUILDS:%=lint-%)
 # ci checks the tools once, so that elab and lint start at once
 CHECKS := $(if $(CHECKED),,tools rtl-files)
 
+# Verilator orders the whole design of each build, so a combinational loop
+# that runs through several units fails lint as UNOPTFLAT
 lint-%: $(CHECKS)
 	verilator --lint-only -Wall rtl/lint.vlt -f rtl/bht.f --top-module bht_top \
 	  -GEstimatorEnable=$(call estimator,$*) -GVertexEnable=$(call vertex,$*)
@@ -79,26 +81,30 @@ lint-%: $(CHECKS)
 
 elab: $(BUILDS:%=elab-%)
 
-# one elaboration of the whole design takes about 9 GB, so the builds are
-# elaborated one after another
-$(foreach pair,$(join $(wordlist 2,$(words $(BUILDS)),$(BUILDS)),\
-  $(addprefix :,$(filter-out $(lastword $(BUILDS)),$(BUILDS)))),\
-  $(eval elab-$(firstword $(subst :, ,$(pair))): | elab-$(lastword $(subst :, ,$(pair)))))
+# every module instance is checked in its own right, without flattening; the
+# builds without the estimator or the histogrammer only change the units below
+# bht_top that take an enable parameter (schedule, estimator or track line,
+# register file, egress), so they read the other units as black boxes, whose
+# bodies elab-1-1 has checked with the same parameters
+ELAB_SHARED := bht_reset_sync bht_ingress bht_geom bht_distributor bht_sector bht_estimator bht_merger bht_vertex
+
+$(filter-out elab-1-1,$(BUILDS:%=elab-%)): elab-1-1
 
 elab-%: $(CHECKS)
 	@mkdir -p $(BUILD)/elab
 	@[[ -n "$(PDK_ROOT)" ]] || { echo "error: PDK_ROOT is not set"; exit 1; }
 	@for file in $(SRAM_VERILOG); do [[ -f $$file ]] || { echo "error: $$file not found"; exit 1; }; done
 	@ESTIMATOR_ENABLE=$(call estimator,$*) VERTEX_ENABLE=$(call vertex,$*) \
+	  ELAB_BLACKBOX="$(if $(filter 1-1,$*),,$(ELAB_SHARED))" \
 	  SRAM_VERILOG="$(SRAM_VERILOG)" ELAB_STAT=$(BUILD)/elab/$*.stat TMPDIR=/tmp \
 	  yosys -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl > /dev/null 2>&1 \
 	  || { tail -n 25 $(BUILD)/elab/$*.log; echo "error: elab $* failed, log in $(BUILD)/elab/$*.log"; exit 1; }
-	@awk -v build=$* '/^ +[0-9]+ +cells$$/ && !cells { cells = $$1 } \
-	  /^ +[0-9]+ +\$$[a-z]*dff[a-z]*$$/ { flops += $$1 } \
-	  /^ +[0-9]+ +memory bits$$/ && !bits { bits = $$1 } \
-	  /^ +[0-9]+ +RM_IHPSG13_/ { macros += $$1 } \
-	  END { printf "elab %s: %d cells, %d flip-flop cells, %d bits in flop memories, %d SRAM macros; no latch, loop, undriven or multiply driven net\n", \
-	    build, cells, flops, bits, macros }' $(BUILD)/elab/$*.stat
+	@awk -v build=$* -v shared="$(if $(filter 1-1,$*),,$(words $(ELAB_SHARED)))" \
+	  '/^=== .* ===$$/ && !/design hierarchy/ { modules++ } \
+	  /^=== design hierarchy ===/ { top = 1 } \
+	  top && /^ +[0-9]+ +cells$$/ && !cells { cells = $$1 } \
+	  END { printf "elab %s: %d modules, %d cells%s; no latch, loop, undriven or multiply driven net\n", \
+	    build, modules, cells, shared ? ", " shared " shared units as black boxes" : "" }' $(BUILD)/elab/$*.stat
 
 # tests
 

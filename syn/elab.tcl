@@ -6,18 +6,25 @@ foreach file $::env(SRAM_VERILOG) {
   yosys read_verilog -lib -DFUNCTIONAL $file
 }
 
-yosys read_slang -D BHT_SRAM_MACROS -f rtl/bht.f --top bht_top \
-  -G EstimatorEnable=$estimator -G VertexEnable=$vertex
+# every instance stays a module of its own, so nothing is flattened; units
+# named in ELAB_BLACKBOX are read as black boxes, because another build has
+# checked their bodies with the same parameters
+set blackboxes {}
+foreach module $::env(ELAB_BLACKBOX) {
+  lappend blackboxes --blackboxed-module $module
+}
+yosys read_slang --keep-hierarchy -D BHT_SRAM_MACROS -f rtl/bht.f --top bht_top \
+  -G EstimatorEnable=$estimator -G VertexEnable=$vertex {*}$blackboxes
 yosys hierarchy -check -top bht_top
 yosys proc
-yosys flatten
 yosys tee -q -o $::env(ELAB_STAT) stat
 
 yosys log "elab check: latches"
 yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr t:\$_DLATCH_* t:\$_DLATCHSR_* t:\$_SR_*
 
-# an incomplete always_comb shows up here as a loop through a mux
-yosys log "elab check: combinational loops"
+# an incomplete always_comb shows up here as a loop through a mux; loops that
+# run through several modules are found by Verilator lint
+yosys log "elab check: combinational loops inside modules"
 yosys scc -expect 0
 
 yosys log "elab check: undriven and multiply driven nets, initial values"
