@@ -15,7 +15,7 @@ FORMAL_RUNS := $(foreach proof,$(FORMAL_PROOFS),formal.$(call formal_name,$(proo
   $(FORMAL_BUGS:%=formal.bug.%)
 FORMAL_ENV := BUILD=$(BUILD) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) FORMAL_PROOFS="$(strip $(FORMAL_PROOFS))"
 
-.PHONY: formal formal-summary $(FORMAL_RUNS)
+.PHONY: $(FORMAL_RUNS)
 
 # every run takes one core
 $(foreach proof,$(FORMAL_PROOFS),$(eval formal.$(call formal_name,$(proof)): ; \
@@ -23,12 +23,3 @@ $(foreach proof,$(FORMAL_PROOFS),$(eval formal.$(call formal_name,$(proof)): ; \
 
 $(FORMAL_BUGS:%=formal.bug.%): formal.bug.%:
 	@$(FORMAL_ENV) dv/formal/run.sh bug $*
-
-formal: tools
-	@mkdir -p $(BUILD)/test && rm -f $(FORMAL_RUNS:%=$(BUILD)/test/%)
-	@$(MAKE) -k -j4 $(FORMAL_RUNS) || true
-	@$(MAKE) formal-summary
-
-formal-summary:
-	@cd $(BUILD)/test && for run in $(FORMAL_RUNS); do head -n 1 $$run 2> /dev/null || echo "FAIL $$run"; done \
-	  | awk '{ n[$$1]++ } END { printf "formal: %d passed, %d failed\n", n["PASS"], n["FAIL"]; exit (n["FAIL"] > 0) }'
