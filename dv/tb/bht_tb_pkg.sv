@@ -19,5 +19,6 @@ package bht_tb_pkg;
   `include "tests/dup_tests.svh"
   `include "tests/fit_vertex_tests.svh"
   `include "tests/hunt_tests.svh"
+  `include "tests/coverage_tests.svh"
   `include "tests/bht_test_list.svh"
 endpackage

@@ -148,6 +148,18 @@ function automatic bht_test create_test(string name, bht_env env);
       bht_hunt_flush_test test = new(env);
       return test;
     end
+    "cover_control": begin
+      bht_cover_control_test test = new(env);
+      return test;
+    end
+    "cover_reset": begin
+      bht_cover_reset_test test = new(env);
+      return test;
+    end
+    "cover_sectors": begin
+      bht_cover_sectors_test test = new(env);
+      return test;
+    end
     default: return null;
   endcase
 endfunction
