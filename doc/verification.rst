@@ -460,6 +460,158 @@ smaller and ties go to the lower bin. An isolated bin b gives vertex bin
 b - 1 for the same reason. A bin can never saturate at 65535, because at most
 128 tracks of weight 255 reach it, which is 32,640.
 
+Cover points
+------------
+
+The testbench collects functional coverage in ``bht_coverage``
+(``dv/tb/env/bht_coverage.svh``). Every point is sampled from what the
+testbench sees at the pins or knows itself: the faults that the generator
+puts on the links, the APB transfers and their responses, the reset edges and
+the link and output activity around them, and the model's view of every event
+that leaves the block (link status, truncated copies, fitted tracks and their
+fate, vertex bin). Peaks, plateaus and the reason for a rejected fit are not
+kept by the model, so the collector votes each event's sectors again with the
+model's own functions and reads them from that copy. Nothing is taken from
+inside the design.
+
+``make coverage`` builds the testbench with ``--coverage-user``, runs every
+test of ``dv/tb/tests.list`` with its seed, merges the coverage files and
+fails when a bin of a covergroup in ``bht_coverage.svh`` has a count of zero
+and is not listed in ``dv/coverage/points.waive``. Verilator does not return
+coverage from ``get_coverage()``, so the counts are read from the merged
+``coverage.dat``, where a bin is named
+``__vlAnonCG_<covergroup>.<coverpoint>.<bin>``. The waiver file names a bin as
+``<covergroup>.<coverpoint>.<bin>`` followed by the reason.
+
+The table lists every coverpoint with its bins and the tests of
+``dv/tb/tests.list`` that reach each bin on build 1-1. Bins that many tests
+reach name the directed test first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Point and bins
+     - Meaning
+     - Hit by
+   * - ``cg_link.cp_fault``: ``crc``, ``missing``, ``misaligned``,
+       ``link_id``, ``timeout``, ``framing_ctrl``, ``framing_trailer``
+     - Fault that the generator puts on one frame of one link
+     - ``link_errors``, ``link_faults``
+   * - ``cg_link.cp_shift``: ``early``, ``late_inside``, ``late_outside``
+     - Frame sent early, late by at most the skew budget D, or late by more
+     - ``cover_control`` (early and at D), ``link_faults``, ``link_errors``
+   * - ``cg_status.cp_status``: ``good``, ``missing``, ``misaligned``,
+       ``timeout``, ``framing``, ``crc_error``, ``disabled``
+     - Status of a link in an event that leaves the block, sampled for every
+       link of every event
+     - ``link_errors``, ``link_faults``; ``disabled`` also by the bench
+       table tests, which mask links
+   * - ``cg_event.cp_resync``: ``resync``
+     - Event whose majority ID is not the previous ID plus one
+     - ``lock``, ``hunt_flush``
+   * - ``cg_event.cp_tracks``: ``none``, ``some`` (1 to 31), ``many``
+       (32 to 127), ``full`` (128)
+     - Tracks that leave with one event
+     - ``hunt_full_merger`` (128), ``hunt_dup_saturate`` (many)
+   * - ``cg_truncation.cp_sector``: ``sector[0]`` to ``sector[7]``
+     - Sector that truncates copies in an event
+     - ``cover_sectors`` (each sector flooded in turn), ``full_occupancy``,
+       ``dup_truncated``
+   * - ``cg_truncation.cp_copies``: ``one``, ``several`` (2 to 71),
+       ``many`` (72 or more)
+     - Copies truncated in one sector and event
+     - ``hough_fill`` (exactly one, and 72), ``cover_sectors``
+   * - ``cg_peaks.cp_peaks``: ``none``, ``some`` (1 to 15), ``full`` (16),
+       ``overflow``
+     - Peaks that a sector with copies finds, ``overflow`` when more than 16
+     - ``dup_overflow``, ``hunt_full_merger``, ``vertex_cases``
+   * - ``cg_plateau.cp_size``: ``two``, ``three_four``, ``five_up``
+     - Bins of an equal-count plateau that holds a peak (layer count equal
+       and bins touching, diagonals included)
+     - ``hough_peaks``, ``plateau``, ``cover_sectors`` (a staircase of six
+       bins)
+   * - ``cg_plateau.cp_peaks``: ``one``, ``several``
+     - Peaks on one plateau, two for the crossing plateau
+     - ``hough_peaks``, ``plateau``
+   * - ``cg_duplicate.cp_kind``: ``same_sector``, ``phi``, ``eta``,
+       ``diagonal``, ``corner``
+     - Pair of fitted tracks that the duplicate rule joins, by the sectors
+       that found them, and a track whose duplicates span the four sectors
+       of a corner
+     - ``hunt_same_sector``, ``dup_truncated``, ``hunt_wide_margins``,
+       ``efficiency``
+   * - ``cg_fate.cp_fate``: ``kept``, ``ownership_drop``,
+       ``duplicate_removal``
+     - What becomes of a fitted track
+     - ``dup_counter``, ``hunt_dup_saturate``
+   * - ``cg_reject.cp_reason``: ``layers``, ``residual``, ``chi2``
+     - Reason for a rejected fit: too few layers even with both cuts open,
+       the residual cut, or the chi-square cut alone
+     - ``hunt_fit_reject``, ``fit_residual_cut``, ``fit_chi2``
+   * - ``cg_vertex.cp_distance``: ``in_window``, ``at_window``,
+       ``one_past``, ``beyond``
+     - Distance of a kept track's z0 bin from the vertex bin, against the
+       vertex window
+     - ``vertex_cases``, ``vertex``
+   * - ``cg_vertex.cp_bin``: ``lowest`` (0), ``middle``, ``highest`` (254)
+     - Vertex bin of a tagged event
+     - ``vertex_cases``
+   * - ``cg_control.cp_action``, ``cp_traffic`` and their cross: ``commit``,
+       ``relock`` and ``clear``, each ``idle`` and ``busy``
+     - Write of a ``CTRL`` bit, busy when the timer is locked and an event
+       is in flight
+     - ``config``, ``relock``, ``counters``, ``cover_control`` (clear and
+       re-lock with the timer unlocked)
+   * - ``cg_commit.cp_phase``: ``first`` (0), ``early``, ``middle``,
+       ``late``, ``last`` (35)
+     - Cycle of the period in which a commit completes while locked
+     - ``cover_control`` (one commit at each of the 36 phases),
+       ``config_traffic``
+   * - ``cg_commit.cp_consecutive``: ``consecutive``
+     - Commit in the period right after the previous commit's
+     - ``config``, ``cover_control``, ``hunt_config_between``
+   * - ``cg_table.cp_traffic``: ``idle``, ``busy``
+     - Geometry table entry written, with or without events in flight
+     - ``config``, ``config_traffic``
+   * - ``cg_saturation.cp_counter``: ``bend_drop``, ``duplicate``
+     - Counter read as 65535
+     - ``counters``, ``saturation``, ``hunt_dup_saturate``
+   * - ``cg_reset.cp_input``, ``cp_output``, ``cp_pipeline``: ``quiet`` or
+       ``frames_in``, ``quiet`` or ``frames_out``, ``empty`` or ``events``
+     - Reset asserted while input words arrived in the last two cycles,
+       while an output link was valid in the cycle before, and while events
+       were in flight
+     - ``reset``, ``reset_traffic``, ``cover_reset``, ``lock``
+   * - ``cg_reset.cp_phase``: ``early``, ``middle``, ``late``
+     - Cycle of the period in which a reset arrives while locked
+     - ``reset_traffic``, ``cover_reset``, ``lock``
+   * - ``cg_reset.cp_length``: ``one``, ``short`` (2 to 6), ``long``
+     - Cycles with ``rst_ni`` low
+     - ``cover_reset`` (1 and 12 cycles), ``reset_traffic``
+   * - ``cg_first_cycle.cp_access``: ``read``, ``write``
+     - APB access completing in the first cycle out of reset
+     - ``reset`` (read), ``cover_reset`` (write)
+   * - ``cg_first_header.cp_header``: ``header``
+     - Header word in the first cycle out of reset
+     - ``reset``, ``cover_reset``, ``lock``
+
+The three ``cover_`` tests exist for the points that the other tests missed.
+``cover_control`` commits in 36 consecutive periods, each one cycle later in
+its period than the last, sends one frame early by D/2 after an empty event
+and one late by exactly D, and then re-locks with silent links and clears the
+counters with the timer unlocked. ``cover_reset`` resets the block for 12 cycles while frames arrive
+and leave and for one cycle while frames leave, each time with a staging write
+pending that must complete in the first cycle out of reset. ``cover_sectors``
+floods each sector in turn with every slot of every link, and sends grids of
+15, 16 and 17 single-bin peaks and a six-bin staircase. The grids are judged
+by the model only, because a link carries at most 16 stubs and a grid can lose
+layers.
+
+No bin is waived on build 1-1. The builds without the estimator cannot reach
+``cg_reject.cp_reason.residual`` and ``chi2``, and the builds without the
+vertex histogrammer sample no ``cg_vertex`` point.
+
 Measured targets
 ----------------
 
