@@ -608,7 +608,12 @@ floods each sector in turn with every slot of every link, and sends grids of
 by the model only, because a link carries at most 16 stubs and a grid can lose
 layers.
 
-No bin is waived on build 1-1. The builds without the estimator cannot reach
+All 96 bins are reached on build 1-1 with the seeds of ``dv/tb/tests.list``.
+This was measured by running every test once on a ``--coverage-user`` build
+and merging the files, which is what ``make coverage`` repeats. A run that
+fails writes no coverage file, so ``dup_sweep`` (listed in
+``dv/known_issues.list``) adds nothing to the figure. No bin is waived on
+build 1-1. The builds without the estimator cannot reach
 ``cg_reject.cp_reason.residual`` and ``chi2``, and the builds without the
 vertex histogrammer sample no ``cg_vertex`` point.
 
