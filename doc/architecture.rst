@@ -268,9 +268,9 @@ elaboration checks.
    * - ``BHT_STUBS_PER_FRAME``
      - ``StubsPerFrame``
      - 16
-     - 4
-     - ``FrameWords``, ``Period`` (36, 12), ``StubCycles`` (32, 8),
-       ``SectorCap`` (72, 24), the slot index, window cycle and stub store
+     - 6
+     - ``FrameWords``, ``Period`` (36, 16), ``StubCycles`` (32, 12),
+       ``SectorCap`` (72, 32), the slot index, window cycle and stub store
        address widths, the fill window anchor and every offset from it
    * - ``BHT_SKEW_BUDGET``
      - ``SkewBudget``
@@ -281,8 +281,8 @@ elaboration checks.
    * - ``BHT_SECTOR_FIFO_DEPTH``
      - ``SectorFifoDepth``
      - 108
-     - 32
-     - the FIFO fill width; the depth must cover ``SectorFifoBound`` (106, 30)
+     - 44
+     - the FIFO fill width; the depth must cover ``SectorFifoBound`` (106, 42)
    * - ``BHT_NUM_COLS``
      - ``NumCols``
      - 32
@@ -320,10 +320,16 @@ schedule:
 * association would still read a stub store slot when the fill window of
   event N + 4 writes it (``LatVote + NumRows + LatPeak`` not below two
   periods);
+* in builds with the estimator, its candidate reads and pipeline
+  (``2 NumCands + LatEstimator - 2``) or its pipeline with the flag hand-over
+  (``LatEstimator + 2``) reach two periods, because the estimator works from
+  the parity copy of its event's configuration and flags, which the event two
+  periods later reloads;
 * the output frame is longer than a period.
 
-The reduced build has a period of 12 cycles and a latency of 146 cycles, or
-130 without the estimator, as computed by ``latency()`` in ``bht_pkg`` and
+The reduced period is 16 cycles rather than the 12 of four stubs per frame,
+because the estimator's 24-cycle pipeline must end within two periods. The
+reduced build has a latency of 165 cycles, or 149 without the estimator, as computed by ``latency()`` in ``bht_pkg`` and
 reported in the ``BUILD`` register. These are not measured in simulation,
 because no testbench runs at the reduced size.
 

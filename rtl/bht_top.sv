@@ -45,6 +45,12 @@ module bht_top
   if (LatVote + NumRows + LatPeak >= (StoreSlots - 2) * Period) begin : g_store_check
     $error("bht_top: association would read a store slot that the fill has reused");
   end
+  // the estimator works from the parity copy of its event, which the event two periods later
+  // reloads, so its candidate reads and pipeline must end before that
+  if (EstimatorEnable && (2 * NumCands + LatEstimator - 2 >= 2 * Period ||
+      LatEstimator + 2 >= 2 * Period)) begin : g_estimator_check
+    $error("bht_top: the estimator outlasts the parity copy of its event");
+  end
   if (OutFrameWords > Period) begin : g_frame_check
     $error("bht_top: the output frame does not fit in a period");
   end
