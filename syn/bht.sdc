@@ -1,32 +1,82 @@
 set clock_period 12.5
 
-create_clock -name clk -period $clock_period [get_ports clk]
+# bht_top and every unit of it: the unit's clock input is clk_i
+set clock_port [get_ports -quiet clk]
+if {[llength $clock_port] == 0} {
+  set clock_port [get_ports clk_i]
+}
+create_clock -name clk -period $clock_period $clock_port
 set_clock_uncertainty -setup 0.25 [get_clocks clk]
 set_clock_uncertainty -hold 0.10 [get_clocks clk]
 
 # The link deserializers and the APB master launch from flops outside the
 # block, and the serializers and the APB master capture into flops outside it.
 # The outside keeps 4.0 ns of the period on each side, and its shortest path
-# is 1.0 ns on the inputs and 0.5 ns on the outputs.
-set data_inputs {}
+# is 1.0 ns on the inputs and 0.5 ns on the outputs. A unit run applies the
+# same delays to the unit ports that are wired to the block's pins.
+set pin_input_names {
+  rx_valid_i rx_ctrl_i rx_data_i
+  PSEL PENABLE PWRITE PADDR PWDATA PSTRB PPROT
+  psel_i penable_i pwrite_i paddr_i pwdata_i pstrb_i pprot_i
+}
+set pin_output_names {
+  tx_valid_o tx_ctrl_o tx_data_o
+  PREADY PRDATA PSLVERR
+  pready_o prdata_o pslverr_o
+}
+
+set pin_inputs {}
+set unit_inputs {}
 foreach port [all_inputs -no_clocks] {
-  if {[get_name $port] ne "rst_ni"} {
-    lappend data_inputs $port
+  set name [get_name $port]
+  regsub {\[.*} $name {} base
+  if {$name in {rst_ni}} {
+    continue
+  } elseif {$base in $pin_input_names} {
+    lappend pin_inputs $port
+  } else {
+    lappend unit_inputs $port
+  }
+}
+set pin_outputs {}
+set unit_outputs {}
+foreach port [all_outputs] {
+  regsub {\[.*} [get_name $port] {} base
+  if {$base in $pin_output_names} {
+    lappend pin_outputs $port
+  } else {
+    lappend unit_outputs $port
   }
 }
 
-set_input_delay -clock clk -max 4.0 $data_inputs
-set_input_delay -clock clk -min 1.0 $data_inputs
-set_output_delay -clock clk -max 4.0 [all_outputs]
-set_output_delay -clock clk -min 0.5 [all_outputs]
+if {[llength $pin_inputs]} {
+  set_input_delay -clock clk -max 4.0 $pin_inputs
+  set_input_delay -clock clk -min 1.0 $pin_inputs
+  set_driving_cell -lib_cell sg13g2_buf_4 -pin X $pin_inputs
+}
+if {[llength $pin_outputs]} {
+  set_output_delay -clock clk -max 4.0 $pin_outputs
+  set_output_delay -clock clk -min 0.5 $pin_outputs
+  set_load 0.01 $pin_outputs
+}
 
-set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
-set_load 0.01 [all_outputs]
+# A path between two units is split at the boundary. The sending unit must
+# deliver by 3.0 ns after the clock edge, and the receiving unit has the rest
+# of the period. The launching flop and the wire at the top keep 0.2 ns of
+# hold margin.
+set boundary 3.0
+if {[llength $unit_inputs]} {
+  set_input_delay -clock clk -max $boundary $unit_inputs
+  set_input_delay -clock clk -min 0.2 $unit_inputs
+  set_driving_cell -lib_cell sg13g2_buf_4 -pin X $unit_inputs
+}
+if {[llength $unit_outputs]} {
+  set_output_delay -clock clk -max [expr {$clock_period - $boundary}] $unit_outputs
+  set_output_delay -clock clk -min 0.0 $unit_outputs
+  set_load 0.02 $unit_outputs
+}
 
-# rst_ni is asynchronous and reaches only the two synchronizer flops
+# rst_ni of the block is asynchronous and reaches only the two synchronizer
+# flops. The synchronized reset of a unit is not timed before placement,
+# because its buffer tree does not exist yet.
 set_false_path -from [get_ports rst_ni]
-
-# Nets keep the fanout that synthesis gave them, and no constraint here
-# idealizes one. Before placement the timing script gives every net of more
-# than 16 loads, the synchronized reset included, the delay of the buffer tree
-# that placement will build.

@@ -1,5 +1,5 @@
-# full-size synthesis to the SG13G2 cells and setup timing at the slow corner,
-# outside make ci; SYNTH_BUILD is an EstimatorEnable-VertexEnable word
+# synthesis and timing of every unit on its own, outside make ci;
+# SYNTH_BUILD is an EstimatorEnable-VertexEnable word
 SHELL := bash
 .SHELLFLAGS := -eu -o pipefail -c
 
@@ -13,74 +13,94 @@ endif
 STDCELL_LIB_SLOW := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 SYNTH_RTL := $(shell grep -v '^\s*\(#\|$$\)' rtl/bht.f)
 SYNTH_OUT := $(BUILD)/synth/$(SYNTH_BUILD)
-SYNTH_ENV = ESTIMATOR_ENABLE=$(word 1,$(subst -, ,$(SYNTH_BUILD))) \
-  VERTEX_ENABLE=$(word 2,$(subst -, ,$(SYNTH_BUILD))) \
-  STDCELL_LIB=$(STDCELL_LIB_SLOW) SRAM_LIB_SLOW="$(SRAM_LIB_SLOW)" \
-  SDC_FILE=syn/bht.sdc SYNTH_DIR=$(SYNTH_OUT) TMPDIR=/tmp
+synth_estimator := $(word 1,$(subst -, ,$(SYNTH_BUILD)))
+synth_vertex := $(word 2,$(subst -, ,$(SYNTH_BUILD)))
 
-.PHONY: synth synth-tools synth-report
+# the units of bht_top, with the parameters and the number of copies it gives
+# them; the copies of bht_geom and of the track units differ only in the
+# index they compare or forward, so copy 0 stands for all
+SYNTH_UNITS := bht_reset_sync bht_ingress bht_schedule bht_geom bht_distributor bht_sector \
+  $(if $(filter 1,$(synth_estimator)),bht_estimator,bht_track_line) bht_merger \
+  $(if $(filter 1,$(synth_vertex)),bht_vertex) bht_egress bht_regfile
+export copies_bht_geom := 9
+export copies_bht_sector := 8
+export copies_bht_estimator := 4
+export copies_bht_track_line := 4
+params_bht_schedule := EstimatorEnable=$(synth_estimator)
+params_bht_geom := PairIndex=0
+params_bht_estimator := PipeIndex=0
+params_bht_track_line := PipeIndex=0
+params_bht_egress := VertexEnable=$(synth_vertex)
+params_bht_regfile := EstimatorEnable=$(synth_estimator) VertexEnable=$(synth_vertex)
+
+synth_env = SYNTH_UNIT=$(1) SYNTH_PARAMS="$(params_$(1))" SYNTH_DIR=$(SYNTH_OUT)/$(1) \
+  STDCELL_LIB=$(STDCELL_LIB_SLOW) SRAM_LIB_SLOW="$(SRAM_LIB_SLOW)" SRAM_LEF="$(SRAM_LEF)" \
+  SDC_FILE=syn/bht.sdc CLOCK_PERIOD=$$(sed -n 's/^set clock_period //p' syn/bht.sdc) TMPDIR=/tmp
+
+.PHONY: synth synth-unit synth-tools synth-report $(SYNTH_UNITS:%=synth.%)
 
 synth-tools:
-	@for tool in yosys sta /usr/bin/time; do \
+	@for tool in yosys openroad /usr/bin/time jq; do \
 	  command -v $$tool > /dev/null || { echo "error: $$tool is not on PATH"; exit 1; }; \
 	done
 	@[[ -n "$(PDK_ROOT)" ]] || { echo "error: PDK_ROOT is not set"; exit 1; }
-	@for file in $(STDCELL_LIB_SLOW) $(SRAM_LIB_SLOW) $(SYNTH_RTL); do \
+	@for file in $(STDCELL_LIB_SLOW) $(SRAM_LIB_SLOW) $(SRAM_LEF) $(SYNTH_RTL); do \
 	  [[ -f $$file ]] || { echo "error: $$file not found"; exit 1; }; \
 	done
 
-# run_yosys,stage: one stage of syn/synth.tcl, timed
-define run_yosys
-	@echo "synth $(SYNTH_BUILD): $(1), log in $(SYNTH_OUT)/$(1).log"
-	@$(SYNTH_ENV) SYNTH_STAGE=$(1) /usr/bin/time -f '%e %M' -o $(SYNTH_OUT)/$(1).time \
-	  yosys -q -l $(SYNTH_OUT)/$(1).log -c syn/synth.tcl > /dev/null 2>&1 \
-	  || { tail -n 25 $(SYNTH_OUT)/$(1).log; echo "error: synth $(SYNTH_BUILD) $(1) failed, log in $(SYNTH_OUT)/$(1).log"; exit 1; }
-endef
+# one unit: cells, then timing
+$(SYNTH_OUT)/%/netlist.v: $(SYNTH_RTL) syn/synth.tcl syn/bht.sdc | synth-tools
+	@mkdir -p $(@D)
+	@echo "synth $(SYNTH_BUILD) $*: yosys, log in $(@D)/synth.log"
+	@$(call synth_env,$*) /usr/bin/time -f '%e %M' -o $(@D)/synth.time \
+	  yosys -q -l $(@D)/synth.log -c syn/synth.tcl > /dev/null 2>&1 \
+	  || { rm -f $@; tail -n 25 $(@D)/synth.log; echo "error: synth $* failed, log in $(@D)/synth.log"; exit 1; }
 
-# an interrupted run restarts from the last stage that finished
-$(SYNTH_OUT)/coarse.il: $(SYNTH_RTL) syn/synth.tcl | synth-tools
-	@mkdir -p $(SYNTH_OUT)
-	@rm -f $(SYNTH_OUT)/*.time
-	$(call run_yosys,coarse)
-
-# abc takes the clock period from the sdc
-$(SYNTH_OUT)/bht_top.v: $(SYNTH_OUT)/coarse.il syn/bht.sdc
-	$(call run_yosys,map)
-
-$(SYNTH_OUT)/timing.txt: $(SYNTH_OUT)/bht_top.v syn/sta.tcl syn/bht.sdc
-	@echo "synth $(SYNTH_BUILD): sta, log in $(SYNTH_OUT)/sta.log"
+$(SYNTH_OUT)/%/timing.txt: $(SYNTH_OUT)/%/netlist.v syn/sta.tcl syn/bht.sdc
+	@echo "synth $(SYNTH_BUILD) $*: openroad, log in $(@D)/sta.log"
 	@rm -f $@
-	@$(SYNTH_ENV) /usr/bin/time -f '%e %M' -o $(SYNTH_OUT)/sta.time \
-	  sta -no_splash -exit syn/sta.tcl > $(SYNTH_OUT)/sta.log 2>&1 \
-	  || { tail -n 25 $(SYNTH_OUT)/sta.log; echo "error: sta $(SYNTH_BUILD) failed, log in $(SYNTH_OUT)/sta.log"; exit 1; }
+	@$(call synth_env,$*) /usr/bin/time -f '%e %M' -o $(@D)/sta.time \
+	  openroad -no_init -no_splash -exit syn/sta.tcl > $(@D)/sta.log 2>&1 \
+	  || { rm -f $@; tail -n 25 $(@D)/sta.log; echo "error: timing $* failed, log in $(@D)/sta.log"; exit 1; }
 
-synth: synth-report
+$(SYNTH_UNITS:%=synth.%): synth.%: $(SYNTH_OUT)/%/timing.txt
 
-# every figure must be found, or the target fails
-synth-report: $(SYNTH_OUT)/timing.txt
-	@awk -v build=$(SYNTH_BUILD) \
-	  'FILENAME ~ /stat.txt$$/ && /^=== design hierarchy ===/ { top = 1 } \
-	  FILENAME ~ /stat.txt$$/ && top && /^ +[0-9.E+]+ +[0-9.E+-]+ +cells$$/ && !cells { cells = $$1 + 0; area = $$2 + 0 } \
-	  FILENAME ~ /stat.txt$$/ && top && /^ +[0-9.E+]+ +[0-9.E+-]+ +sg13g2_(s?df|dll)[a-z0-9_]*$$/ { flops += $$1 } \
-	  FILENAME ~ /stat.txt$$/ && top && /^ +[0-9.E+]+ +[0-9.E+-]+ +RM_IHPSG13_/ { macros += $$1 } \
-	  FILENAME ~ /(coarse|map).time$$/ { synth_s += $$1; if ($$2 > synth_kb) synth_kb = $$2; stages++ } \
-	  FILENAME ~ /sta.time$$/ { sta_s = $$1; sta_kb = $$2 } \
-	  FILENAME ~ /timing.txt$$/ && $$1 == "wns" { wns = $$2; have_wns = 1 } \
-	  FILENAME ~ /timing.txt$$/ && $$1 == "tns" { tns = $$2; have_tns = 1 } \
-	  FILENAME ~ /timing.txt$$/ && $$1 == "path" { paths[++count] = $$0 } \
-	  FILENAME ~ /timing.txt$$/ && $$1 ~ /^(trees|failing|critical|unit)$$/ { notes[++note_count] = $$0 } \
-	  END { \
-	    if (!cells || !flops || !macros || !have_wns || !have_tns || !count || sta_s == "") { \
-	      print "error: synth " build ": a report section is missing"; exit 1 } \
-	    printf "synth %s: %d cells, %d flops, %d SRAM macros, %.0f um2 of standard cells\n", \
-	      build, cells, flops, macros, area; \
-	    if (stages == 2) \
-	      printf "synth %s: yosys %.0f min and %.1f GB, sta %.1f min and %.1f GB\n", \
-	        build, synth_s / 60, synth_kb / 1048576, sta_s / 60, sta_kb / 1048576; \
-	    else printf "synth %s: resumed run, yosys time not measured\n", build; \
-	    printf "timing %s at the slow corner: WNS %s ns, TNS %s ns\n", build, wns, tns; \
-	    for (i = 1; i <= count; i++) print paths[i]; \
-	    for (i = 1; i <= note_count; i++) print notes[i]; \
-	    if (wns < 0) { print "error: timing " build " is not met"; exit 1 } }' \
-	  $(SYNTH_OUT)/stat.txt $(wildcard $(SYNTH_OUT)/coarse.time $(SYNTH_OUT)/map.time) \
-	  $(SYNTH_OUT)/sta.time $(SYNTH_OUT)/timing.txt
+# make synth-unit UNIT=<module> maps and times any module with its defaults
+synth-unit:
+	@[[ -n "$(UNIT)" ]] || { echo "error: UNIT is not set"; exit 1; }
+	@$(MAKE) $(SYNTH_OUT)/$(UNIT)/timing.txt
+	@$(MAKE) synth-report SYNTH_UNITS=$(UNIT)
+
+synth: $(SYNTH_UNITS:%=synth.%)
+	@$(MAKE) synth-report
+
+# one row per unit and per module inside it, figures of one copy, and one
+# line of timing per unit; every figure must be found
+synth-report:
+	@status=0; \
+	for unit in $(SYNTH_UNITS); do \
+	  name=copies_$$unit; copies=$${!name:-1}; \
+	  jq -r --arg unit $$unit --argjson copies $$copies -f syn/stat.jq $(SYNTH_OUT)/$$unit/stat.json \
+	    || { echo "error: synth $$unit: no statistics in $(SYNTH_OUT)/$$unit/stat.json"; status=1; }; \
+	done > $(SYNTH_OUT)/area.txt; \
+	awk 'BEGIN { printf "%-20s %6s %9s %8s %11s\n", "module", "copies", "cells", "flops", "area (um2)" } \
+	  { printf "%-20s %6s %9d %8d %11d\n", (/^ / ? "  " : "") $$1, $$2, $$3, $$4, $$5 } \
+	  !/^ / { cells += $$2 * $$3; flops += $$2 * $$4; area += $$2 * $$5 } \
+	  END { printf "%-20s %6s %9d %8d %11d\n", "all units", "", cells, flops, area }' $(SYNTH_OUT)/area.txt; \
+	printf '\n%-20s %7s %7s %7s %7s %7s %10s %12s %12s\n' unit setup hold reg2reg in2reg reg2out \
+	  "registered" "yosys s GB" "openroad s GB"; \
+	for unit in $(SYNTH_UNITS); do \
+	  dir=$(SYNTH_OUT)/$$unit; \
+	  awk -v unit=$$unit 'FILENAME ~ /synth.time$$/ { synth = sprintf("%5d %4.1f", $$1, $$2 / 1048576) } \
+	    FILENAME ~ /sta.time$$/ { sta = sprintf("%5d %4.1f", $$1, $$2 / 1048576) } \
+	    $$1 == "setup" { setup = $$2 } $$1 == "hold" { hold = $$2 } \
+	    $$1 == "group" { group[$$2] = $$3 } $$1 == "outputs" { outputs = $$6 " of " $$2 } \
+	    END { if (setup == "" || hold == "" || outputs == "" || synth == "" || sta == "") { \
+	        print "error: timing " unit ": a report line is missing"; exit 1 } \
+	      printf "%-20s %7s %7s %7s %7s %7s %10s %12s %12s\n", unit, setup, hold, group["reg2reg"], \
+	        group["in2reg"], group["reg2out"], outputs, synth, sta; \
+	      if (setup < 0) { print "error: timing " unit ": setup is not met"; exit 1 } }' \
+	    $$dir/synth.time $$dir/sta.time $$dir/timing.txt \
+	    || status=1; \
+	done; \
+	exit $$status
