@@ -20,77 +20,119 @@ module bht_sector_fifo
     output logic [FillWidth-1:0]                  fill_o
 );
 
-  // entries shift towards the head on every pop, so both read ports are plain flops
-  logic [Depth-1:0][Width-1:0] entry_q;
-  logic [Depth-1:0][Width-1:0] entry_d;
-  logic [Depth-1:0] entry_en;
-  logic [FillWidth-1:0] fill_q;
-  logic [FillWidth-1:0] fill_d;
-  logic [FillWidth-1:0] base;
-  logic [NumWrite-1:0][FillWidth-1:0] target;
-  logic [OffsetWidth-1:0] write_count;
+  // Positions are interleaved over the banks, at least one bank per port, so
+  // the writes of a cycle and the reads each fall into different banks and an
+  // entry is written through its bank's port alone.
+  localparam int unsigned NumBanks = (NumWrite > NumRead) ? NumWrite : NumRead;
+  localparam int unsigned NumBankRows = (Depth + NumBanks - 1) / NumBanks;
+  localparam int unsigned BankBits = (NumBanks > 1) ? $clog2(NumBanks) : 1;
+  localparam int unsigned BankRowBits = (NumBankRows > 1) ? $clog2(NumBankRows) : 1;
+  localparam int unsigned StepWidth = $clog2(NumBanks + 1);
 
-  // the writer numbers its writes of a cycle from 0 in port order, so the
-  // positions do not wait for its own accept decision
-  assign base = fill_q - FillWidth'(pop_count_i);
+  typedef struct packed {
+    logic [BankBits-1:0]    bank;
+    logic [BankRowBits-1:0] row;
+  } position_t;
+
+  function automatic logic [BankRowBits-1:0] next_row(input logic [BankRowBits-1:0] row);
+    return (32'(row) == NumBankRows - 1) ? '0 : row + 1'b1;
+  endfunction
+
+  // step of up to one position per bank
+  function automatic position_t advance(input position_t position,
+                                        input logic [StepWidth-1:0] step);
+    logic [BankBits:0] bank_sum;
+    position_t result;
+    bank_sum = (BankBits + 1)'(position.bank) + (BankBits + 1)'(step);
+    if (32'(bank_sum) >= NumBanks) begin
+      result.bank = BankBits'(32'(bank_sum) - NumBanks);
+      result.row  = next_row(position.row);
+    end else begin
+      result.bank = BankBits'(bank_sum);
+      result.row  = position.row;
+    end
+    return result;
+  endfunction
+
+  logic [NumBanks-1:0][NumBankRows-1:0][Width-1:0] entry_q;
+  position_t head_q;
+  position_t tail_q;
+  logic [FillWidth-1:0] fill_q;
+  logic [OffsetWidth-1:0] write_count;
 
   always_comb begin
     write_count = '0;
     for (int port = 0; port < NumWrite; port++) begin
-      target[port] = base + FillWidth'(wr_offset_i[port]);
-      write_count  = write_count + OffsetWidth'(wr_valid_i[port]);
-    end
-  end
-
-  assign fill_d = base + FillWidth'(write_count);
-
-  // entry update
-  for (genvar slot = 0; slot < Depth; slot++) begin : g_entry
-    logic [NumWrite-1:0] hit;
-    logic [Width-1:0] write_value;
-    logic [Width-1:0] shift_value;
-
-    for (genvar port = 0; port < NumWrite; port++) begin : g_hit
-      assign hit[port] = wr_valid_i[port] && target[port] == FillWidth'(slot);
-    end
-
-    always_comb begin
-      write_value = '0;
-      for (int port = 0; port < NumWrite; port++) begin
-        write_value = write_value | ({Width{hit[port]}} & wr_data_i[port]);
-      end
-    end
-
-    always_comb begin
-      shift_value = entry_q[slot];
-      for (int step = 1; step <= NumRead; step++) begin
-        if (pop_count_i == PopWidth'(step) && slot + step < Depth) begin
-          shift_value = entry_q[(slot+step<Depth)?slot+step : slot];
-        end
-      end
-    end
-
-    assign entry_d[slot]  = (|hit) ? write_value : shift_value;
-    assign entry_en[slot] = (|hit) || pop_count_i != '0;
-
-    always_ff @(posedge clk_i) begin
-      if (entry_en[slot]) begin
-        entry_q[slot] <= entry_d[slot];
-      end
+      write_count = write_count + OffsetWidth'(wr_valid_i[port]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      head_q <= '0;
+      tail_q <= '0;
       fill_q <= '0;
     end else if (flush_i) begin
+      head_q <= '0;
+      tail_q <= '0;
       fill_q <= '0;
     end else begin
-      fill_q <= fill_d;
+      head_q <= advance(head_q, StepWidth'(pop_count_i));
+      tail_q <= advance(tail_q, StepWidth'(write_count));
+      fill_q <= fill_q - FillWidth'(pop_count_i) + FillWidth'(write_count);
     end
   end
 
-  assign head_data_o = entry_q[NumRead-1:0];
+  // banks
+  logic [NumBanks-1:0][Width-1:0] head_bank_data;
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
+    logic [BankBits-1:0] write_slot;
+    logic [BankRowBits-1:0] write_row;
+    logic [BankRowBits-1:0] read_row;
+    logic write;
+    logic [Width-1:0] write_value;
+
+    // the tail's bank takes the cycle's first write, and banks below it
+    // continue on the next row
+    assign write_slot = (BankBits'(bank) >= tail_q.bank) ?
+        BankBits'(bank) - tail_q.bank : BankBits'(bank + NumBanks - 32'(tail_q.bank));
+    assign write_row = (BankBits'(bank) >= tail_q.bank) ? tail_q.row : next_row(tail_q.row);
+    assign read_row = (BankBits'(bank) >= head_q.bank) ? head_q.row : next_row(head_q.row);
+
+    always_comb begin
+      write = 1'b0;
+      write_value = '0;
+      for (int port = 0; port < NumWrite; port++) begin
+        if (wr_valid_i[port] && 32'(wr_offset_i[port]) == 32'(write_slot)) begin
+          write = 1'b1;
+          write_value = write_value | wr_data_i[port];
+        end
+      end
+    end
+
+    for (genvar row = 0; row < NumBankRows; row++) begin : g_row
+      always_ff @(posedge clk_i) begin
+        if (write && write_row == BankRowBits'(row)) begin
+          entry_q[bank][row] <= write_value;
+        end
+      end
+    end
+
+    assign head_bank_data[bank] = entry_q[bank][read_row];
+  end
+
+  // the head and the entries behind it
+  for (genvar read = 0; read < NumRead; read++) begin : g_read
+    logic [  BankBits:0] bank_sum;
+    logic [BankBits-1:0] bank;
+
+    assign bank_sum = (BankBits + 1)'(head_q.bank) + (BankBits + 1)'(read);
+    assign bank = (32'(bank_sum) >= NumBanks) ? BankBits'(32'(bank_sum) - NumBanks) :
+        BankBits'(bank_sum);
+    assign head_data_o[read] = head_bank_data[bank];
+  end
+
   assign fill_o = fill_q;
 
 endmodule
