@@ -245,26 +245,44 @@ clears its control state.
 Synthesis and timing
 --------------------
 
-``make synth`` maps the full-size design to the IHP SG13G2 standard cells at
-the slow corner (1.08 V, 125 C) and times the netlist with OpenSTA at 80 MHz.
-It runs outside ``make ci``. ``SYNTH_BUILD`` selects the build as an
-``EstimatorEnable-VertexEnable`` word and defaults to ``1-1``. Results are
-written to ``$(BUILD)/synth/<build>``, and the target fails when a figure is
-missing from the report or the worst slack is negative.
+``make synth`` maps every unit of ``bht_top`` on its own to the IHP SG13G2
+standard cells at the slow corner (1.08 V, 125 C) and times it at 80 MHz. It
+runs outside ``make ci``. ``SYNTH_BUILD`` selects the build as an
+``EstimatorEnable-VertexEnable`` word and defaults to ``1-1``. Each unit is
+written to ``$(BUILD)/synth/<build>/<unit>``, and the target prints one area
+table and one timing table. It fails when a unit's figures are missing or a
+unit misses setup. ``make synth-unit UNIT=<module>`` maps and times one module
+with its default parameters, and ``make -j2 synth`` runs two units at a time.
 
-Yosys reads the RTL with ``read_slang`` and keeps the hierarchy. The SRAM
-macros are black boxes, and OpenSTA takes their timing from the macros' own
-slow-corner Liberty files. The eight sectors are one module, read on their own
-because ``bht_sector`` takes no parameters, and the 18 link receivers and the
-eight intake FIFOs are each merged into one module once their black-boxed
-instances show identical parameters. The geometry units and the track
-pipelines take their index as a parameter, so each instance is mapped
-separately. Adders are parallel-prefix, multipliers Booth-encoded, and ABC
-maps, buffers and sizes each module against the clock period. The run writes
-a checkpoint after the generic mapping and resumes from it.
+Units
+~~~~~
 
-Constraints
-~~~~~~~~~~~
+A unit is read with the parameters that ``bht_top`` gives it. The nine
+geometry units and the four track units differ only in the index that they
+compare or forward, so copy 0 is mapped and counted for all. The modules that
+a unit instantiates keep their hierarchy and have their own rows in the area
+table. Everything below them is flattened into them, so an output of a helper
+that its parent leaves unused loses its logic (the residuals of the
+accumulator's bin function, for example). Outputs of the unit itself are kept,
+because the unit is mapped out of context.
+
+Adders and comparators take the default mapping of Yosys and ABC, multipliers
+are Booth-encoded, and ABC maps each module against the clock period. Area is
+taken from the slow-corner Liberty file and excludes the SRAM macros, whose
+Liberty files give none.
+
+Timing
+~~~~~~
+
+OpenROAD reads the netlist of a unit with the cell and macro LEF and the
+slow-corner Liberty files, applies ``syn/bht.sdc`` and runs the stock resizer
+(``repair_design -pre_placement``), which buffers every net past the
+library's fanout, slew and load limits. Nets take the wire load of the cell
+library. Placement, the clock tree and routed wires are left to the layout
+flow, and so is every further repair of fanout. The synchronized reset is not
+timed here, because its buffer tree does not exist before placement. The
+resizer's buffers add 10 to 15 percent to the area of a unit and are not in
+the area table.
 
 .. list-table:: Constraints
    :header-rows: 1
@@ -275,136 +293,428 @@ Constraints
      - 12.5 ns
    * - clock uncertainty
      - 0.25 ns setup, 0.10 ns hold
-   * - input delay
+   * - inputs at the block's pins
      - 4.0 ns maximum, 1.0 ns minimum, driven by ``sg13g2_buf_4``
-   * - output delay
+   * - outputs at the block's pins
      - 4.0 ns maximum, 0.5 ns minimum, 10 fF load
+   * - unit inputs
+     - boundary maximum, 0.2 ns minimum, driven by ``sg13g2_buf_4``
+   * - unit outputs
+     - period less boundary maximum, 0.0 ns minimum, 20 fF load
+   * - boundary
+     - 3.0 ns, 4.0 ns for the distributor's pop ports, 6.0 ns for the
+       table read data of the geometry units
    * - false paths
-     - from ``rst_ni`` into the reset synchronizer
-   * - wire load
-     - library model ``1k``, set by the timing script
+     - from ``rst_ni`` of the block and of each unit
 
-The same constraints serve the layout flow, so they contain no pre-placement
-model. Register-to-register, input and output paths are all timed, and so is
-the synchronized reset where it gates ``pready_o``.
-
-High-fanout nets
-~~~~~~~~~~~~~~~~
-
-Hierarchy is kept, so ABC cannot buffer a net that leaves its module, and a
-flop output reaches ABC only as a module input. Before placement such nets are
-single unbuffered wires. The flush flop of the event timer, for example,
-drives 241 pins across the block. Unbuffered, its 7.4 ns slew puts -3.9 ns on
-the intake FIFO paths of the distributor, which keep more than 1.5 ns of
-slack once the net has a tree.
-
-Placement builds a buffer tree on every net of more than 16 loads. The timing
-script stands in for that tree: it puts a chain of ``sg13g2_buf_4`` behind the
-driver of each such net, one buffer per factor of 16 in fanout, and gives
-every net of the chain the load of 16 pins (83 fF). Each load then sees the
-delay and slew of its path through a balanced tree. The model adds only
-buffers, so every logic cell of a path and its depth stay visible in the
-reports, where the buffers are named ``fanout_tree_<n>_<level>``. Input ports
-keep their nets, because the outside drives them. The synchronized reset is
-one of these nets, so the recovery checks of the flops and the path through
-which the reset gates ``pready_o`` are timed as well.
-
-Replicated units
-~~~~~~~~~~~~~~~~
-
-OpenSTA needs more than 11 GB for the whole netlist, more than the build
-machine can give it. The eight sectors are one module, and so are the eight
-intake FIFOs, and every copy has the same neighbours. The timing script
-therefore links copy 0 of each in full and turns copies 1 to 7 into black
-boxes, so every distinct path is still timed once. A net that enters a black
-box counts the loads of copy 0 behind the same port when its buffer tree is
-sized. Paths that start or end in copies 1 to 7 are not reported, and the
-cell and flop counts of the synthesis report cover all eight copies.
-
-Not covered
-~~~~~~~~~~~
-
-Hold, the fast corner, clock skew, placement and routed wires are not covered
-by ``make synth``. The layout flow checks all of these.
+The block's pins are the link, egress and APB ports, and a unit run gives
+the unit ports wired to them the same delays. A path between two units is
+split at the boundary. The sending unit must deliver its output by the
+boundary, and the receiving unit has the rest of the period. Two kinds of port
+have a later boundary, because their data pass logic after the last flop. The
+distributor's pop outputs come through the intake FIFO's read multiplexers and
+the window's parity compare, and the table read data leave the geometry
+unit's SRAM macro unregistered and pass only the register file's read
+multiplexer on their way to ``PRDATA``. A path that runs from an input of a
+unit straight to one of its unit outputs continues in the next unit, so it is
+not timed in either run. The timing report counts these outputs and gives
+their worst delay through the unit, which is added to the figures of the
+units on either side.
 
 Results
 ~~~~~~~
 
-The figures below come from ``make synth`` with ``SYNTH_BUILD=1-1`` and, for
-build 0-0, from the same scripts run step by step on an earlier tree. Areas
-exclude the SRAM macros, whose Liberty files give none.
+The area table below gives the figures of one copy of each unit, and the
+modules inside a unit are indented beneath it. The storage column is the
+number of flops that the unit documents and the storage plan call for, where
+they give one. Before is the first run of these scripts on the tree that
+still had the shift-register intake FIFO and kept every level of hierarchy.
+The last full-top run, with parallel-prefix adders everywhere and ABC
+buffering against an assumed load, gave 4,066,528 cells and 574,229 flops.
 
-.. list-table:: Synthesis and setup timing at the slow corner
+.. list-table:: Area per copy at the slow corner, build 1-1, ``make synth``
    :header-rows: 1
 
-   * - Build
-     - WNS (ns)
-     - TNS (ns)
-     - Cells
-     - Flops
-     - SRAM macros
-     - Area (mm2)
-     - Yosys
-     - OpenSTA
-   * - 1-1
-     - -0.051
-     - -1.499
-     - 4,066,528
-     - 574,229
-     - 41
-     - 65.1
-     - 105 min, 3.7 GB
-     - 8.3 min, 5.7 GB
-   * - 0-0
-     - 0.207
-     - 0
-     - 3,562,269
-     - 521,453
-     - 41
-     - 57.9
-     - 45 min, 2.2 GB
-     - 9.3 min, 3.9 GB
-
-In build 1-1 the tree model treated 305 nets with 613 buffers, the largest
-being the synchronized reset. Every endpoint within 1.5 ns of failing is
-listed below by the units its worst path starts and ends in.
-
-.. list-table:: Endpoints within 1.5 ns of failing, build 1-1
-   :header-rows: 1
-
-   * - From
-     - To
-     - Endpoints
-     - Worst slack (ns)
-   * - ``PADDR``
-     - ``PRDATA``
-     - 34
-     - -0.051
-   * - ``bht_estimator``
-     - ``bht_estimator_select``
-     - 16
-     - 0.566
-   * - ``bht_ram_1p`` (geometry LUT)
-     - ``bht_geom``
-     - 37
-     - 0.769
-   * - input port
-     - ``bht_event_timer``
+   * - Module
+     - Copies
+     - Cells before
+     - Cells after
+     - Flops before
+     - Flops after
+     - Storage
+     - Area after (um2)
+   * - ``bht_reset_sync``
+     - 1
+     - 3
+     - 3
      - 2
-     - 1.370
+     - 2
+     - 2
+     - 105
+   * - ``bht_ingress``
+     - 1
+     - 70,658
+     - 70,658
+     - 13,439
+     - 13,439
+     - 7,344
+     - 1,376,602
+   * - \ \ ``bht_link_rx``
+     - 18
+     - 2,980
+     - 2,980
+     - 523
+     - 523
+     - 408
+     - 57,188
+   * - \ \ ``bht_link_align``
+     - 1
+     - 16,035
+     - 16,035
+     - 3,755
+     - 3,755
+     -
+     - 327,293
+   * - \ \ ``bht_event_timer``
+     - 1
+     - 986
+     - 986
+     - 270
+     - 270
+     -
+     - 19,932
+   * - ``bht_schedule``
+     - 1
+     - 29,525
+     - 29,525
+     - 9,088
+     - 9,088
+     - 4,200
+     - 956,318
+   * - ``bht_geom``
+     - 9
+     - 2,088
+     - 2,088
+     - 527
+     - 527
+     - SRAM
+     - 44,946
+   * - ``bht_distributor``
+     - 1
+     - 725,117
+     - 287,251
+     - 59,392
+     - 59,520
+     - 55,296
+     - 5,665,893
+   * - \ \ ``bht_sector_fifo``
+     - 8
+     - 83,481
+     - 28,745
+     - 6,919
+     - 6,935
+     - 6,912
+     - 613,901
+   * - ``bht_sector``
+     - 8
+     - 242,956
+     - 237,312
+     - 47,723
+     - 47,175
+     - 37,892
+     - 4,531,185
+   * - \ \ ``bht_accumulator``
+     - 8
+     - 123,592
+     - 120,766
+     - 23,906
+     - 23,388
+     - 20,480
+     - 2,121,477
+   * - \ \ ``bht_associator``
+     - 8
+     - 105,137
+     - 102,320
+     - 21,311
+     - 21,281
+     - 16,740
+     - 2,154,763
+   * - \ \ ``bht_peak_finder``
+     - 8
+     - 14,202
+     - 14,203
+     - 2,506
+     - 2,506
+     - 672
+     - 254,756
+   * - \ \ ``bht_stub_store``
+     - 8
+     - 17
+     - 23
+     - 0
+     - 0
+     - SRAM
+     - 189
+   * - ``bht_estimator``
+     - 4
+     - 65,572
+     - 62,335
+     - 8,636
+     - 8,536
+     -
+     - 1,021,768
+   * - \ \ ``bht_estimator_regress``
+     - 4
+     - 39,665
+     - 36,356
+     - 2,824
+     - 2,722
+     -
+     - 493,014
+   * - \ \ ``bht_estimator_select``
+     - 4
+     - 8,776
+     - 8,844
+     - 1,986
+     - 1,986
+     -
+     - 175,811
+   * - ``bht_merger``
+     - 1
+     - 218,767
+     - 218,767
+     - 45,642
+     - 45,642
+     - 44,022
+     - 4,359,059
+   * - \ \ ``bht_dup_remover``
+     - 1
+     - 74,388
+     - 74,388
+     - 10,229
+     - 10,229
+     - 10,230
+     - 1,138,570
+   * - ``bht_vertex``
+     - 1
+     - 181,383
+     - 181,383
+     - 18,951
+     - 18,951
+     - 19,712
+     - 2,528,825
+   * - ``bht_egress``
+     - 1
+     - 6,528
+     - 6,528
+     - 413
+     - 413
+     -
+     - 98,371
+   * - ``bht_regfile``
+     - 1
+     - 15,162
+     - 15,162
+     - 2,869
+     - 2,869
+     - 2,716
+     - 275,753
+   * - all copies
+     -
+     - 3,471,871
+     - 2,975,905
+     - 570,867
+     - 566,211
+     -
+     - 56,001,992
 
-The only failing paths in this run are the 30 APB reads from ``PADDR`` to
-``PRDATA`` through the read multiplexer of ``bht_regfile``. They are
-combinational between two ports, so they have 4.25 ns of the period. The
-worst of them selects among the per-link error counters (18 links by 7 kinds)
-and is 13 cells deep. Build 0-0 meets the same path with 0.207 ns to spare.
+Storage counts the elastic buffers of the link receivers (six words of 68
+bits), eight events of configuration (454 bits) and descriptor (71 bits) in
+the schedule, 108 entries of 64 bits per intake FIFO, the two accumulator
+banks, the candidate-stub buffer with its stub identities and the candidate
+bins of both parities, the two peak lists, the merger and register file
+storage of the back-end document and the vertex storage of the vertex
+document. The flops above storage are pipeline registers. The largest of them
+are the four bin functions of a sector (about 1,080 flops each, 704 of them
+column offsets), the three row copies of the peak finder, the per-unit
+configuration copies and the delay line of the schedule, and the estimator
+pipeline.
 
-The register file now takes its read select from the setup phase of the APB
-transfer, in which ``PADDR`` already holds the address of the access phase,
-and gates ``PRDATA`` without the address decode. The response is unchanged
-for every transfer that follows the APB protocol. The full build has not been
-synthesized again with this change, so the figures above are the last ones
-measured by ``make synth``.
+The intake FIFO was a shift register in which every entry selected among nine
+write ports and three shift positions, and every pop enabled all of its
+flops. It is now nine interleaved banks of twelve rows with head and tail
+pointers, so that each entry has a single write source and the read ports
+select a row and a bank. This takes 438,000 cells out of the distributor. The
+bin function's residuals, which the accumulator does not use, are removed by
+flattening it into its parent.
+
+.. list-table:: Worst slack at the slow corner, build 1-1, ``make synth``
+   :header-rows: 1
+
+   * - Unit
+     - Setup (ns)
+     - Hold (ns)
+     - Register to register (ns)
+     - Input to register (ns)
+     - Register to output (ns)
+     - Unit outputs from a register
+     - Yosys
+     - OpenROAD
+   * - ``bht_reset_sync``
+     - 2.455
+     - 0.189
+     - 11.818
+     - none
+     - 2.455
+     - 1 of 1
+     - 0.0 min, 0.0 GB
+     - 0.0 min, 0.1 GB
+   * - ``bht_ingress``
+     - 0.965
+     - 0.159
+     - 6.635
+     - 2.900
+     - 0.965
+     - 726 of 843
+     - 3.9 min, 0.2 GB
+     - 5.2 min, 0.4 GB
+   * - ``bht_schedule``
+     - 2.448
+     - 0.190
+     - 10.271
+     - 7.627
+     - 2.448
+     - 3801 of 3801
+     - 0.8 min, 0.2 GB
+     - 10.0 min, 0.3 GB
+   * - ``bht_geom``
+     - 0.358
+     - -0.908
+     - 1.854
+     - 8.096
+     - 0.358
+     - 129 of 129
+     - 0.0 min, 0.1 GB
+     - 0.2 min, 0.1 GB
+   * - ``bht_distributor``
+     - 0.523
+     - 0.190
+     - 4.602
+     - 5.518
+     - 0.523
+     - 32 of 1073
+     - 7.1 min, 0.7 GB
+     - 16.3 min, 1.5 GB
+   * - ``bht_sector``
+     - 1.780
+     - -0.889
+     - 5.296
+     - 1.780
+     - 2.448
+     - 530 of 530
+     - 10.4 min, 1.2 GB
+     - 17.6 min, 1.3 GB
+   * - ``bht_estimator``
+     - 1.907
+     - 0.190
+     - 4.007
+     - 3.506
+     - 1.907
+     - 131 of 143
+     - 3.3 min, 0.3 GB
+     - 4.0 min, 0.4 GB
+   * - ``bht_merger``
+     - 2.391
+     - 0.190
+     - 6.496
+     - 4.766
+     - 2.391
+     - 462 of 714
+     - 11.1 min, 1.1 GB
+     - 19.2 min, 1.2 GB
+   * - ``bht_vertex``
+     - 2.447
+     - 0.195
+     - 6.066
+     - 6.592
+     - 2.447
+     - 34 of 34
+     - 7.0 min, 0.7 GB
+     - 11.7 min, 0.9 GB
+   * - ``bht_egress``
+     - 1.675
+     - 0.197
+     - 8.436
+     - 6.425
+     - 1.675
+     - 1 of 6
+     - 0.9 min, 0.1 GB
+     - 0.5 min, 0.1 GB
+   * - ``bht_regfile``
+     - 0.340
+     - 0.190
+     - 8.230
+     - 4.809
+     - 1.482
+     - 2 of 533
+     - 0.6 min, 0.2 GB
+     - 1.0 min, 0.2 GB
+
+Every unit meets setup at 80 MHz. The register file's worst setup path runs
+from the table read data of a geometry unit to ``PRDATA`` with 0.340 ns to
+spare under the 6.0 ns boundary of that port, and the geometry unit delivers
+the data from its macro with 0.358 ns to spare. The worst path from an APB
+input starts at ``PADDR`` and ends at ``PREADY`` with 2.403 ns to spare. The
+-0.051 ns from ``PADDR`` to ``PRDATA`` of the last full-top run was measured
+before the read select moved into the APB setup phase.
+
+The hold figures below zero are the 1.0 ns hold time of the SRAM macros at the
+slow corner against an input that arrives 0.2 ns after an ideal clock edge.
+Hold is repaired by the layout flow after clock tree synthesis.
+
+A unit output counts as registered when its worst path starts at a flop or
+macro and passes at most one buffer or inverter. The outputs that do not are
+listed below with the unit they feed. Each of them still arrives by its
+boundary, because its unit meets setup.
+
+.. list-table:: Unit outputs that are not registered
+   :header-rows: 1
+
+   * - Unit and outputs
+     - Path
+   * - ``bht_ingress``, 94 bits, the latest in ``align_reg_count_o``
+     - event counts and status, to the register file and the schedule
+   * - ``bht_distributor``, the pop outputs
+     - the FIFO's read multiplexers and the window's parity compare, to the
+       sectors, and for 33 bits also from ``sched_fill_i`` (1.388 ns)
+   * - ``bht_egress``, the read address of the merger's output buffer
+     - slot counter, to the merger
+   * - ``bht_regfile``, ``reg_cfg_o`` and 77 bits of ``reg_geom_lut_o``
+     - the 454 bits of ``reg_cfg_o`` through a select on
+       ``align_reg_locked_i`` (1.002 ns), to the schedule and the ingress, and
+       the table request through logic, to the geometry units
+   * - ``bht_estimator``, ten bits of the sector read select
+     - from ``sched_track_i`` (0.570 ns), to the sectors
+
+A path from a unit input to a unit output is added up across its units. The
+lock flag leaves the ingress within 1.785 ns, the worst arrival of any
+ingress output, and reaches the schedule 1.002 ns later, inside the 3.0 ns
+that the schedule's inputs are timed with. The estimator's read select and
+the distributor's window depend on schedule outputs that arrive within
+0.302 ns, so they reach the sectors by 0.872 ns and 1.690 ns.
+
+The Yosys and OpenROAD columns give the run time and peak memory of each
+unit, measured while other jobs shared the machine. The Yosys runs add up to
+45 minutes and the OpenROAD runs to 86 minutes, nearly all of it in the
+resizer, and no run needed more than 1.6 GB.
+
+Not covered
+~~~~~~~~~~~
+
+Placement, the clock tree, routed wires, the fast corner and the synchronized
+reset are not covered by ``make synth``. Hold is reported but does not fail
+the target, because the clocks are ideal and the SRAM macros need 1.0 ns of
+hold at the slow corner. The layout flow checks all of these.
 
 Memories
 --------

@@ -63,17 +63,34 @@ if {[llength $pin_outputs]} {
 # A path between two units is split at the boundary. The sending unit must
 # deliver by 3.0 ns after the clock edge, and the receiving unit has the rest
 # of the period. The launching flop and the wire at the top keep 0.2 ns of
-# hold margin.
-set boundary 3.0
-if {[llength $unit_inputs]} {
-  set_input_delay -clock clk -max $boundary $unit_inputs
-  set_input_delay -clock clk -min 0.2 $unit_inputs
-  set_driving_cell -lib_cell sg13g2_buf_4 -pin X $unit_inputs
+# hold margin. Two kinds of port move the boundary, each to where the
+# sending side ends. The table read data leave the SRAM macro of a geometry
+# unit without a register, and the register file only forwards them to
+# PRDATA, so their boundary lies at 6.0 ns. The distributor's pop outputs
+# pass the intake FIFO's read multiplexers and the window's parity compare,
+# and the sector registers them within 6.5 ns, so their boundary lies at
+# 4.0 ns.
+set late_boundary {
+  geom_reg_lut_rdata_i 6.0 geom_reg_lut_rdata_o 6.0
+  dist_sector_pop_valid_i 4.0 dist_sector_pop_index_i 4.0 dist_sector_pop_addr_i 4.0
+  dist_sector_pop_stub_i 4.0 dist_sector_pop_valid_o 4.0 dist_sector_pop_index_o 4.0
+  dist_sector_pop_addr_o 4.0 dist_sector_pop_stub_o 4.0
 }
-if {[llength $unit_outputs]} {
-  set_output_delay -clock clk -max [expr {$clock_period - $boundary}] $unit_outputs
-  set_output_delay -clock clk -min 0.0 $unit_outputs
-  set_load 0.02 $unit_outputs
+foreach port [concat $unit_inputs $unit_outputs] {
+  regsub {\[.*} [get_name $port] {} base
+  set boundary 3.0
+  if {[dict exists $late_boundary $base]} {
+    set boundary [dict get $late_boundary $base]
+  }
+  if {[get_property $port direction] eq "input"} {
+    set_input_delay -clock clk -max $boundary $port
+    set_input_delay -clock clk -min 0.2 $port
+    set_driving_cell -lib_cell sg13g2_buf_4 -pin X $port
+  } else {
+    set_output_delay -clock clk -max [expr {$clock_period - $boundary}] $port
+    set_output_delay -clock clk -min 0.0 $port
+    set_load 0.02 $port
+  }
 }
 
 # rst_ni of the block is asynchronous and reaches only the two synchronizer

@@ -100,6 +100,15 @@ foreach {group from to} {
       [get_full_name [get_property $path_end endpoint]]"
   }
 }
+
+# worst setup slack at each output of the block
+foreach name [lsort -unique [lmap port $pin_outputs {regsub {\[.*} $port {}}]] {
+  set path_end [lindex [find_timing_paths -to [get_ports $name*] -path_delay max] 0]
+  if {$path_end ne ""} {
+    puts $report "pin $name [format %.3f [get_property $path_end slack]]\
+      [get_full_name [get_property $path_end startpoint]]"
+  }
+}
 close $report
 
 report_checks -path_delay max -group_path_count 3 -fields {fanout cap slew} -digits 3 \
