@@ -668,9 +668,10 @@ input starts at ``PADDR`` and ends at ``PREADY`` with 2.403 ns to spare. The
 -0.051 ns from ``PADDR`` to ``PRDATA`` of the last full-top run was measured
 before the read select moved into the APB setup phase.
 
-The hold figures below zero are the 1.0 ns hold time of the SRAM macros at the
-slow corner against an input that arrives 0.2 ns after an ideal clock edge.
-Hold is repaired by the layout flow after clock tree synthesis.
+The hold figures below zero, in the geometry unit and the sector, are the
+1.0 ns hold time of the SRAM macros at the slow corner against an input that
+arrives 0.2 ns after an ideal clock edge. Hold is repaired by the layout flow
+after clock tree synthesis.
 
 A unit output counts as registered when its worst path starts at a flop or
 macro and passes at most one buffer or inverter. The outputs that do not are
@@ -705,8 +706,8 @@ the distributor's window depend on schedule outputs that arrive within
 
 The Yosys and OpenROAD columns give the run time and peak memory of each
 unit, measured while other jobs shared the machine. The Yosys runs add up to
-45 minutes and the OpenROAD runs to 86 minutes, nearly all of it in the
-resizer, and no run needed more than 1.6 GB.
+45 minutes and the OpenROAD runs to 86 minutes, and no run needed more than
+1.6 GB.
 
 Not covered
 ~~~~~~~~~~~
