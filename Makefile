@@ -218,3 +218,4 @@ mutants: tools
 	@$(MAKE) mutant-summary
 
 include syn/synth.mk
+include syn/pnr/pnr.mk

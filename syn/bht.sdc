@@ -1,6 +1,11 @@
 set clock_period 12.5
 
-create_clock -name clk -period $clock_period [get_ports clk]
+# the block's clock is clk, a unit's clk_i
+set clock_port [get_ports -quiet clk]
+if {[llength $clock_port] == 0} {
+  set clock_port [get_ports clk_i]
+}
+create_clock -name clk -period $clock_period $clock_port
 set_clock_uncertainty -setup 0.25 [get_clocks clk]
 set_clock_uncertainty -hold 0.10 [get_clocks clk]
 

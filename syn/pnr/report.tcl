@@ -1,0 +1,70 @@
+# one row of the layout table for the unit in PNR_UNIT_DIR; any missing figure is an error
+package require json
+
+set unit $::env(UNIT)
+set platform_dir $::env(FLOW_HOME)/platforms/ihp-sg13g2
+set base $::env(PNR_UNIT_DIR)
+set results $base/results/ihp-sg13g2/$unit/base
+set logs $base/logs/ihp-sg13g2/$unit/base
+
+proc metrics {file} {
+  if {![file exists $file]} {
+    error "pnr $::unit: $file not found"
+  }
+  set channel [open $file r]
+  set text [read $channel]
+  close $channel
+  return [json::json2dict $text]
+}
+
+proc metric {values key} {
+  if {![dict exists $values $key]} {
+    error "pnr $::unit: metric $key missing"
+  }
+  return [dict get $values $key]
+}
+
+set finish [metrics $logs/6_report.json]
+set route [metrics $logs/5_2_route.json]
+set cells [metric $finish finish__design__instance__count__stdcell]
+set area [metric $finish finish__design__instance__area__stdcell]
+set utilization [metric $finish finish__design__instance__utilization]
+set drc [metric $route detailedroute__route__drc_errors]
+
+define_corners slow fast
+foreach lib $::env(SLOW_LIBS) {
+  read_liberty -corner slow $lib
+}
+foreach lib $::env(FAST_LIBS) {
+  read_liberty -corner fast $lib
+}
+foreach file [list $results/6_final.odb $results/6_final.sdc $results/6_final.spef] {
+  if {![file exists $file]} {
+    error "pnr $unit: $file not found"
+  }
+}
+read_db $results/6_final.odb
+read_sdc $results/6_final.sdc
+read_spef $results/6_final.spef
+
+set slacks {}
+foreach corner {slow fast} {
+  foreach kind {max min} {
+    lappend slacks [format %.3f [expr {[sta::worst_slack_scene [sta::find_scene $corner] $kind] * 1e9}]]
+  }
+}
+
+# a signal net with two or more pins and no wire is unrouted
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins >= 2 && [$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+
+puts [format "%-18s %8d %12.0f %6.1f %s %6d %6d" $unit $cells $area [expr {$utilization * 100}] \
+  [join [lmap slack $slacks {format %8s $slack}] " "] $drc $unrouted]
