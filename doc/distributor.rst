@@ -182,11 +182,13 @@ Intake FIFO
 ~~~~~~~~~~~
 
 Every entry holds a copy in the sector's local frame and the parity of its
-event (60 bits). The FIFO has nine write ports and two read ports. Entries
-move towards the head when they are popped, so the two read ports are the first
-two entries and the pop outputs come from flops through a parity compare. The
-accepted copies of a cycle are written behind the entries that stay, in lane
-order. A pop takes the head entries only while they carry the parity of the
+event (60 bits). The FIFO has nine write ports and two read ports. Its
+positions are interleaved over nine banks of 12 rows, and a head and a tail
+pointer step through them. The accepted copies of a cycle take consecutive
+positions behind the tail in lane order, so each falls into a bank of its own
+and every entry is written through its bank's one port. The two read ports
+take the positions at the head and the next one through a row and then a bank
+multiplexer, and a pop moves the head on by the number of copies taken. A pop takes the head entries only while they carry the parity of the
 window's event, so the head of the next event waits behind until its own
 window.
 

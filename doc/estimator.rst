@@ -324,7 +324,7 @@ from reset on.
 Timing
 ------
 
-The estimator is timed with the whole block by ``make synth`` (see the
+The estimator is synthesized and timed on its own by ``make synth`` (see the
 Synthesis and timing section of the architecture document). Stage 16, the
 product ``b * qpt_gain`` behind the ``qpt_gain`` select, the offsets of stage
 3 and the partial products of stages 9 and 13 are the deepest stages by design. Hold timing and

@@ -222,7 +222,8 @@ of skew, timeouts, framing faults, a second header in one window, a link ID
 mismatch, a disabled link, a re-lock and a reset in mid-traffic, words on
 consecutive cycles, equal lock windows across t_ready, a majority window
 overridden by a larger one D cycles later, and a random fault run. The test
-runs with seeds 1 to 3. The ingress has no formal proof yet.
+runs with seeds 1 to 3. The event timer and the schedule have a formal proof
+of the latency bound (Formal proofs section of the verification document).
 Checkers bound to the receivers, the timer and the aligner assert the buffer
 bounds, the read and descriptor times relative to the period start, the lane
 slot pattern and the flush timing.

@@ -460,8 +460,8 @@ the estimator they reach a candidate rejected because every stub misses the
 cut, a layer exactly at the cut and one unit past it, the residual reference
 of a noise stub at the bin centre, a chi-square equal to the cut, a saturated
 chi-square and both quality steps. These are checked by the tests that build
-them. Functional coverage is not collected yet, so no figure is given for
-them.
+them, and the cover points that count them are listed in the Cover points
+section.
 
 Some outcomes follow from the specification and are checked as such. A vertex
 at bin 255 is reported as bin 254, because the window sum of bin 254 is never

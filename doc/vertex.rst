@@ -181,7 +181,7 @@ Storage
 Timing
 ------
 
-The unit is timed with the whole block by ``make synth`` (see the Synthesis
+The unit is synthesized and timed on its own by ``make synth`` (see the Synthesis
 and timing section of the architecture document). The read-modify-write is
 the deepest stage and the one most exposed to wire delay, because its read
 multiplexer gathers the 256 bins of a bank. Should it fail after placement,
