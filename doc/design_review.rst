@@ -5,7 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could show.
 A second reading of the plan added cases S1 to S5, and writing the schedule
 added S6. A code review of the back end and the synthesis scripts added C1
-to C5. Each row gives the failing case, its severity, the fix now in the
+to C5, and a review of the changed plan (the duplicate rule, the first
+estimate, the size parameters and the intake FIFO) added V1 to V7. Each row
+gives the failing case, its severity, the fix now in the
 specification or the reason for none, and the test or run that covers it.
 Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
 (unit testbenches).
@@ -177,3 +179,80 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
      - ``dup_sweep`` on the builds with the estimator, ``efficiency``, unit
        ``estimator`` (sloped lines, zero to seven single layers,
        extrapolation, ties)
+   * - C4
+     - ``make synth`` gave 4,066,528 cells for storage of about 410,000 bits.
+       The intake FIFO was a shift register in which every entry chose among
+       nine write ports and three shift positions, and every adder was mapped
+       as a Kogge-Stone tree.
+     - lesser
+     - The intake FIFO is nine interleaved banks with head and tail pointers,
+       adders take the default mapping, and ``make synth`` reports cells,
+       flops and area per unit.
+     - unit ``distributor``, ``smoke``, ``random``, ``full_occupancy``,
+       ``hough_peaks``, ``formal.dist_conservation``, ``make synth``
+   * - C5
+     - The timing script rewrote the netlist with buffer trees of its own, a
+       private model of placement.
+     - lesser
+     - Each unit is timed after OpenROAD's ``repair_design`` on the
+       synthesized netlist.
+     - ``make synth``
+   * - V1
+     - A ghost track Y where two tracks cross (7 layers, quality 6) shares 4
+       stubs with track X (7 layers, quality 7) and 3 with track Z (6 layers,
+       quality 6), while X and Z share none. X beats Y and Y beats Z on its
+       lower address, so Y and Z are both dropped and track Z leaves nowhere.
+     - data loss
+     - Open. Dropping a track only when a duplicate that beats it is kept
+       would need the beats matrix stored and changes the specified chain
+       rule.
+     - none yet, listed as a known issue
+   * - V2
+     - An owned 4-layer track that shares two stubs with an unowned 7-layer
+       track inside its guard band, and with that track's copy in the
+       neighbouring sector, beats both, because ownership is compared before
+       quality.
+     - data loss
+     - Open. Comparing quality before ownership would keep the 7-layer track.
+     - none yet, listed as a known issue
+   * - V3
+     - A noise stub alone in layer 0 becomes the inner end of the first
+       estimate's line. The true stubs of layers 2 to 4 then lie more than
+       ``residual_cut`` from it, three layers are left and the fit is
+       rejected.
+     - data loss
+     - Open. Lines through the second innermost or second outermost
+       single-stub layer, chosen by the number of layers kept, would survive
+       one noise stub.
+     - ``efficiency`` measures the effect (target met), listed as a known
+       issue
+   * - V4
+     - With single stubs at y = 2047 in layer 0 and y = -2048 in layer 6 the
+       floor of the shift puts the estimate of layer 6 two units from its own
+       stub, so a ``residual_cut`` of 0 or 1 drops an end of the line.
+     - lesser
+     - None. A ``residual_cut`` below 3 is outside normal use.
+     - none
+   * - V5
+     - At the reduced size the estimator reads candidates of event N up to 29
+       cycles after their track start, after event N + 2 has reloaded the
+       parity copy of the configuration, so chi2_cut changes within an event.
+     - data corruption (reduced size only)
+     - The elaboration stops on sizes where the estimator outlasts its parity
+       copy, and the reduced period is 16 cycles.
+     - ``make lint`` and ``make elab`` of the reduced size
+   * - V6
+     - At the reduced size the merger samples the sector flags of parity N
+       after event N + 2 has written them.
+     - data corruption (reduced size only)
+     - As V5.
+     - ``make lint`` and ``make elab`` of the reduced size
+   * - V7
+     - Stated margins disagree with the schedule: the last rank write is four
+       cycles before the egress start, not two, the summary is rewritten in
+       the cycle the trailer reads it, and the stub store's next write is
+       given as 161 and 160 in two documents.
+     - lesser
+     - Open. The figures are to be corrected and the summary read given an
+       assertion.
+     - none
