@@ -469,6 +469,134 @@ smaller and ties go to the lower bin. An isolated bin b gives vertex bin
 b - 1 for the same reason. A bin can never saturate at 65535, because at most
 128 tracks of weight 255 reach it, which is 32,640.
 
+Shared stubs between fitted tracks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``+SHARED_STUBS`` the tests ``dup_sweep`` and ``efficiency`` print, for
+every pair of fitted tracks whose eta sectors differ by at most one, the number
+of layers that hold the same stub in both tracks against the layer count of the
+shorter track. A pair counts as a true duplicate when both tracks take most of
+their stubs from the same generated track, and as distinct otherwise. The
+duplicate rule of the specification (at least two shared stubs and at least half
+the layers of the shorter track) was chosen from these counts. The table gives
+them for a loopback run of the model (``+LOOPBACK``, ``+MODEL_ESTIMATOR``) with
+the seeds of ``dv/tb/tests.list``, both tests together. Each row is a layer
+count of the shorter track, each column a number of shared stubs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pairs
+     - Layers
+     - 0
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - true duplicates, estimator
+     - 4
+     - 0
+     - 1
+     - 2
+     - 3
+     - 0
+     - 0
+     - 0
+   * -
+     - 5
+     - 0
+     - 0
+     - 0
+     - 2
+     - 139
+     - 0
+     - 0
+   * -
+     - 6
+     - 0
+     - 0
+     - 0
+     - 0
+     - 3
+     - 244
+     - 0
+   * -
+     - 7
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 601
+   * - distinct, estimator
+     - 4
+     - 22
+     - 2
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * -
+     - 5 to 7
+     - 2,249
+     - 2
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - true duplicates, no estimator
+     - 5
+     - 0
+     - 0
+     - 0
+     - 4
+     - 139
+     - 0
+     - 0
+   * -
+     - 6
+     - 0
+     - 0
+     - 1
+     - 1
+     - 6
+     - 243
+     - 0
+   * -
+     - 7
+     - 0
+     - 0
+     - 0
+     - 1
+     - 1
+     - 3
+     - 601
+   * - distinct, no estimator
+     - 5 to 7
+     - 2,283
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+
+No pair shares exactly one stub. The rule calls every true duplicate pair a
+duplicate in both builds. It also merges the two distinct pairs of the
+estimator build whose shorter track has 4 layers: in event 79 of the
+``efficiency`` seed a 4-layer fit of quality 2, made of one track's stubs and
+two stubs of another, loses to that other track's 7-layer fit. The two distinct
+pairs with 6 layers and 2 shared stubs stay apart. In further model runs of
+both tests over 21 seeds (6,552 and 2,100 events) the true duplicates of the
+estimator build share as few as one stub where an eta boundary splits a track and one piece picks noise
+stubs, but in every such pair one of the two tracks lies outside its guard band,
+so no track leaves twice.
+
 Measured targets
 ----------------
 
