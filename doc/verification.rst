@@ -421,11 +421,12 @@ covers.
        period start
      - R8
    * - ``fit_residual_cut``
-     - Bench candidates whose every stub lies outside the residual cut (single
-       stubs, and two stubs per layer), two layers and one layer outside, one
-       layer exactly at the cut, and a noise stub at the bin centre beside the
-       true stub of a track 640 residual units off centre, then the same
-       candidates with the cut one lower
+     - Bench candidates with alternating single stubs whose odd layers lie
+       outside the residual cut, with two stubs per layer all outside it, with
+       two layers and one layer outside, with one layer exactly at the cut,
+       and with a noise stub at the bin centre beside the true stub of a track
+       640 residual units off centre, then the same candidates with the cut
+       one lower
      - Rejects, mask, quality and phi0 of every candidate from the
        testbench's own estimator arithmetic, fit-reject counter
      - R5
@@ -456,7 +457,7 @@ window sums, vertex bins 0 and 254, a track at exactly the vertex window and
 one past it, four tracks of one read group in one bin, an event with
 candidates but no kept track, weight index 31, a zero weight, a window change
 and a weight change committed under traffic, and 128 tracks in one bin. For
-the estimator they reach a candidate rejected because every stub misses the
+the estimator they reach a candidate rejected because too few layers meet the
 cut, a layer exactly at the cut and one unit past it, the residual reference
 of a noise stub at the bin centre, a chi-square equal to the cut, a saturated
 chi-square and both quality steps. These are checked by the tests that build
