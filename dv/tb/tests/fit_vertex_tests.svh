@@ -715,12 +715,12 @@ class bht_fit_residual_cut_test extends bht_bench_test;
     if (!env.estimator_en) skip("this build has no track estimator (EstimatorEnable = 0)");
     c = bench_config();
 
-    // six layers at 0 and one at 600: that layer misses the first estimate by exactly the cut
+    // six layers at 0 and one at 576: that layer misses the first estimate by exactly the cut
     cand = flat(7, 0);
-    cand.residual[4] = 600;
+    cand.residual[4] = 576;
     cand.name = "one layer exactly at the cut";
     cand.predict(c);
-    cut = 600 - int'(cand.fit.first[4]);
+    cut = 576 - int'(cand.fit.first[4]);
     c.residual_cut = cut;
     tight = c.copy();
     tight.residual_cut = cut - 1;
