@@ -15,10 +15,13 @@ vertex = $(word 2,$(subst -, ,$(1)))
 include syn/sram.mk
 
 RTL := $(shell grep -v '^\s*\(#\|$$\)' rtl/bht.f)
-TOOLS := verilator slang yosys eqy sby timeout
+TOOLS := verilator verilator_coverage slang yosys eqy sby timeout
 
-VERILATOR_SIM := verilator --main --exe --timing --assert -Wall -Wno-fatal \
-  --x-initial unique --x-assign unique
+# every testbench is built with line, branch and cover point counters, so
+# make test and make coverage share one build and one run of each test
+COVERAGE_FLAGS ?= --coverage-line --coverage-user
+VERILATOR_SIM = verilator --main --exe --timing --assert -Wall -Wno-fatal \
+  --x-initial unique --x-assign unique $(COVERAGE_FLAGS)
 SIM_ARGS := +verilator+rand+reset+2
 
 # sim_build,dir,top,jobs,options: the C++ is compiled after Verilator has
@@ -33,17 +36,19 @@ define sim_build
 	  || rm -f $(1)/sim
 endef
 
-.PHONY: ci lint elab test mutants tools rtl-files
+.PHONY: ci lint elab test coverage formal mutants tools rtl-files lint-reduced elab-reduced
 
-# lint, elab, the simulations and the mutants share the cores, and the test
-# summary comes last
+# lint, elab, the simulations, the proofs and the mutants share the cores, the
+# long elaboration and testbench builds start first, and the coverage report
+# and the test summary come last
 ci: tools rtl-files
-	@rm -rf $(BUILD)/test $(BUILD)/mutants && mkdir -p $(BUILD)/test
+	@rm -rf $(BUILD)/test $(BUILD)/coverage $(BUILD)/mutants && mkdir -p $(BUILD)/test $(BUILD)/coverage
 	@status=0; \
-	$(MAKE) -k -j$(NPROC) --output-sync=target CHECKED=1 $(BUILDS:%=elab-%) $(BUILDS:%=lint-%) test-runs \
-	  mutant-runs || status=1; \
+	$(MAKE) -k -j$(NPROC) --output-sync=target CHECKED=1 $(BUILDS:%=elab-%) test-runs $(BUILDS:%=lint-%) \
+	  elab-reduced lint-reduced formal-runs mutant-runs || status=1; \
 	$(MAKE) mutant-summary || status=1; \
-	$(MAKE) test-summary || status=1; \
+	$(MAKE) coverage-report || status=1; \
+	$(MAKE) test-summary SUMMARY_RUNS="$(RUNS) $(FORMAL_RUNS)" || status=1; \
 	exit $$status
 
 tools:
@@ -63,6 +68,8 @@ lint: $(BUILDS:%=lint-%)
 # ci checks the tools once, so that elab and lint start at once
 CHECKS := $(if $(CHECKED),,tools rtl-files)
 
+# Verilator orders the whole design of each build, so a combinational loop
+# that runs through several units fails lint as UNOPTFLAT
 lint-%: $(CHECKS)
 	verilator --lint-only -Wall rtl/lint.vlt -f rtl/bht.f --top-module bht_top \
 	  -GEstimatorEnable=$(call estimator,$*) -GVertexEnable=$(call vertex,$*)
@@ -70,30 +77,52 @@ lint-%: $(CHECKS)
 	  -G EstimatorEnable=$(call estimator,$*) -G VertexEnable=$(call vertex,$*)
 	@echo "lint $*: clean"
 
+# the reduced size of rtl/bht_reduced.f, linted and elaborated flat, so that a
+# loop through several units fails here too
+lint-reduced: $(CHECKS)
+	verilator --lint-only -Wall rtl/lint.vlt -f rtl/bht_reduced.f --top-module bht_top
+	slang -q --error-limit 50 -Werror -f rtl/bht_reduced.f --top bht_top
+	@echo "lint reduced: clean"
+
+elab-reduced: $(CHECKS)
+	@mkdir -p $(BUILD)/elab
+	@ESTIMATOR_ENABLE=1 VERTEX_ENABLE=1 ELAB_FILE_LIST=rtl/bht_reduced.f ELAB_FLAT=1 ELAB_BLACKBOX= \
+	  SRAM_VERILOG="$(SRAM_VERILOG)" ELAB_STAT=$(BUILD)/elab/reduced.stat TMPDIR=/tmp \
+	  yosys -q -l $(BUILD)/elab/reduced.log -c syn/elab.tcl > /dev/null 2>&1 \
+	  || { tail -n 25 $(BUILD)/elab/reduced.log; echo "error: elab reduced failed, log in $(BUILD)/elab/reduced.log"; exit 1; }
+	@awk '/^ +[0-9]+ +cells$$/ && !cells { cells = $$1 } \
+	  END { if (!cells) { print "error: elab reduced: no cell count"; exit 1 } \
+	    printf "elab reduced: %d cells, flat; no latch, loop, undriven or multiply driven net\n", cells }' \
+	  $(BUILD)/elab/reduced.stat
+
 # elaboration with the SRAM macros
 
 elab: $(BUILDS:%=elab-%)
 
-# one elaboration of the whole design takes about 9 GB, so the builds are
-# elaborated one after another
-$(foreach pair,$(join $(wordlist 2,$(words $(BUILDS)),$(BUILDS)),\
-  $(addprefix :,$(filter-out $(lastword $(BUILDS)),$(BUILDS)))),\
-  $(eval elab-$(firstword $(subst :, ,$(pair))): | elab-$(lastword $(subst :, ,$(pair)))))
+# every module instance is checked in its own right, without flattening; the
+# builds without the estimator or the histogrammer only change the units below
+# bht_top that take an enable parameter (schedule, estimator or track line,
+# register file, egress), so they read the other units as black boxes, whose
+# bodies elab-1-1 has checked with the same parameters
+ELAB_SHARED := bht_reset_sync bht_ingress bht_geom bht_distributor bht_sector bht_estimator bht_merger bht_vertex
+
+$(filter-out elab-1-1,$(BUILDS:%=elab-%)): elab-1-1
 
 elab-%: $(CHECKS)
 	@mkdir -p $(BUILD)/elab
 	@[[ -n "$(PDK_ROOT)" ]] || { echo "error: PDK_ROOT is not set"; exit 1; }
 	@for file in $(SRAM_VERILOG); do [[ -f $$file ]] || { echo "error: $$file not found"; exit 1; }; done
 	@ESTIMATOR_ENABLE=$(call estimator,$*) VERTEX_ENABLE=$(call vertex,$*) \
+	  ELAB_BLACKBOX="$(if $(filter 1-1,$*),,$(ELAB_SHARED))" \
 	  SRAM_VERILOG="$(SRAM_VERILOG)" ELAB_STAT=$(BUILD)/elab/$*.stat TMPDIR=/tmp \
 	  yosys -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl > /dev/null 2>&1 \
 	  || { tail -n 25 $(BUILD)/elab/$*.log; echo "error: elab $* failed, log in $(BUILD)/elab/$*.log"; exit 1; }
-	@awk -v build=$* '/^ +[0-9]+ +cells$$/ && !cells { cells = $$1 } \
-	  /^ +[0-9]+ +\$$[a-z]*dff[a-z]*$$/ { flops += $$1 } \
-	  /^ +[0-9]+ +memory bits$$/ && !bits { bits = $$1 } \
-	  /^ +[0-9]+ +RM_IHPSG13_/ { macros += $$1 } \
-	  END { printf "elab %s: %d cells, %d flip-flop cells, %d bits in flop memories, %d SRAM macros; no latch, loop, undriven or multiply driven net\n", \
-	    build, cells, flops, bits, macros }' $(BUILD)/elab/$*.stat
+	@awk -v build=$* -v shared="$(if $(filter 1-1,$*),,$(words $(ELAB_SHARED)))" \
+	  '/^=== .* ===$$/ && !/design hierarchy/ { modules++ } \
+	  /^=== design hierarchy ===/ { top = 1 } \
+	  top && /^ +[0-9]+ +cells$$/ && !cells { cells = $$1 } \
+	  END { printf "elab %s: %d modules, %d cells%s; no latch, loop, undriven or multiply driven net\n", \
+	    build, modules, cells, shared ? ", " shared " shared units as black boxes" : "" }' $(BUILD)/elab/$*.stat
 
 # tests
 
@@ -104,7 +133,17 @@ ONLY ?=
 selected = $(if $(ONLY),$(filter $(ONLY),$(1)),$(1))
 
 UNIT_RUNS := $(foreach unit,$(call selected,$(UNITS)),$(foreach seed,$(SEEDS),unit.$(unit).$(seed)))
-TOP_RUNS := $(foreach build,$(BUILDS),$(foreach test,$(TOP_TESTS),\
+
+# the builds without the estimator or the histogrammer run the main path
+# (smoke to efficiency) and the tests whose tracks, qualities, counters, flags or
+# skips the omission changes; the default build runs every test
+OMISSION_TESTS := smoke random full_occupancy latency efficiency \
+  counters config_traffic dup_sweep merger_fit_reject merger_full_event fit_residual_cut fit_chi2 \
+  vertex vertex_cases vertex_config
+build_tests = $(if $(filter 1-1,$(1)),$(TOP_TESTS),\
+  $(foreach test,$(TOP_TESTS),$(if $(filter $(lastword $(subst @, ,$(test))),$(OMISSION_TESTS)),$(test))))
+
+TOP_RUNS := $(foreach build,$(BUILDS),$(foreach test,$(call build_tests,$(build)),\
   $(if $(call selected,$(lastword $(subst @, ,$(test)))),top.$(build).$(firstword $(subst @, ,$(test))))))
 # top-level runs first, so that the long testbench builds start first
 RUNS := $(TOP_RUNS) $(UNIT_RUNS)
@@ -117,14 +156,16 @@ TOP_BUILD_JOBS := $(shell echo $$(( $(NPROC) / $(TOP_BUILDS_AT_ONCE) > 0 ? $(NPR
 
 # run_sim,name,test,binary,args: writes one result line (PASS, FAIL, SKIP, KNOWN
 # or BUILD), the outcome (pass, fail, skip, timeout, build) and the seconds the
-# run took, which set the time limit of the mutants; a top-level test is named
-# test@build, and a line of dv/known_issues.list names either form
+# run took, which set the time limit of the mutants, and keeps the coverage
+# counts of the run; a top-level test is named test@build, and a line of
+# dv/known_issues.list names either form
 define run_sim
 	log=$(BUILD)/test/$@.log; \
 	SECONDS=0; \
 	if [[ ! -x $(3) ]]; then result=BUILD; kind=build; \
 	else \
-	  rc=0; timeout $(TEST_TIMEOUT) $(3) $(4) > $$log 2>&1 || rc=$$?; \
+	  rc=0; timeout $(TEST_TIMEOUT) $(3) $(4) $(if $(COVERAGE_FLAGS),+verilator+coverage+file+$(BUILD)/coverage/$@.dat) \
+	    > $$log 2>&1 || rc=$$?; \
 	  if [[ $$rc == 0 ]] && grep -qx 'TEST PASSED' $$log; then result=PASS; kind=pass; \
 	  elif [[ $$rc == 0 ]] && grep -qx 'TEST SKIPPED' $$log; then result=SKIP; kind=skip; \
 	  elif [[ $$rc == 124 ]]; then result=FAIL; kind=timeout; \
@@ -179,17 +220,47 @@ FORCE:
 test-runs: $(RUNS)
 
 test: tools
-	@rm -rf $(BUILD)/test && mkdir -p $(BUILD)/test
+	@rm -rf $(BUILD)/test $(BUILD)/coverage && mkdir -p $(BUILD)/test $(BUILD)/coverage
 	@$(MAKE) -j$(NPROC) test-runs || true
 	@$(MAKE) test-summary
 
+# a misspelt name in OMISSION_TESTS would quietly drop a test from three builds
+SUMMARY_RUNS ?= $(RUNS)
 test-summary:
 	@[[ -n "$(strip $(RUNS))" ]] || { echo "error: no testbench found in dv/unit or dv/tb"; exit 1; }
-	@cd $(BUILD)/test && for run in $(RUNS); do head -n 1 $$run 2> /dev/null || echo "FAIL $$run"; done \
+	@unknown="$(filter-out $(foreach test,$(TOP_TESTS),$(lastword $(subst @, ,$(test)))),$(OMISSION_TESTS))"; \
+	  [[ -z "$$unknown" ]] || { echo "error: OMISSION_TESTS names tests not in dv/tb/tests.list: $$unknown"; exit 1; }
+	@cd $(BUILD)/test && for run in $(SUMMARY_RUNS); do head -n 1 $$run 2> /dev/null || echo "FAIL $$run"; done \
 	  | awk '{ n[$$1]++ } \
 	  END { printf "%d passed, %d failed", n["PASS"], n["FAIL"] + n["BUILD"]; \
 	    if (n["KNOWN"] + n["SKIP"]) printf ", %d skipped", n["KNOWN"] + n["SKIP"]; printf "\n"; \
 	    exit (n["FAIL"] + n["BUILD"] > 0) }'
+
+# coverage of rtl/ over every unit and top-level run of make test
+
+.PHONY: coverage-report
+coverage: tools
+	@rm -rf $(BUILD)/test $(BUILD)/coverage && mkdir -p $(BUILD)/test $(BUILD)/coverage
+	@$(MAKE) -j$(NPROC) test-runs || true
+	@$(MAKE) coverage-report
+
+coverage-report:
+	@[[ -n "$(COVERAGE_FLAGS)" ]] || { echo "error: the testbenches were built without coverage"; exit 1; }
+	@dv/coverage/report.sh $(BUILD)/coverage $(RUNS)
+
+# proofs, counted with the tests; dv/formal/formal.mk names them in FORMAL_RUNS
+# and each writes a result in $(BUILD)/test as run_sim does
+
+include dv/formal/formal.mk
+
+.PHONY: $(FORMAL_RUNS) formal-runs
+formal-runs: $(FORMAL_RUNS)
+
+formal: tools
+	@[[ -n "$(strip $(FORMAL_RUNS))" ]] || { echo "error: no proof named in FORMAL_RUNS"; exit 1; }
+	@rm -rf $(BUILD)/test && mkdir -p $(BUILD)/test
+	@$(MAKE) -k -j$(NPROC) formal-runs || true
+	@$(MAKE) test-summary SUMMARY_RUNS="$(FORMAL_RUNS)"
 
 # mutants, each against its own unit testbench once that unit's tests pass
 
@@ -218,4 +289,3 @@ mutants: tools
 	@$(MAKE) mutant-summary
 
 include syn/synth.mk
-include dv/formal/formal.mk
