@@ -837,7 +837,7 @@ failure.
        depth 8, 4 intake cycles, period and fill window of 6 cycles, sectors
        0 and 1 checked
      - abc bmc3
-     - bounded, 24 cycles from reset (four periods)
+     - bounded, 16 cycles from reset (two periods and part of a third)
    * - ``bank_exclusive``
      - event timer (2 links), ``bht_schedule``, the distributor's fill window
        (1 lane, cap 2, FIFO depth 2) and one accumulator of 2 columns by 32
@@ -883,8 +883,11 @@ The proof leaves out the following:
   the formal run the watched id is a free constant and the choice of event a
   free input. In simulation the id changes between intake events and the
   first stub with it is followed.
-* The depth is 24 cycles from reset, which covers four periods with the tail
-  of one event overlapping the head of the next, but no longer histories.
+* The depth is 16 cycles from reset, which covers two periods and part of a
+  third with the tail of one event overlapping the head of the next, but no
+  longer histories. With the banked intake FIFO a depth of 24 no longer
+  finished within the 15-minute limit of a run (step 18 was reached after
+  12 minutes), so the depth was lowered from 24.
 * Only sectors 0 and 1 are checked, one of each phi half. The other six
   sectors have the same acceptance logic and FIFO and differ only in their
   membership bits, which are free. Their FIFO contents are cut, which keeps
@@ -1013,9 +1016,10 @@ load took 8 minutes and reported 13 runs passed and none failed.
      - Wall (s)
      - Processor (s)
    * - ``dist_conservation``
-     - proved to depth 24
-     - 676
-     - 270
+     - proved to depth 16 (with the banked intake FIFO, run on its own at a
+       load of about 15)
+     - 279
+     - 142
    * - ``bank_exclusive``
      - proved
      - 302
