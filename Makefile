@@ -24,6 +24,10 @@ VERILATOR_SIM = verilator --main --exe --timing --assert -Wall -Wno-fatal \
   --x-initial unique --x-assign unique $(COVERAGE_FLAGS)
 SIM_ARGS := +verilator+rand+reset+2
 
+# with coverage counters gcc -O2 takes minutes for each file of the
+# associator, and -O1 builds tb_top about five times faster
+SIM_OPT := $(if $(COVERAGE_FLAGS),-O1,-O2)
+
 # sim_build,dir,top,jobs,options: the C++ is compiled after Verilator has
 # exited, which frees its memory for the compilers, and by a make of its own,
 # which would otherwise take job slots from this one; the run-once initial code
@@ -31,7 +35,7 @@ SIM_ARGS := +verilator+rand+reset+2
 define sim_build
 	@mkdir -p $(1)
 	@$(VERILATOR_SIM) $(4) --top-module $(2) -Mdir $(1) -o sim > $(1)/build.log 2>&1 \
-	  && MAKEFLAGS= make -j$(3) -C $(1) -f V$(2).mk OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2 \
+	  && MAKEFLAGS= make -j$(3) -C $(1) -f V$(2).mk OPT_FAST=$(SIM_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(SIM_OPT) \
 	    >> $(1)/build.log 2>&1 \
 	  || rm -f $(1)/sim
 endef
