@@ -821,6 +821,25 @@ reset are not covered by ``make synth``. Hold is reported but does not fail
 the target, because the clocks are ideal and the SRAM macros need 1.0 ns of
 hold at the slow corner. The layout flow checks all of these.
 
+Layout
+------
+
+``make pnr`` takes single units through the stock OpenROAD flow on the IHP
+SG13G2 platform, from one flow configuration (``syn/pnr/config.mk``) and the
+constraints of ``syn/bht.sdc``, with the slow and fast corners and a hold
+margin of 0.2 ns. ``PNR_UNITS`` names the units and ``PNR_REDUCED`` those
+that are read at the reduced size of ``rtl/bht_reduced.f``, which is meant
+for units past about 40,000 cells. Each unit runs in
+``$(BUILD)/pnr/<unit>``. The report, ``syn/pnr/report.tcl`` in OpenROAD,
+reads the flow's metrics and the final database of each unit and prints its
+cells, area, utilization, worst setup and hold slack at each corner, router
+DRC count and unrouted nets. The target fails when a figure is missing, a
+slack is negative, or a DRC violation or unrouted net is left. The link receiver took
+28 minutes on two cores of a busy machine, so the flow runs outside
+``make ci``. Units with SRAM macros need the macros' LEF, Liberty
+and GDS views and a power grid that joins the macro rings, which the
+configuration does not yet give.
+
 Memories
 --------
 

@@ -158,8 +158,14 @@ Builds
 
 A build is named by its ``EstimatorEnable`` and ``VertexEnable`` values, so
 1-1 is the default build. ``make test`` builds the testbench once for each
-build in ``BUILDS`` (1-1, 0-1, 1-0 and 0-0 unless set otherwise) and runs
-every test of ``dv/tb/tests.list`` on each, with the seed given there. A test that
+build in ``BUILDS`` (1-1, 0-1, 1-0 and 0-0 unless set otherwise). Build 1-1
+runs every test of ``dv/tb/tests.list`` with the seed given there. The other
+builds run the main path (``smoke``, ``random``, ``full_occupancy``,
+``latency``, ``efficiency``) and the tests whose tracks, qualities, counters,
+flags or vertex tags the omission changes (``counters``, ``config_traffic``,
+``dup_sweep``, ``merger_fit_reject``, ``merger_full_event``,
+``fit_residual_cut``, ``fit_chi2``, ``vertex``, ``vertex_cases``,
+``vertex_config``), listed as ``OMISSION_TESTS`` in the ``Makefile``. A test that
 needs a unit the build does not contain prints the reason and ``TEST
 SKIPPED``, never ``TEST PASSED``, and is reported as SKIP.
 
@@ -176,7 +182,7 @@ SKIPPED``, never ``TEST PASSED``, and is reported as SKIP.
      - 0-1, 0-0
      - skipped, no track estimator
 
-Every other test runs in full on every build. Two of them check less with the
+Every other listed test runs in full on every build. Two of them check less with the
 estimator, because a fitted q/pt and phi0 can stray into the next bin when the
 stubs are spread over their bins. ``hough_peaks`` then checks one output track
 per specified peak but not its bin, and ``hough_fill`` accepts the row-0 track
