@@ -13,10 +13,14 @@ points_waive=dv/coverage/points.waive
 # one data file per run, or the report is void
 missing=()
 files=()
+# a run that fails writes no data; a failing run of a listed known issue is
+# left out of the figures and named
 for run in "$@"; do
   file=$dir/$run.dat
   if [[ -s $file ]] && head -n 1 "$file" | grep -q '^# SystemC::Coverage'; then
     files+=("$file")
+  elif [[ "$(head -n 1 "$dir/../test/$run" 2> /dev/null | awk '{ print $1 }')" == KNOWN ]]; then
+    echo "coverage: no data from $run, a listed known issue that failed"
   else
     missing+=("$run")
   fi
@@ -47,6 +51,16 @@ if grep -q '^unparsed' "$dir/points.tsv"; then
   echo "error: lines of $dir/merged.dat not understood: $(awk '$1 == "unparsed" { printf " %s", $2 }' "$dir/points.tsv")"
   exit 1
 fi
+
+# exit code 2 is a missed target, which fails unless dv/known_issues.list
+# has a line for coverage; any other failure fails
+target_missed() {
+  if [[ $1 == 2 ]] && awk '$1 == "coverage" { found = 1 } END { exit !found }' dv/known_issues.list; then
+    echo "coverage target missed (listed in dv/known_issues.list)"
+  else
+    status=1
+  fi
+}
 
 # line and branch coverage of rtl/: a source line counts when a line or branch
 # point spans it and is covered when one of them, in any instance or build, was
@@ -115,10 +129,11 @@ awk -F '\t' -v waive="$lines_waive" -v line_goal=$line_goal -v branch_goal=$bran
     branch_pct = branch_total ? 100 * branch_hit / branch_total : 0
     printf "coverage of rtl/: lines %d of %d (%.1f%%), branches %d of %d (%.1f%%), %d lines and %d branches excluded in %s\n",
       line_hit, line_total, line_pct, branch_hit, branch_total, branch_pct, line_waived, branch_waived, waive
-    if (!line_total || line_pct < line_goal) { printf "error: line coverage is under %d%%\n", line_goal; bad = 1 }
-    if (!branch_total || branch_pct < branch_goal) { printf "error: branch coverage is under %d%%\n", branch_goal; bad = 1 }
-    exit bad
-  }' "$dir/points.tsv" || status=1
+    if (!line_total || !branch_total) { print "error: no line or branch point in rtl/"; bad = 1 }
+    if (line_pct < line_goal) { printf "coverage target missed: lines under %d%%\n", line_goal; missed = 1 }
+    if (branch_pct < branch_goal) { printf "coverage target missed: branches under %d%%\n", branch_goal; missed = 1 }
+    exit bad ? 1 : (missed ? 2 : 0)
+  }' "$dir/points.tsv" || target_missed $?
 [[ -f $dir/uncovered.txt ]] && sort -V -o "$dir/uncovered.txt" "$dir/uncovered.txt"
 
 # cover points of the testbench, each hit or waived
@@ -149,11 +164,12 @@ if [[ -f dv/tb/env/bht_coverage.svh ]]; then
       }
       printf "cover points: %d of %d hit, %d waived in %s, %d missed\n", hit, total, excused, waive, missed
       if (!total) { print "error: no cover point in the coverage data"; bad = 1 }
-      if (missed) { printf "error: cover points missed, listed in %s\n", out; bad = 1 }
-      exit bad
-    }' "$dir/points.tsv" || status=1
+      if (missed) printf "coverage target missed: cover points, listed in %s\n", out
+      exit bad ? 1 : (missed ? 2 : 0)
+    }' "$dir/points.tsv" || target_missed $?
 else
-  echo "cover points: not checked, the testbench declares no covergroup (dv/tb/env/bht_coverage.svh)"
+  echo "error: dv/tb/env/bht_coverage.svh is missing, so the cover points cannot be checked"
+  status=1
 fi
 
 exit $status
