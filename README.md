@@ -41,22 +41,27 @@ four output links, with no dead time and a fixed latency.
 - 32 x 32 Hough array per sector, two stubs voted per cycle, 3 x 3 peak finder
   with a fixed tie-break, up to 16 candidates per sector.
 - Linear regression fit in r-phi and r-z over the best stub of each layer,
-  with a residual cut, chi2 grading and constant reciprocal tables, in four
-  pipelines shared by two sectors each.
-- Duplicate removal across sectors and within a sector by shared stub
-  identities, with one fixed winner per set of duplicates.
+  measured from a first estimate along the line through the innermost and
+  outermost single-stub layers, with a residual cut, chi2 grading and constant
+  reciprocal tables, in four pipelines shared by two sectors each.
+- Duplicate removal across sectors and within a sector: tracks that share at
+  least two stubs and at least half the layers of the shorter one are
+  duplicates, and the owned one, then the one of higher quality, then the
+  lower address is kept.
 - Primary vertex from a pt-weighted z0 histogram of the kept tracks, with an
   event tag and a primary flag on every track.
 - Configuration committed at event boundaries and carried with each event.
+- Size parameters in `bht_pkg` with a reduced build (`rtl/bht_reduced.f`)
+  for proofs, elaboration checks and layout at reduced size.
 
 ## Layout of the repository
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | SystemVerilog RTL, file list `rtl/bht.f` |
-| `dv/` | testbench (`dv/tb`), unit testbenches (`dv/unit`), bound checkers (`dv/sva`), mutants (`dv/mutants`) |
+| `rtl/` | SystemVerilog RTL, file lists `rtl/bht.f` (full size) and `rtl/bht_reduced.f` |
+| `dv/` | testbench (`dv/tb`), unit testbenches (`dv/unit`), bound checkers (`dv/sva`), proofs (`dv/formal`), coverage waivers and report (`dv/coverage`), mutants (`dv/mutants`) |
 | `doc/` | specification (`doc/interface.rst`), architecture, unit documents, design review, verification plan |
-| `syn/` | elaboration and synthesis scripts |
+| `syn/` | elaboration, synthesis, timing and layout scripts |
 | `sw/` | C register header |
 
 ## Running
@@ -67,92 +72,152 @@ The test command, which CI runs through `.ci/run`, is:
 make ci
 ```
 
-It runs `make lint`, `make elab`, `make test` and the mutants side by side and
-prints the mutant table and then `N passed, N failed` last. `make test` builds
-and runs the unit testbenches of `dv/unit` on seeds 1 to 3 and every test of
-`dv/tb/tests.list` on its fixed seed, on every build. Tests named in
-`dv/known_issues.list`, by test name or as `test@build`, run but do not fail
-the target. Each mutant of `dv/mutants/mutants.tsv` runs against its unit
-testbench once that testbench passes, or is checked by the equivalence proof
-kept beside the table in `dv/mutants/eqy`. `make synth` runs outside
-`make ci`. The tools used are Verilator 5.052, slang, Yosys with `read_slang`,
-eqy, SymbiYosys and OpenSTA.
+It runs the following side by side and prints the mutant table, the
+coverage report and then `N passed, N failed` last.
+
+| Part | What it runs |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the four builds, and on build 1-1 at the reduced size |
+| `make elab` | Yosys on every module instance of build 1-1 without flattening, the units that an omission changes in the other three builds, and the whole reduced-size design flattened; no latch, combinational loop, undriven, multiply driven or never assigned net |
+| `make test` | the unit testbenches of `dv/unit` on seeds 1 to 3, every test of `dv/tb/tests.list` on build 1-1 and the tests of `OMISSION_TESTS` in the `Makefile` on builds 0-1, 1-0 and 0-0, each on its fixed seed |
+| `make coverage` | line and branch coverage of `rtl/` over those runs (90% each) and every cover point of `dv/tb/env/bht_coverage.svh` |
+| `make formal` | the proofs of `dv/formal` and the deliberate test bugs of `dv/formal/bugs.tsv` |
+| mutants | each row of `dv/mutants/mutants.tsv` against its unit testbench, or its equivalence proof in `dv/mutants/eqy` |
+
+Tests named in `dv/known_issues.list`, by test name or as `test@build`, run
+but do not fail the target. Every testbench is built with Verilator's line,
+branch and user coverage counters, so the coverage report reads the runs of
+`make test`. `make synth` and `make pnr` run outside `make ci`. The tools
+used are Verilator 5.052, slang, Yosys with `read_slang`, eqy, SymbiYosys,
+OpenROAD with OpenSTA, and the OpenROAD flow scripts with the IHP SG13G2
+kit.
+
+The `make ci` run made for this landing took 26 minutes on the 8-core
+machine of this workplace (189 CPU-minutes), with 118 runs passed, none
+failed and 11 skipped or listed. It has not been timed on a 2-core machine,
+where the CPU time suggests well over an hour but under the CI limit of two
+hours.
 
 ## Builds
 
 `EstimatorEnable` and `VertexEnable` of `bht_top` leave out the track
-estimator and the vertex histogrammer. Both default to 1. `make ci` lints,
-elaborates and tests the four builds, named `1-1` (the default), `0-1`
-(without the estimator), `1-0` (without the histogrammer) and `0-0`. Without
-the estimator the bin centre gives q/pt and phi0 and the line through the
-innermost and outermost kept stubs gives tan lambda and z0. Without the
-histogrammer every event leaves untagged and every vertex flag is 0.
+estimator and the vertex histogrammer. Both default to 1. The four builds
+are named `1-1` (the default), `0-1` (without the estimator), `1-0` (without
+the histogrammer) and `0-0`. Without the estimator the bin centre gives q/pt
+and phi0 and the line through the innermost and outermost kept stubs gives
+tan lambda and z0. Without the histogrammer every event leaves untagged and
+every vertex flag is 0.
+
+The six size parameters of `bht_pkg` (stubs per frame, skew budget, intake
+FIFO depth, columns, rows and candidates) default to the full size. The
+reduced build of `rtl/bht_reduced.f` has a 16-cycle period, an 8 x 8 Hough
+array and 4 candidates per sector, and a latency of 165 cycles (149 without
+the estimator) as computed by the package. No testbench runs at the reduced
+size; it is linted, elaborated and used by proofs.
 
 ## Results
 
-Figures are from the fixed seeds in `dv/tb/tests.list`, measured by
-`make test`. Targets are those of the requirements.
+Targets are those of the requirements. The simulation figures come from the
+fixed seeds of `dv/tb/tests.list`, measured by `make test` in `make ci`.
 
 | Requirement | Target | Default build 1-1 | Build 0-1 |
 |---|---|---|---|
-| Consecutive full-occupancy events with no lost word and no skipped event (`full_occupancy`) | 2,000 | 2,000 events of 288 stubs, 8,008 frames and 272,336 words compared with the model, none lost or skipped | the same |
+| Consecutive full-occupancy events with no lost word and no skipped event (`full_occupancy`) | 2,000 | 2,000 events of 288 stubs, 8,008 frames and 272,336 words compared with the model, none lost or skipped | 2,000 events of 288 stubs, 8,008 frames and 272,336 words compared with the model, none lost or skipped |
 | Latency from the first input header to the last output word (`latency`, `full_occupancy`) | constant, at most 320 cycles | 313 cycles for every event | 297 cycles for every event |
-| Efficiency for tracks with 5 or more of 7 layers, 200 noise stubs, drawn over the whole phi and eta range (`efficiency`) | at least 95% | 98.4% (561 of 570, 9 lost, none duplicated) | 98.6% (562 of 570) |
-| Primary-vertex bin within 2 bins of truth, 20-track vertex (`vertex`) | 95% of events | 97% (97 of 100) | 92% (92 of 100), missed |
+| Efficiency for tracks with 5 or more of 7 layers, 200 noise stubs, drawn over the whole phi and eta range (`efficiency`) | at least 95% | 98.8% (563 of 570, 7 lost, none duplicated) | 98.8% (563 of 570, 7 lost, none duplicated) |
+| Primary-vertex bin within 2 bins of truth, 20-track vertex (`vertex`) | 95% of events | 98% (98 of 100) | 91% (91 of 100), missed |
 
 Builds 1-0 and 0-0 give 313 and 297 cycles. Every output word of every
 top-level test is also compared with the reference model in `dv/tb/model`.
+The figures above are from the `make ci` run made for this landing.
 
-`make lint` (Verilator `-Wall` and slang) is clean on the four builds, and
-`make elab` (Yosys) finds no latch, combinational loop, undriven or multiply
-driven net in them.
+`make coverage` over the same runs gave 97.5% of the lines (2,261 of 2,320)
+and 96.5% of the branches (583 of 604) of `rtl/`, with no exclusion, and hit
+all 96 cover points of the testbench, with no waiver. The mutant table has
+32 mutants killed, 11 proved equivalent, 2 waived and 1 whose line is gone,
+with none surviving.
 
-`make synth SYNTH_BUILD=1-1` maps the default build to the IHP SG13G2 cells
-with Yosys and times it with OpenSTA at 80 MHz at the slow corner, before
-placement (method and constraints in the Synthesis and timing section of
-`doc/architecture.rst`). It gave a worst negative slack of -0.051 ns and a
-total negative slack of -1.499 ns, in 4,066,528 cells with 574,229 flops and
-41 SRAM macros. Every failing path ran from `PADDR` to `PRDATA` through the
-read multiplexer of the register file. The register file now takes its read
-select from the APB setup phase, but the full build has not been synthesized
-again since that change, so these are the last measured figures. Build 0-0,
-synthesized earlier from the same scripts, met timing with 0.207 ns to spare.
+### Formal proofs (`make formal`)
+
+| Property | Engine | Depth | Size | Result |
+|---|---|---|---|---|
+| Distributor conservation (`formal.dist_conservation`) | abc bmc3 | bounded, 16 cycles from reset | 2 lanes, cap 4, FIFO 8, period 6, sectors 0 and 1 checked | proved |
+| Bank never voted and scanned in one cycle (`formal.bank_exclusive`) | smtbmc yices | k-induction, depth 4, unbounded | event timer with 2 links, schedule, one fill lane, accumulator 2 x 32, full period | proved |
+| Latency bound, schedule controller (`formal.latency_bound`, `formal.latency_bound_line`) | smtbmc yices | k-induction, depth 20, unbounded | event timer with 3 links and schedule, full period, both track builds | proved |
+
+Each of the nine deliberate test bugs of `dv/formal/bugs.tsv` makes its proof
+fail. The Formal proofs section of `doc/verification.rst` says what each
+proof leaves out: the latency proof covers the timer and the schedule, and
+the pin-to-pin figure rests on the fixed offsets of the units, which the
+simulation's latency checker measures.
+
+### Synthesis (`make synth`)
+
+Every unit of build 1-1 is mapped on its own to the IHP SG13G2 cells and
+timed at 80 MHz at the slow corner after OpenROAD's `repair_design`, before
+placement. In total the units hold 2,975,905 cells, 566,211 flops and
+56.0 mm2 of standard cells (SRAM macros and resizer buffers not counted),
+down from 4,066,528 cells in the last whole-block run. Every unit meets setup;
+the worst slack is 0.340 ns in the register file (table read data to
+`PRDATA`). The per-unit table is in the Synthesis and timing section of
+`doc/architecture.rst`. Hold is negative before placement in the geometry
+unit (-0.908 ns) and the sector (-0.889 ns), where SRAM macro inputs meet the
+macros' 1.0 ns hold time at the slow corner; hold is left to the layout flow.
+
+### Layout (`make pnr`)
+
+`make pnr` runs the stock OpenROAD flow on single units from
+`syn/pnr/config.mk` and `syn/bht.sdc` and prints, per unit, cells, area,
+utilization, the worst setup and hold slack at the slow and fast corners,
+the DRC count and the unrouted nets. Two small units have been laid out, with
+the block's earlier port constraints (4.0 ns maximum and 1.0 ns minimum on
+every port), before the unit boundary budgets of `syn/bht.sdc` were added.
+
+| Unit | Cells | Area (um2) | Utilization | Setup slow / fast (ns) | Hold slow / fast (ns) | DRC | Unrouted |
+|---|---|---|---|---|---|---|---|
+| `bht_link_rx` | 3,844 | 69,595 | 50.4% | 2.374 / 3.522 | 0.589 / 0.174 | 0 | 0 |
+| `bht_event_timer` | 1,633 | 28,247 | 50.6% | 3.084 / 6.219 | 0.610 / 0.194 | 0 | 0 |
 
 ## Known issues
 
-- Timing: the default build missed 80 MHz by 0.051 ns on the APB read path
-  in its one full `make synth` run (105 minutes of Yosys). The fix is in the
-  RTL and passes the back-end unit testbench, but it has not been timed at
-  the top level. `make synth` times copy 0 of the eight sectors and of the
-  eight intake FIFOs in full and the other copies as black boxes, and it
-  stands in for the buffer trees of placement with a fanout model, so slacks
-  under about 0.3 ns are not settled. Hold, the fast corner and placement are
-  not checked.
-- Without the estimator the vertex target is missed (`vertex@0-1`, 92%),
+- Data loss found by a review of the changed plan, not yet fixed (rows V1 to
+  V3 of `doc/design_review.rst`). A ghost track where two tracks cross can
+  beat one of them on the duplicate chain rule, so that track leaves nowhere
+  (V1). An owned 4-layer track that shares two stubs with an unowned 7-layer
+  track inside its guard band beats it, because ownership is compared before
+  quality (V2). A lone noise stub in the innermost or outermost single-stub
+  layer becomes an end of the first estimate's line and can get a real track
+  rejected by the residual cut (V3). No test reproduces these cases yet.
+- At 4 layers the shared-stub rule needs only 2 shared stubs, so a 4-layer fit
+  that takes two stubs of another track is removed as its duplicate (seen in
+  the model on `efficiency` seed 5, event 79; efficiency is unaffected).
+- Some margins stated in `doc/backend.rst` and `doc/sector.rst` disagree with
+  the schedule by one to two cycles (V7), and the egress reads the event
+  summary in the cycle the next ranking rewrites it, which works because the
+  write lands at the end of that cycle.
+- Without the estimator the vertex target is missed (`vertex@0-1`, 91%),
   because z0 then comes from the line through two stubs. It is listed in
   `dv/known_issues.list`.
-- `dup_sweep` loses 2 of 312 boundary tracks with the estimator: both
-  sectors that find the track reject the fit, because the peak lies a column
-  away from the track and the residual cut around the first estimate leaves
-  3 layers. This is the specified arithmetic, and a cut of 1536 or a first
-  estimate fitted as a line would keep both. Without the estimator one event
-  keeps the poorer of two same-sector duplicates (5 layers against 7),
-  because the duplicate rule ranks by ownership and address, not by quality,
-  and its q/pt lies one unit outside the test's match window. The test stays
-  in the suite and is listed in `dv/known_issues.list`. `dup_sweep` has run
-  on builds 1-1 and 0-0 only in this form.
-- Two different tracks of one sector that share two stubs are now treated as
-  duplicates, so one of them is dropped. The same holds across sectors.
-- The duplicate tests only exercise the guard band where a track is kept. No
-  test produces an ownership drop.
-- `make ci` misses its aim of ten minutes by far. On an 8-core machine the
-  run of the final commit took over an hour: each Yosys elaboration of a
-  full build takes about 20 minutes and up to 13 GB, so the four run one
-  after another, and the four top-level testbenches and the mutants run
-  beside them.
-- `make formal`, `make coverage` and `make pnr` do not exist yet. No
-  functional coverage is collected.
-- The unit testbench `dv/unit/vertex` and the top-level test `vertex` share a
-  name, so `make test ONLY=vertex` runs both.
-- The unit parameters do not yet shrink every shared record type, so formal
-  runs at small sizes will need package-level size parameters.
+- `dup_sweep` runs on one seed. On other seeds a boundary track whose votes
+  split across two rows can fail to reach the peak threshold in either sector
+  (seen in the model on seed 11), which the test does not expect.
+- `make ci` has not been timed on a 2-core machine.
+- The distributor proof is bounded at 16 cycles from reset, and the latency
+  proof covers the event timer and the schedule only. The merger's exclusive
+  ownership of output slots has no proof.
+- Layout: only `bht_link_rx` and `bht_event_timer` have been laid out, with
+  earlier port constraints. The units with SRAM macros, the units past 40,000
+  cells at the reduced size, and the gate-level checks (a top-level test on
+  the synthesized netlist, and reset from X in Icarus) have not been run.
+  Release 1.0 is therefore not reached.
+- Area: `bht_schedule` carries a full configuration copy to each unit and an
+  age line of about 290 stages, `bht_bin_rows` registers 32 column offsets per
+  copy, `bht_vertex` forms all 256 window sums in one cycle, and the
+  estimator keeps 14 copies of its side select flop. Each is larger than it
+  needs to be and is not reduced yet.
+- The start, busy and parity sequencer is one module (`bht_event_seq`) in the
+  merger only; the estimator, track line, vertex histogrammer, associator and
+  distributor still write it out.
+- The reduced build with the estimator needs a 16-cycle period, because the
+  estimator works from the parity copy of its event (V5, V6); `bht_top` stops
+  the elaboration on smaller periods.
