@@ -1085,9 +1085,10 @@ output slot) has no proof yet. It is checked in simulation by
 Runs
 ----
 
-Every test of ``dv/tb/tests.list`` was run on builds 1-1 and 0-1 with the
-seeds listed there, and the design matched the model in every word of every
-run.
+The ``make ci`` run made for this landing ran every test of
+``dv/tb/tests.list`` on build 1-1 and the tests of ``OMISSION_TESTS`` on the
+other builds, with the seeds listed there, and the design matched the model in
+every word of every run.
 
 .. list-table::
    :header-rows: 1
@@ -1097,18 +1098,18 @@ run.
      - Skipped
      - Failed
    * - 1-1
-     - 35
+     - 41
      - none
-     - ``dup_sweep`` (listed), ``merger_flush``
+     - none
    * - 0-1
-     - 32
+     - 12
      - ``fit_residual_cut``, ``fit_chi2``
-     - ``dup_sweep`` (listed), ``vertex``, ``merger_flush``
-
-In build 1-1 ``dup_sweep`` loses two tracks that both of their sectors reject
-as fits, as the known-issues list explains. In build 0-1 it misses one track
-whose bin-centre q/pt lies 25 units from the truth, one unit outside the
-match window. In ``merger_flush`` three events after the
-reset leave without tracks in the design and in the model, against the
-outcome that the test works out. Builds 1-0 and 0-0 were not run, so their
-figures are not given.
+     - ``vertex`` (listed, 91 of 100 events)
+   * - 1-0
+     - 12
+     - ``vertex``, ``vertex_cases``, ``vertex_config``
+     - none
+   * - 0-0
+     - 10
+     - the three vertex tests and the two fit tests
+     - none

@@ -94,9 +94,9 @@ kit.
 
 The `make ci` run made for this landing took 26 minutes on the 8-core
 machine of this workplace (189 CPU-minutes), with 118 runs passed, none
-failed and 11 skipped or listed. It has not been timed on a 2-core machine,
-where the CPU time suggests well over an hour but under the CI limit of two
-hours.
+failed and 11 skipped or listed. It has not been timed on a 2-core machine.
+At 189 CPU-minutes it would need at least 95 minutes there, close to the CI
+limit of two hours.
 
 ## Builds
 
@@ -201,7 +201,8 @@ every port), before the unit boundary budgets of `syn/bht.sdc` were added.
 - `dup_sweep` runs on one seed. On other seeds a boundary track whose votes
   split across two rows can fail to reach the peak threshold in either sector
   (seen in the model on seed 11), which the test does not expect.
-- `make ci` has not been timed on a 2-core machine.
+- `make ci` has not been timed on a 2-core machine, where its 189 CPU-minutes
+  would take at least 95 minutes, close to the CI limit of two hours.
 - The distributor proof is bounded at 16 cycles from reset, and the latency
   proof covers the event timer and the schedule only. The merger's exclusive
   ownership of output slots has no proof.
