@@ -791,15 +791,15 @@ involved. A test that misses its target fails.
    * - Track efficiency with 200 noise stubs
      - ``efficiency``
      - 95%
-     - 98.4% (561 of 570 tracks), 9 lost and none duplicated, 7 of the 365
+     - 98.8% (563 of 570 tracks), 7 lost and none duplicated, 6 of the 365
        tracks near a boundary among them
-     - 98.6% (562 of 570 tracks), 8 lost and none duplicated, 7 of the 365
+     - 98.8% (563 of 570 tracks), 7 lost and none duplicated, 6 of the 365
        tracks near a boundary among them
    * - Vertex bin within 2 bins of truth
      - ``vertex``
      - 95% of events
-     - 97% (97 of 100 events)
-     - 92% (92 of 100 events), target missed
+     - 98% (98 of 100 events)
+     - 91% (91 of 100 events), target missed
 
 The misses of ``efficiency`` and ``vertex`` are printed as a list in the test
 log, each with its event and its truth.
