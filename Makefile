@@ -7,10 +7,12 @@ BUILD := build
 NPROC := $(shell nproc)
 TEST_TIMEOUT ?= 900
 
-# builds as EstimatorEnable-VertexEnable words, the default build first
+# builds as EstimatorEnable-VertexEnable words, the default build first; lint
+# and elab also take the word reduced, the default build at the reduced size
 BUILDS ?= 1-1 0-1 1-0 0-0
-estimator = $(word 1,$(subst -, ,$(1)))
-vertex = $(word 2,$(subst -, ,$(1)))
+estimator = $(if $(filter reduced,$(1)),1,$(word 1,$(subst -, ,$(1))))
+vertex = $(if $(filter reduced,$(1)),1,$(word 2,$(subst -, ,$(1))))
+file_list = $(if $(filter reduced,$(1)),rtl/bht_reduced.f,rtl/bht.f)
 
 include syn/sram.mk
 
@@ -40,7 +42,7 @@ define sim_build
 	  || rm -f $(1)/sim
 endef
 
-.PHONY: ci lint elab test coverage formal mutants tools rtl-files lint-reduced elab-reduced
+.PHONY: ci lint elab test coverage formal mutants tools rtl-files
 
 # lint, elab, the simulations, the proofs and the mutants share the cores, the
 # long elaboration and testbench builds start first, and the coverage report
@@ -75,40 +77,26 @@ CHECKS := $(if $(CHECKED),,tools rtl-files)
 # Verilator orders the whole design of each build, so a combinational loop
 # that runs through several units fails lint as UNOPTFLAT
 lint-%: $(CHECKS)
-	verilator --lint-only -Wall rtl/lint.vlt -f rtl/bht.f --top-module bht_top \
+	verilator --lint-only -Wall rtl/lint.vlt -f $(call file_list,$*) --top-module bht_top \
 	  -GEstimatorEnable=$(call estimator,$*) -GVertexEnable=$(call vertex,$*)
-	slang -q --error-limit 50 -Werror -f rtl/bht.f --top bht_top \
+	slang -q --error-limit 50 -Werror -f $(call file_list,$*) --top bht_top \
 	  -G EstimatorEnable=$(call estimator,$*) -G VertexEnable=$(call vertex,$*)
 	@echo "lint $*: clean"
-
-# the reduced size of rtl/bht_reduced.f, linted and elaborated flat, so that a
-# loop through several units fails here too
-lint-reduced: $(CHECKS)
-	verilator --lint-only -Wall rtl/lint.vlt -f rtl/bht_reduced.f --top-module bht_top
-	slang -q --error-limit 50 -Werror -f rtl/bht_reduced.f --top bht_top
-	@echo "lint reduced: clean"
-
-elab-reduced: $(CHECKS)
-	@mkdir -p $(BUILD)/elab
-	@ESTIMATOR_ENABLE=1 VERTEX_ENABLE=1 ELAB_FILE_LIST=rtl/bht_reduced.f ELAB_FLAT=1 ELAB_BLACKBOX= \
-	  SRAM_VERILOG="$(SRAM_VERILOG)" ELAB_STAT=$(BUILD)/elab/reduced.stat TMPDIR=/tmp \
-	  yosys -q -l $(BUILD)/elab/reduced.log -c syn/elab.tcl > /dev/null 2>&1 \
-	  || { tail -n 25 $(BUILD)/elab/reduced.log; echo "error: elab reduced failed, log in $(BUILD)/elab/reduced.log"; exit 1; }
-	@awk '/^ +[0-9]+ +cells$$/ && !cells { cells = $$1 } \
-	  END { if (!cells) { print "error: elab reduced: no cell count"; exit 1 } \
-	    printf "elab reduced: %d cells, flat; no latch, loop, undriven or multiply driven net\n", cells }' \
-	  $(BUILD)/elab/reduced.stat
 
 # elaboration with the SRAM macros
 
 elab: $(BUILDS:%=elab-%)
 
-# every module instance is checked in its own right, without flattening; the
-# builds without the estimator or the histogrammer only change the units below
-# bht_top that take an enable parameter (schedule, estimator or track line,
-# register file, egress), so they read the other units as black boxes, whose
-# bodies elab-1-1 has checked with the same parameters
+# every module instance of a build is checked in its own right, without
+# flattening; the builds without the estimator or the histogrammer only change
+# the units below bht_top that take an enable parameter (schedule, estimator or
+# track line, register file, egress), so they read the other units as black
+# boxes, whose bodies elab-1-1 has checked with the same parameters; the
+# reduced size is elaborated flat, so that a loop through several units fails
+# there too
 ELAB_SHARED := bht_reset_sync bht_ingress bht_geom bht_distributor bht_sector bht_estimator bht_merger bht_vertex
+elab_flat = $(filter reduced,$(1))
+elab_blackbox = $(if $(filter 1-1 reduced,$(1)),,$(ELAB_SHARED))
 
 $(filter-out elab-1-1,$(BUILDS:%=elab-%)): elab-1-1
 
@@ -117,16 +105,19 @@ elab-%: $(CHECKS)
 	@[[ -n "$(PDK_ROOT)" ]] || { echo "error: PDK_ROOT is not set"; exit 1; }
 	@for file in $(SRAM_VERILOG); do [[ -f $$file ]] || { echo "error: $$file not found"; exit 1; }; done
 	@ESTIMATOR_ENABLE=$(call estimator,$*) VERTEX_ENABLE=$(call vertex,$*) \
-	  ELAB_BLACKBOX="$(if $(filter 1-1,$*),,$(ELAB_SHARED))" \
+	  ELAB_FILE_LIST=$(call file_list,$*) $(if $(call elab_flat,$*),ELAB_FLAT=1) \
+	  ELAB_BLACKBOX="$(call elab_blackbox,$*)" \
 	  SRAM_VERILOG="$(SRAM_VERILOG)" ELAB_STAT=$(BUILD)/elab/$*.stat TMPDIR=/tmp \
 	  yosys -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl > /dev/null 2>&1 \
 	  || { tail -n 25 $(BUILD)/elab/$*.log; echo "error: elab $* failed, log in $(BUILD)/elab/$*.log"; exit 1; }
-	@awk -v build=$* -v shared="$(if $(filter 1-1,$*),,$(words $(ELAB_SHARED)))" \
+	@awk -v build=$* -v flat="$(call elab_flat,$*)" -v shared="$(words $(call elab_blackbox,$*))" \
 	  '/^=== .* ===$$/ && !/design hierarchy/ { modules++ } \
 	  /^=== design hierarchy ===/ { top = 1 } \
-	  top && /^ +[0-9]+ +cells$$/ && !cells { cells = $$1 } \
-	  END { printf "elab %s: %d modules, %d cells%s; no latch, loop, undriven or multiply driven net\n", \
-	    build, modules, cells, shared ? ", " shared " shared units as black boxes" : "" }' $(BUILD)/elab/$*.stat
+	  (top || flat) && /^ +[0-9]+ +cells$$/ && !cells { cells = $$1 } \
+	  END { if (!cells) { printf "error: elab %s: no cell count\n", build; exit 1 } \
+	    printf "elab %s: %s%d cells%s; no latch, loop, undriven or multiply driven net\n", build, \
+	      flat ? "" : modules " modules, ", cells, flat ? ", flat" : shared ? ", " shared " shared units as black boxes" : "" }' \
+	  $(BUILD)/elab/$*.stat
 
 # tests
 
