@@ -3,7 +3,7 @@
 
 #include <stdint.h>
 
-/* identification and control */
+/* identification and control, CTRL is write-only and reads 0 */
 #define BHT_ID                        0x0000u
 #define BHT_BUILD                     0x0004u
 #define BHT_CTRL                      0x0008u
@@ -29,7 +29,8 @@
 #define BHT_STATUS_EVENT_ID_SHIFT     16u
 #define BHT_STATUS_EVENT_ID_MASK      0xFFFF0000u
 
-/* configuration, staging set and active set with the same layout */
+/* configuration, the staging set read-write and the active set read-only,
+   with the same layout */
 #define BHT_STAGE_BASE                0x0100u
 #define BHT_ACTIVE_BASE               0x0200u
 #define BHT_STAGE(offset)             (BHT_STAGE_BASE + (offset))
@@ -44,6 +45,17 @@
 #define BHT_CFG_CUTS                  0x18u
 #define BHT_CFG_GAIN                  0x1Cu
 #define BHT_CFG_VERTEX_WEIGHT(j)      (0x20u + 4u * (j))
+
+/* reset values of the configuration words */
+#define BHT_CFG_LINK_ENABLE_RESET     0x0003FFFFu
+#define BHT_CFG_HOUGH_RESET           0x45201B58u
+#define BHT_CFG_PHI_BOUNDARY_RESET    0x02002000u
+#define BHT_CFG_PHI_ORIGIN_RESET      0x30001000u
+#define BHT_CFG_ETA_LOW_RESET         0x00000E00u
+#define BHT_CFG_ETA_HIGH_RESET        0x00400200u
+#define BHT_CFG_CUTS_RESET            0x0FFF0400u
+#define BHT_CFG_GAIN_RESET            0x0004095Du
+#define BHT_VERTEX_WEIGHT_RESET(i)    (32u - (i))
 
 #define BHT_LINK_ENABLE_SHIFT         0u
 #define BHT_LINK_ENABLE_MASK          0x0003FFFFu
@@ -92,7 +104,8 @@
 #define BHT_VERTEX_WEIGHT_SHIFT(n)    (8u * (n))
 #define BHT_VERTEX_WEIGHT_MASK(n)     (0xFFu << (8u * (n)))
 
-/* counters, 16 bits, saturating */
+/* counters, read-only, 16 bits, saturating, zero after reset and after
+   CTRL.CLEAR_COUNTERS */
 #define BHT_COUNTER_MASK              0x0000FFFFu
 
 #define BHT_LINKS                     18u
@@ -105,6 +118,8 @@
 #define BHT_ERR_FRAMING               3u
 #define BHT_ERR_CRC                   4u
 
+#define BHT_ERR_KINDS                 5u
+
 #define BHT_LINK_COUNT(link, kind)    (0x0400u + 32u * (link) + 4u * (kind))
 #define BHT_TRUNC_COUNT(sector)       (0x0800u + 4u * (sector))
 #define BHT_OVERFLOW_COUNT(sector)    (0x0820u + 4u * (sector))
@@ -116,7 +131,7 @@
 #define BHT_LOCK_COUNT                0x0854u
 #define BHT_DUP_DROP_COUNT            0x0858u
 
-/* geometry tables, write the low word first */
+/* geometry tables, write the low word first; reset leaves them unchanged */
 #define BHT_LUT_ENTRIES               256u
 #define BHT_LUT_LOW(pair, entry)      (0x4000u + 0x800u * (pair) + 8u * (entry))
 #define BHT_LUT_HIGH(pair, entry)     (BHT_LUT_LOW(pair, entry) + 4u)
