@@ -710,82 +710,104 @@ Register map
      - Name
      - Access
      - Fields
+     - Reset
    * - 0x0000
      - ID
      - RO
      - ``0x42485401``
+     - constant
    * - 0x0004
      - BUILD
      - RO
      - 0: estimator present, 1: vertex histogrammer present, 15:8: D,
        31:16: L
+     - constant, ``0x01390803`` in build 1-1
    * - 0x0008
      - CTRL
      - WO, reads 0
      - 0: COMMIT, 1: RELOCK, 2: CLEAR_COUNTERS. Writing 1 starts the action.
        With several bits set, the commit is taken first, then the re-lock,
        then the clear.
+     - 0
    * - 0x000C
      - STATUS
      - RO
      - 0: LOCKED, 1: COMMIT_PENDING, 31:16: event ID of the last event
+     - 0
    * - 0x0100 to 0x013C
      - staging set
      - RW
+     - see Configuration
      - see Configuration
    * - 0x0200 to 0x023C
      - active set
      - RO
      - the committed values, same layout
+     - as the staging set
    * - 0x0400 + 32 L + 4 k
      - link error counters
      - RO
-     - link L, k = 0 missing, 1 misaligned, 2 timeout, 3 framing, 4 CRC error
+     - link L = 0 to 17, k = 0 missing, 1 misaligned, 2 timeout, 3 framing,
+       4 CRC error
+     - 0
    * - 0x0800 + 4 s
      - truncation counters
      - RO
-     - truncated copies of sector s
+     - truncated copies of sector s = 0 to 7
+     - 0
    * - 0x0820 + 4 s
      - overflow counters
      - RO
      - events with a peak overflow in sector s
+     - 0
    * - 0x0840
      - bend-filter drops
      - RO
      - stubs
+     - 0
    * - 0x0844
      - fit rejects
      - RO
      - candidates
+     - 0
    * - 0x0848
      - ownership drops
      - RO
      - tracks
+     - 0
    * - 0x084C
      - events
      - RO
      - events processed
+     - 0
    * - 0x0850
      - resynchronizations
      - RO
      - events
+     - 0
    * - 0x0854
      - locks
      - RO
      - locks of the event timer
+     - 0
    * - 0x0858
      - duplicate removals
      - RO
      - tracks
+     - 0
    * - 0x4000 + 0x800 p + 8 i
      - geometry table, low word
      - RW
-     - bits 31:0 of entry i of pair p, p = 0 to 8
+     - bits 31:0 of entry i = 0 to 255 of pair p = 0 to 8
+     - not reset
    * - 0x4004 + 0x800 p + 8 i
      - geometry table, high word
      - RW
      - bits 63:32 of entry i of pair p
+     - not reset
 
+Addresses between the ranges above, and link counter addresses with L above
+17 or k above 4, are unmapped.
 Counters are 16 bits wide, saturate at 65535 and read in bits 15:0.
 
 Configuration
