@@ -442,6 +442,26 @@ covers.
        (chi-square 4095) at a cut of 4095
      - Rejects and quality steps at cut / 4 and cut / 2, fit-reject counter
      -
+   * - ``cover_control``
+     - 40 events with four tracks, one frame early by D/2 after an empty
+       event and one late by exactly D, a commit in each of 36 consecutive
+       periods one cycle later each time, then re-locks with silent links and
+       a counter clear while unlocked
+     - Every event leaves once, in order, without link errors, and
+       ``STATUS.LOCKED`` is low after a re-lock without traffic
+     -
+   * - ``cover_reset``
+     - Resets of 12 cycles and of one cycle while frames arrive and leave,
+       each with a staging write pending
+     - The pending write completes in the first cycle out of reset and reads
+       back
+     -
+   * - ``cover_sectors``
+     - Each sector flooded in turn with every slot of every link, grids of
+       15, 16 and 17 single-bin peaks and a six-bin staircase
+     - Truncation flags of every flooded sector. The grids are judged by the
+       model only.
+     -
 
 A truth track is found when exactly one output track lies within 24 q/pt units
 (1.5 columns) and 384 phi units (1.5 rows) of it. In ``efficiency`` each output
@@ -475,6 +495,64 @@ at bin 255 is reported as bin 254, because the window sum of bin 254 is never
 smaller and ties go to the lower bin. An isolated bin b gives vertex bin
 b - 1 for the same reason. A bin can never saturate at 65535, because at most
 128 tracks of weight 255 reach it, which is 32,640.
+
+Unit testbenches
+~~~~~~~~~~~~~~~~
+
+Each directory of ``dv/unit`` holds one testbench, which ``make test`` runs
+with seeds 1, 2 and 3. A unit testbench drives its units at their ports and
+predicts their outputs with a small model of its own, written from the
+specification. The mutants of a unit run against its testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Units
+     - Cases
+   * - ``ingress``
+     - link receivers, event timer, link aligner
+     - Reset released at every phase of a header cluster, equal and
+       overriding lock windows, silent links masked, slipped links and a jump
+       of every event ID, single faults on several links, resets under traffic
+   * - ``geom``
+     - geometry unit with its table
+     - Hand-computed entries (phi wrap, z below zero, clipped columns, bend
+       filter), table requests inside the stub cycles, a reset and a flush in
+       mid-event, a table read in the first cycle out of reset
+   * - ``distributor``
+     - sector distributor and intake FIFOs
+     - Random traffic, every copy to four sectors, bursts to one sector,
+       flushes and resets in mid-traffic
+   * - ``accumulator``
+     - accumulator and peak finder
+     - Directed plateaus in consecutive events, the last pops of a window
+       into row 0, saturation by both lanes on one bin, 16 and more peaks in
+       one row, thresholds
+   * - ``associator``
+     - associator
+     - A noise stub on the layer and bin of a true stub, both lanes on one
+       layer, stubs of links that are not good, one stub on all 16
+       candidates, a flush in mid-association
+   * - ``estimator``
+     - track estimator
+     - Every layer pattern with one or two stubs per layer, residual cut
+       edges, the residual reference, sloped first-estimate lines
+   * - ``track_line``
+     - track line of the builds without the estimator
+     - Corner cases of the arithmetic in both pipes, minimum layer counts,
+       flush and reset in mid-event
+   * - ``backend``
+     - merger, duplicate remover, egress and register file
+     - The duplicate rule, ranking, vertex result and output frames of random
+       events, and register accesses against a register model
+   * - ``vertex_hist``
+     - vertex histogrammer and egress
+     - Fills up to lane saturation, ties, flushes, and the egress words of
+       every cycle
+   * - ``model``
+     - none, the reference model alone
+     - CRC check value and word update, bins and bend ranges worked by hand
 
 Cover points
 ------------
@@ -627,9 +705,8 @@ layers.
 All 96 bins are reached on build 1-1 with the seeds of ``dv/tb/tests.list``.
 This was measured by running every test once on a ``--coverage-user`` build
 and merging the files, which is what ``make coverage`` repeats. A run that
-fails writes no coverage file, so ``dup_sweep`` (listed in
-``dv/known_issues.list``) adds nothing to the figure. No bin is waived on
-build 1-1. The builds without the estimator cannot reach
+fails writes no coverage file and adds nothing to the figure. No bin is
+waived on build 1-1. The builds without the estimator cannot reach
 ``cg_reject.cp_reason.residual`` and ``chi2``, and the builds without the
 vertex histogrammer sample no ``cg_vertex`` point.
 
