@@ -82,7 +82,8 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
      - data corruption
      - The configuration travels with the event in the schedule's ring, and
        every unit gets the copy of the event it works on.
-     - ``config`` (eight commits in consecutive periods under full traffic), ``config_traffic``
+     - ``config`` (eight commits in consecutive periods under full traffic), ``config_traffic``,
+       ``merger_config_per_event``, ``vertex_config``
    * - R9
      - Without the estimator, tan lambda and z0 came from the sector centre,
        so a track in the eta overlap was output twice and every track was
@@ -90,12 +91,17 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
      - missed requirement
      - tan lambda and z0 come from the line through the innermost and
        outermost kept stubs.
-     - ``hough_peaks`` (tracks straddling the phi and the eta boundary, build without the estimator)
+     - ``dup_sweep`` on build 0-1 (tracks across every phi and eta boundary
+       leave exactly once), ``vertex`` and ``vertex_cases`` on build 0-1
+       (vertex bin and tags). ``vertex`` misses its target there and is
+       listed as a known issue.
    * - R10
      - A stable counting sort over arrival order broke the stated tie order.
      - missed requirement
      - Tracks are stored at address 16 s + k and ranked in address order.
-     - ``hough_peaks`` (many equal-quality tracks), unit ``backend`` (ranking order)
+     - ``merger_full_event`` (equal qualities across all sectors),
+       ``hough_peaks`` (24 tracks in one event), ``random``, unit ``backend``
+       (ranking order)
    * - R11
      - A bounded proof of the latency bound would need about 260 cycles.
      - lesser
@@ -151,7 +157,8 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
        started to write the third slot of a three-slot stub store ring.
      - data corruption
      - The stub store has four slots.
-     - ``random``, ``full_occupancy``, assertion in ``bht_stub_store_chk`` that a slot is never written while it is read
+     - ``random``, ``full_occupancy``, assertion
+       ``no_write_to_slot_being_read`` in ``bht_stub_store_chk``
    * - C1
      - A set of duplicates kept the owned member and then the lower address,
        so a 5-layer copy of a track beat its 7-layer copy in the same sector.
