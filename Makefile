@@ -17,7 +17,16 @@ file_list = $(if $(filter reduced,$(1)),rtl/bht_reduced.f,rtl/bht.f)
 include syn/sram.mk
 
 RTL := $(shell grep -v '^\s*\(#\|$$\)' rtl/bht.f)
-TOOLS := verilator verilator_coverage slang yosys eqy sby timeout
+TOOLS := verilator verilator_coverage slang yosys eqy sby timeout ccache
+
+# the compiler cache lies in the build folder, and the changed copies of the
+# mutants, built below it, take the cache of the build that started them; in
+# depend mode the cache reads the includes from the compiler's dependency files,
+# so a miss costs no extra preprocessor run
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+CCACHE_BASEDIR ?= $(CURDIR)
+CCACHE_DEPEND ?= 1
+export CCACHE_DIR CCACHE_BASEDIR CCACHE_DEPEND
 
 # every testbench is built with line, branch and cover point counters, so
 # make test and make coverage share one build and one run of each test
@@ -37,7 +46,7 @@ SIM_OPT := $(if $(COVERAGE_FLAGS),-O1,-O2)
 define sim_build
 	@mkdir -p $(1)
 	@$(VERILATOR_SIM) $(4) --top-module $(2) -Mdir $(1) -o sim > $(1)/build.log 2>&1 \
-	  && MAKEFLAGS= make -j$(3) -C $(1) -f V$(2).mk OPT_FAST=$(SIM_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(SIM_OPT) \
+	  && MAKEFLAGS= make -j$(3) -C $(1) -f V$(2).mk OBJCACHE=ccache OPT_FAST=$(SIM_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(SIM_OPT) \
 	    >> $(1)/build.log 2>&1 \
 	  || rm -f $(1)/sim
 endef
@@ -177,9 +186,13 @@ define run_sim
 	printf '%s\n%s\n' $$kind $$SECONDS >> $(BUILD)/test/$@
 endef
 
+# a unit testbench keeps each module in its own C++ class and leaves out the
+# dfg optimization, whose temporaries are numbered across the whole design;
+# the C++ of a mutant's copy then differs only in its changed module, and the
+# compiler cache supplies the rest
 define unit_rules
 $(BUILD)/unit/$(1)/sim: FORCE
-	$$(call sim_build,$$(@D),tb_$(1),$(UNIT_BUILD_JOBS),-f dv/unit/$(1)/files.f)
+	$$(call sim_build,$$(@D),tb_$(1),$(UNIT_BUILD_JOBS),-fno-inline -fno-dfg -f dv/unit/$(1)/files.f)
 
 $(foreach seed,$(SEEDS),unit.$(1).$(seed)): unit.$(1).%: $(BUILD)/unit/$(1)/sim
 	@$$(call run_sim,$(1) seed $$*,$(1),$$<,+verilator+seed+$$* $(SIM_ARGS))
@@ -279,7 +292,7 @@ mutant-summary:
 	@$(MUTANT_ENV) dv/mutants/run.sh summary $(MUTANTS)
 
 mutants: tools
-	@rm -rf $(BUILD)/mutants && mkdir -p $(BUILD)/test
+	@rm -rf $(BUILD)/mutants && mkdir -p $(BUILD)/test $(BUILD)/coverage
 	@$(MAKE) -k -j$(NPROC) --output-sync=target mutant-runs || true
 	@$(MAKE) mutant-summary
 
