@@ -182,8 +182,8 @@ SKIPPED``, never ``TEST PASSED``, and is reported as SKIP.
      - 0-1, 0-0
      - skipped, no track estimator
 
-Every other listed test runs in full on every build. Two of them check less with the
-estimator, because a fitted q/pt and phi0 can stray into the next bin when the
+Every other test of ``OMISSION_TESTS`` runs in full on every build. Two tests of
+build 1-1 check less with the estimator, because a fitted q/pt and phi0 can stray into the next bin when the
 stubs are spread over their bins. ``hough_peaks`` then checks one output track
 per specified peak but not its bin, and ``hough_fill`` accepts the row-0 track
 within one row. Both open the residual cut in that build. The ``merger_`` tests
