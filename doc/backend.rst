@@ -162,6 +162,9 @@ only until the decision, which comes two cycles before the next intake starts.
    * - has duplicate, beaten
      - 2
      - set by the comparisons, cleared by the start pulse
+   * - beaten by, one bit per compared entry
+     - 63 or 95
+     - set by the comparisons, cleared by the start pulse
 
 In the arrival cycle the owned and guard flags are evaluated on the input word
 with the boundaries and margins of ``sched_merge_cfg_i``, the layers of the
@@ -190,17 +193,26 @@ only at run time. Leaving out the arrival's own entry takes a 5-bit address
 match on each of the 32 entries of its eta sector.
 
 The comparison results are registered and applied in the next cycle. For a
-duplicate pair, both entries get their has-duplicate bit and the entry that
-loses gets its beaten bit. The addresses of a pair always differ, so exactly
-one of the two beats the other. The beats test compares the owned flags, the
-3-bit qualities and the 7-bit addresses of the pair in parallel. The earlier
-member is updated from its column of the result matrix and the arrival from
-the OR of its row, so the bank is never searched. The compare stage thus holds
-the identity compares and the shared-count test, and the update stage the
-beats test and an OR over at most 96 results.
+duplicate pair, both entries get their has-duplicate bit, the entry that
+loses gets its beaten bit, and the loser's beaten-by bit of the winner is set.
+The addresses of a pair always differ, so exactly one of the two beats the
+other. The beats test compares the 3-bit qualities, the owned flags and the
+7-bit addresses of the pair in parallel. The earlier member is updated from
+its column of the result matrix and the arrival from its row, so the bank is
+never searched. The compare stage thus holds the identity compares and the
+shared-count test, and the update stage the beats test and an OR over at most
+96 results.
+
+The beaten-by bits form a matrix with one row per entry and one column per
+entry that it is compared with. Bits outside the compared pairs are constant
+zero and take no flop. The matrix lets the decision look one step along a
+chain of duplicates without a second comparison pass, which would not fit in
+the four cycles between the last intake step and the rank start.
 
 Three cycles after the last intake step the decision is made for all 128
-entries at once:
+entries at once. An entry that is not beaten is dominant. An entry is
+dominated when the AND of its beaten-by row with the inverted beaten bits is
+not zero, that is when a dominant duplicate beats it.
 
 .. list-table::
    :header-rows: 1
@@ -208,11 +220,12 @@ entries at once:
    * - Outcome
      - Condition
    * - kept
-     - present, and not beaten if it has a duplicate, or inside its guard band if not
+     - present, and not dominated if it has a duplicate, or inside its guard
+       band if not
    * - ownership drop
      - present, no duplicate, outside its guard band
    * - duplicate removal
-     - present, has a duplicate and is beaten
+     - present, has a duplicate and is dominated
 
 The outcome bits are written into a double-buffered copy of parity N mod 2,
 which the ranking reads. The kept bits are the track buffer's valid bits.
@@ -438,6 +451,8 @@ Storage
      - Size
    * - duplicate remover intake bank
      - 128 x 81 flops
+   * - duplicate remover beaten-by matrix
+     - 64 x 63 + 64 x 95 = 10,112 flops
    * - duplicate remover comparison stages
      - about 660 flops
    * - merger track buffers
@@ -458,10 +473,12 @@ the sector and candidate of their cycle, the frame timing, null slots and
 vertex fields of the output links, the APB response rules, a table response
 within one period, and that the active set changes only at a period start or
 while unlocked. For the duplicate remover they assert that every written
-entry gets exactly one outcome, that a beaten track is never kept, that two
-duplicates are never both kept, that only tracks at most one eta sector apart
-are compared, that no track is compared with its own entry, and that drops are
-reported only by the ranking read.
+entry gets exactly one outcome, that a track with duplicates that none of them
+beats is kept, that a dominant track and its duplicate are never both kept,
+that the kept set equals the rule of the interface specification evaluated
+over the duplicate pairs seen at the compare stage, that only tracks at most
+one eta sector apart are compared, that no track is compared with its own
+entry, and that drops are reported only by the ranking read.
 
 The unit testbench ``tb_backend`` drives the merger and the egress with random
 events and the register file with random APB traffic, and compares them with
@@ -474,10 +491,19 @@ a model written from the interface specification.
      - Covered by
    * - ownership at the phi and eta boundaries, signed phi0
      - random events, drops checked per cycle
-   * - duplicates in two, three and four sectors, chains, eta sectors two
-       apart, one shared stub, stub identity zero
+   * - duplicates in two, three and four sectors, eta sectors two apart, one
+       shared stub, stub identity zero
      - directed events, the planned outcome of every track confirmed by the
        model before the run
+   * - chains of three (head and tail kept) and of four (the second dropped,
+       the other three kept), each in address order and by quality against
+       the address order
+     - directed events as above
+   * - quality before ownership: an owned four-layer track sharing two stubs
+       with an unowned seven-layer track and its copy in the next eta sector,
+       an owned track of lower quality, and owned against unowned at equal
+       quality
+     - directed events as above
    * - two tracks of one sector sharing stubs, the higher candidate owned or
        not, two of one sector with an owned track of the next eta sector
      - directed events as above

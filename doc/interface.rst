@@ -511,7 +511,7 @@ Ownership and duplicates
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Overlap copies let two, three or four sectors find the same track. The
-duplicate remover keeps one of them and drops the others.
+duplicate remover normally keeps one of them and drops the others.
 
 Every stub has an identity within its event, made of its link L and its slot
 index k - 1 (0 to 15), and every sector copy of the stub carries it. A fitted
@@ -544,20 +544,28 @@ passes with every boundary moved outwards by the overlap margin:
 for e <= 2. All these comparisons are exact and signed. The outer phi edges
 of the block are not checked.
 
-Track X beats track Y when X is owned and Y is not, or when both or neither
-are owned and X has the higher quality, or when both or neither are owned,
-their quality is equal and the address of X (16 s + k, see Ranking) is lower.
-A fitted track is kept, and leaves the block, when
+Track X beats track Y when X has the higher quality, or when their quality is
+equal and X is owned and Y is not, or when their quality and ownership are
+equal and the address of X (16 s + k, see Ranking) is lower. This order is
+total, so of two duplicates exactly one beats the other. A fitted track is
+dominant when none of its duplicates beats it. A fitted track is kept, and
+leaves the block, when
 
 * it has no duplicate and lies inside its guard band, or
-* it has at least one duplicate and none of its duplicates beats it.
+* it has at least one duplicate and no dominant duplicate beats it.
 
 Every other fitted track is dropped. A track without a duplicate that lies
-outside its guard band is counted as an ownership drop, and a track beaten by
-a duplicate is counted as a duplicate removal. In a set of tracks that are all
-duplicates of each other exactly one is kept. In a chain where X beats its
-duplicate Y and Y beats its duplicate Z, but X and Z are not duplicates, Y and
-Z are both dropped.
+outside its guard band is counted as an ownership drop, and every other
+dropped track is counted as a duplicate removal. In a set of tracks that are
+all duplicates of each other exactly one is kept. In a chain where X beats
+its duplicate Y and Y beats its duplicate Z, but X and Z are not duplicates,
+X and Z are kept and Y is dropped, because the only track that beats Z is not
+dominant.
+
+The rule looks only one step along a chain, so in a chain of four tracks
+W, X, Y and Z, where W beats X, X beats Y and Y beats Z and only neighbours in
+the chain are duplicates, W, Y and Z are kept and X is dropped. The
+duplicates Y and Z then both leave the block.
 
 Ranking
 ~~~~~~~

@@ -32,6 +32,7 @@ module bht_dup_remover
   localparam int unsigned NumTracks = Sectors * Candidates;
   localparam int unsigned EntriesPerPipe = NumPhiSectors * Candidates;
   localparam int unsigned CandWidth = $clog2(Candidates);
+  localparam int unsigned AddrWidth = $clog2(NumTracks);
   localparam int unsigned PhiBoundWidth = TrackPhiWidth + 2;
   localparam int unsigned TanlBoundWidth = TanlWidth + 2;
   localparam int unsigned SharedWidth = $clog2(NumLayers + 1);
@@ -84,14 +85,27 @@ module bht_dup_remover
     return int'(shared) >= DupMinShared && {shared, 1'b0} >= {1'b0, shorter};
   endfunction
 
-  // X beats Y when owned against not owned, then on the higher quality, then on the lower address
+  // X beats Y on the higher quality, then owned against not owned, then on the lower address
   function automatic logic beats(logic owned_x, logic [QualityWidth-1:0] quality_x,
                                  int unsigned entry_x, logic owned_y,
                                  logic [QualityWidth-1:0] quality_y, int unsigned entry_y);
     logic ahead;
-    ahead = (quality_x > quality_y) || (quality_x == quality_y && entry_x < entry_y);
-    return (owned_x && !owned_y) || (owned_x == owned_y && ahead);
+    ahead = (owned_x && !owned_y) || (owned_x == owned_y && entry_x < entry_y);
+    return (quality_x > quality_y) || (quality_x == quality_y && ahead);
   endfunction
+
+  // pairs that are ever compared, eta sectors at most one apart and never an entry with itself
+  function automatic logic [NumTracks-1:0][NumTracks-1:0] compared_pairs();
+    logic [NumTracks-1:0][NumTracks-1:0] pairs;
+    for (int unsigned loser = 0; loser < NumTracks; loser++) begin
+      for (int unsigned winner = 0; winner < NumTracks; winner++) begin
+        pairs[loser][winner] = eta_neighbour(pipe_of(loser), winner) && winner != loser;
+      end
+    end
+    return pairs;
+  endfunction
+
+  localparam logic [NumTracks-1:0][NumTracks-1:0] ComparedPairs = compared_pairs();
 
   // ownership, guard band and layer count of each arrival
   logic [Pipes-1:0] lane_owned;
@@ -281,41 +295,57 @@ module bht_dup_remover
   logic [Pipes-1:0][NumTracks-1:0] arrival_wins;
   logic [Pipes-1:0] arrival_dup;
   logic [Pipes-1:0] arrival_beaten;
+  logic [Pipes-1:0][NumTracks-1:0] arrival_loses_to;
+  logic [Pipes-1:0][AddrWidth-1:0] arrival_entry;
+  logic [NumTracks-1:0] arrival_here;
   logic [NumTracks-1:0] has_dup_set;
   logic [NumTracks-1:0] beaten_set;
+  logic [NumTracks-1:0][NumTracks-1:0] beaten_by_set;
   logic [NumTracks-1:0] has_dup_q;
   logic [NumTracks-1:0] beaten_q;
+  logic [NumTracks-1:0][NumTracks-1:0] beaten_by_q;
 
   always_comb begin
     for (int pipe = 0; pipe < Pipes; pipe++) begin
+      arrival_entry[pipe] = AddrWidth'(Candidates * (NumPhiSectors * pipe + int'(phi_s2)) +
+                                       int'(cand_s2));
       arrival_dup[pipe] = 1'b0;
       arrival_beaten[pipe] = 1'b0;
       for (int entry = 0; entry < NumTracks; entry++) begin
         arrival_wins[pipe][entry] = beats(
           owned_s2[pipe],
           quality_s2[pipe],
-          Candidates * (NumPhiSectors * pipe + int'(phi_s2)) + int'(cand_s2),
+          int'(arrival_entry[pipe]),
           owned_q[entry],
           quality_q[entry],
           entry
         );
+        arrival_loses_to[pipe][entry] = dup_s2[pipe][entry] & ~arrival_wins[pipe][entry];
         arrival_dup[pipe] = arrival_dup[pipe] | dup_s2[pipe][entry];
-        arrival_beaten[pipe] = arrival_beaten[pipe] |
-            (dup_s2[pipe][entry] & ~arrival_wins[pipe][entry]);
+        arrival_beaten[pipe] = arrival_beaten[pipe] | arrival_loses_to[pipe][entry];
       end
     end
 
     for (int entry = 0; entry < NumTracks; entry++) begin
+      arrival_here[entry] = take_s2[pipe_of(entry)] && phi_of(entry) == phi_s2 &&
+          cand_of(entry) == cand_s2;
       has_dup_set[entry] = 1'b0;
-      beaten_set[entry]  = 1'b0;
+      beaten_set[entry] = 1'b0;
+      beaten_by_set[entry] = '0;
       for (int pipe = 0; pipe < Pipes; pipe++) begin
         has_dup_set[entry] = has_dup_set[entry] | dup_s2[pipe][entry];
         beaten_set[entry]  = beaten_set[entry] | (dup_s2[pipe][entry] & arrival_wins[pipe][entry]);
+        if (take_s2[pipe]) begin
+          beaten_by_set[entry][arrival_entry[pipe]] = dup_s2[pipe][entry] &
+              arrival_wins[pipe][entry];
+        end
       end
-      if (take_s2[pipe_of(entry)] && phi_of(entry) == phi_s2 && cand_of(entry) == cand_s2) begin
+      if (arrival_here[entry]) begin
         has_dup_set[entry] = has_dup_set[entry] | arrival_dup[pipe_of(entry)];
-        beaten_set[entry]  = beaten_set[entry] | arrival_beaten[pipe_of(entry)];
+        beaten_set[entry] = beaten_set[entry] | arrival_beaten[pipe_of(entry)];
+        beaten_by_set[entry] = beaten_by_set[entry] | arrival_loses_to[pipe_of(entry)];
       end
+      beaten_by_set[entry] = beaten_by_set[entry] & ComparedPairs[entry];
     end
   end
 
@@ -332,8 +362,27 @@ module bht_dup_remover
     end
   end
 
+  // beaten_by_q[y][x] is set when x is a duplicate of y and beats it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int entry = 0; entry < NumTracks; entry++) begin
+        beaten_by_q[entry] <= '0;
+      end
+    end else if (merge_dup_clear_i) begin
+      for (int entry = 0; entry < NumTracks; entry++) begin
+        beaten_by_q[entry] <= '0;
+      end
+    end else begin
+      for (int entry = 0; entry < NumTracks; entry++) begin
+        beaten_by_q[entry] <= beaten_by_q[entry] | beaten_by_set[entry];
+      end
+    end
+  end
+
   // decision, valid in the cycle after the last update
+  // a track that no duplicate beats is dominant, and only a dominant winner drops its duplicate
   logic done_q;
+  logic [NumTracks-1:0] dominated;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -343,9 +392,15 @@ module bht_dup_remover
     end
   end
 
+  always_comb begin
+    for (int entry = 0; entry < NumTracks; entry++) begin
+      dominated[entry] = |(beaten_by_q[entry] & ~beaten_q);
+    end
+  end
+
   assign dup_merge_done_o = done_q;
-  assign dup_merge_kept_o = present_q & ((has_dup_q & ~beaten_q) | (~has_dup_q & guard_q));
+  assign dup_merge_kept_o = present_q & ((has_dup_q & ~dominated) | (~has_dup_q & guard_q));
   assign dup_merge_owner_drop_o = present_q & ~has_dup_q & ~guard_q;
-  assign dup_merge_dup_drop_o = present_q & has_dup_q & beaten_q;
+  assign dup_merge_dup_drop_o = present_q & has_dup_q & dominated;
 
 endmodule

@@ -31,6 +31,9 @@ module bht_merger_chk
     input logic [Sectors*Candidates-1:0] dup_merge_dup_drop,
     input logic [Sectors*Candidates-1:0] dup_has_dup,
     input logic [Sectors*Candidates-1:0] dup_beaten,
+    input logic [Sectors*Candidates-1:0] dup_owned,
+    input logic [Sectors*Candidates-1:0] dup_guard,
+    input logic [Sectors*Candidates-1:0][QualityWidth-1:0] dup_quality,
     input logic [Pipes-1:0][Sectors*Candidates-1:0] dup_pair_s2,
     input logic [Pipes-1:0] dup_take_s2,
     input logic dup_phi_s2,
@@ -156,10 +159,10 @@ module bht_merger_chk
       (dup_merge_owner_drop & dup_merge_dup_drop) == '0)
   else $error("an entry outside the intake set has an outcome, or an entry has two");
 
-  never_kept_and_beaten :
+  dominant_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dup_merge_done |-> (dup_merge_kept & dup_beaten) == '0)
-  else $error("a track beaten by a duplicate is kept");
+      dup_merge_done |-> (written_q & dup_has_dup & ~dup_beaten & ~dup_merge_kept) == '0)
+  else $error("a track with duplicates that none of them beats is dropped");
 
   beaten_only_with_duplicate :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (dup_beaten & ~dup_has_dup) == '0)
@@ -191,16 +194,52 @@ module bht_merger_chk
     end
   end
 
+  // the decision rule again, from the recorded pairs and the stored owned flags and qualities
+  function automatic logic beats(int unsigned x, int unsigned y);
+    if (dup_quality[x] != dup_quality[y]) return dup_quality[x] > dup_quality[y];
+    if (dup_owned[x] != dup_owned[y]) return dup_owned[x];
+    return x < y;
+  endfunction
+
+  logic [NumTracks-1:0] dominant;
+  logic [NumTracks-1:0] partnered;
+  logic [NumTracks-1:0] expected_kept;
+
   always_comb begin
-    for (int entry = 0; entry < NumTracks; entry++) begin
-      pair_kept_clash[entry] = dup_merge_kept[entry] && (pair_q[entry] & dup_merge_kept) != '0;
+    dominant = '0;
+    partnered = '0;
+    expected_kept = '0;
+    pair_kept_clash = '0;
+    if (dup_merge_done) begin
+      for (int entry = 0; entry < NumTracks; entry++) begin
+        dominant[entry] = written_q[entry];
+        for (int other = 0; other < NumTracks; other++) begin
+          if (pair_q[entry][other] || pair_q[other][entry]) begin
+            partnered[entry] = 1'b1;
+            if (beats(other, entry)) dominant[entry] = 1'b0;
+          end
+        end
+      end
+      for (int entry = 0; entry < NumTracks; entry++) begin
+        expected_kept[entry] = written_q[entry] && (partnered[entry] || dup_guard[entry]);
+        for (int other = 0; other < NumTracks; other++) begin
+          if ((pair_q[entry][other] || pair_q[other][entry]) && dominant[other]) begin
+            if (beats(other, entry)) expected_kept[entry] = 1'b0;
+            if (dup_merge_kept[entry] && dup_merge_kept[other]) pair_kept_clash[entry] = 1'b1;
+          end
+        end
+      end
     end
   end
 
-  duplicates_not_both_kept :
+  kept_by_rule :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dup_merge_done |-> pair_kept_clash == '0)
-  else $error("two duplicate tracks are both kept");
+      dup_merge_done |-> dup_merge_kept == expected_kept && dup_has_dup == partnered)
+  else $error("kept tracks differ from the dominance rule over the recorded pairs");
+
+  dominant_duplicate_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dup_merge_done |-> pair_kept_clash == '0)
+  else $error("a dominant track and its duplicate are both kept");
 
   for (genvar pipe = 0; pipe < Pipes; pipe++) begin : g_pair
     for (genvar entry = 0; entry < NumTracks; entry++) begin : g_entry
@@ -225,11 +264,14 @@ bind bht_merger bht_merger_chk #(
     .Candidates(Candidates),
     .OutLinks  (OutLinks)
 ) u_chk (
-    .dup_has_dup (u_dup_remover.has_dup_q),
-    .dup_beaten  (u_dup_remover.beaten_q),
-    .dup_pair_s2 (u_dup_remover.dup_s2),
-    .dup_take_s2 (u_dup_remover.take_s2),
-    .dup_phi_s2  (u_dup_remover.phi_s2),
-    .dup_cand_s2 (u_dup_remover.cand_s2),
+    .dup_has_dup(u_dup_remover.has_dup_q),
+    .dup_beaten (u_dup_remover.beaten_q),
+    .dup_owned  (u_dup_remover.owned_q),
+    .dup_guard  (u_dup_remover.guard_q),
+    .dup_quality(u_dup_remover.quality_q),
+    .dup_pair_s2(u_dup_remover.dup_s2),
+    .dup_take_s2(u_dup_remover.take_s2),
+    .dup_phi_s2 (u_dup_remover.phi_s2),
+    .dup_cand_s2(u_dup_remover.cand_s2),
     .*
 );

@@ -40,6 +40,8 @@ class track_item;
   int sector;
   int cand;
   int stub_id[7];
+  bit has_duplicate;
+  bit dominant;
   bit kept;
   bit owner_drop;
   bit dup_drop;
@@ -227,10 +229,10 @@ class event_item;
     return shared >= 2 && 2 * shared >= (layers_a < layers_b ? layers_a : layers_b);
   endfunction
 
-  // owned first, then the higher quality, then the lower address
+  // the higher quality first, then owned, then the lower address
   function bit beats(track_item x, track_item y);
-    if (owned(x) != owned(y)) return owned(x);
     if (x.quality != y.quality) return x.quality > y.quality;
+    if (owned(x) != owned(y)) return owned(x);
     return 16 * x.sector + x.cand < 16 * y.sector + y.cand;
   endfunction
 
@@ -251,23 +253,38 @@ class event_item;
     kept_count = 0;
     owner_drops = 0;
     dup_drops = 0;
+
+    // a track is dominant when none of its duplicates beats it
     for (int s = 0; s < 8; s++) begin
       for (int k = 0; k < 16; k++) begin
         track_item t = tracks[s][k];
-        bit has_duplicate;
-        bit beaten;
-        has_duplicate = 0;
-        beaten = 0;
+        t.has_duplicate = 0;
+        t.dominant = 1;
         for (int s2 = 0; s2 < 8; s2++) begin
           for (int k2 = 0; k2 < 16; k2++) begin
             if (duplicates(t, tracks[s2][k2])) begin
-              has_duplicate = 1;
-              if (beats(tracks[s2][k2], t)) beaten = 1;
+              t.has_duplicate = 1;
+              if (beats(tracks[s2][k2], t)) t.dominant = 0;
             end
           end
         end
-        t.owner_drop = t.valid && !has_duplicate && !in_guard(t);
-        t.dup_drop = t.valid && has_duplicate && beaten;
+      end
+    end
+
+    // only a dominant duplicate that beats a track drops it
+    for (int s = 0; s < 8; s++) begin
+      for (int k = 0; k < 16; k++) begin
+        track_item t = tracks[s][k];
+        bit dominated;
+        dominated = 0;
+        for (int s2 = 0; s2 < 8; s2++) begin
+          for (int k2 = 0; k2 < 16; k2++) begin
+            track_item other = tracks[s2][k2];
+            if (duplicates(t, other) && other.dominant && beats(other, t)) dominated = 1;
+          end
+        end
+        t.owner_drop = t.valid && !t.has_duplicate && !in_guard(t);
+        t.dup_drop = t.valid && t.has_duplicate && dominated;
         t.kept = t.valid && !t.owner_drop && !t.dup_drop;
         t.primary = 0;
         owner_by_step[(16*s+k)/4] += int'(t.owner_drop);
@@ -884,6 +901,43 @@ module tb_backend;
     planned.push_back('{track: t, fate: fate, what: what});
   endfunction
 
+  // w beats x, x beats y and y beats z, each pair of neighbours shares two of four layers
+  // and no other pair shares a stub, so y and z are both kept
+  function automatic void chain_of_four(event_item ev, int sectors[4], int qualities[4]);
+    int none[7] = '{-1, -1, -1, -1, -1, -1, -1};
+    int shared[7];
+    int ids[7];
+    track_item chain[4];
+    shared = none;
+    shared[0] = fresh_stub();
+    shared[1] = fresh_stub();
+    ids_of(ids, 'b0001111, shared);
+    chain[0] = place(ev, sectors[0], ids, GuardOnly);
+    shared[4] = fresh_stub();
+    shared[5] = fresh_stub();
+    ids_of(ids, 'b0110011, shared);
+    chain[1] = place(ev, sectors[1], ids, GuardOnly);
+    shared = none;
+    shared[4] = chain[1].stub_id[4];
+    shared[5] = chain[1].stub_id[5];
+    shared[2] = fresh_stub();
+    shared[3] = fresh_stub();
+    ids_of(ids, 'b0111100, shared);
+    chain[2] = place(ev, sectors[2], ids, GuardOnly);
+    shared = none;
+    shared[2] = chain[2].stub_id[2];
+    shared[3] = chain[2].stub_id[3];
+    ids_of(ids, 'b1001101, shared);
+    chain[3] = place(ev, sectors[3], ids, GuardOnly);
+    for (int n = 0; n < 4; n++) begin
+      chain[n].quality = (qualities[n] >= 0) ? qualities[n] : chain[0].quality;
+    end
+    plan(chain[0], Kept, "chain of four, head");
+    plan(chain[1], DupDrop, "chain of four, second");
+    plan(chain[2], Kept, "chain of four, third, beaten only by the dropped second");
+    plan(chain[3], Kept, "chain of four, tail, beaten only by the kept third");
+  endfunction
+
   function automatic void directed_event(event_item ev, int variant);
     int none[7] = '{-1, -1, -1, -1, -1, -1, -1};
     int shared[7];
@@ -931,7 +985,22 @@ module tb_backend;
       plan(x, Kept, "one shared stub, inside the guard band");
       plan(y, OwnerDrop, "one shared stub, outside the guard band");
 
-      // three sectors, the owned one stays
+      // three sectors of equal quality, the owned one stays
+      shared = none;
+      for (int l = 2; l < 5; l++) shared[l] = fresh_stub();
+      ids_of(ids, 'b0011100, shared);
+      x = place(ev, 0, ids, GuardOnly);
+      ids_of(ids, 'b0111100, shared);
+      y = place(ev, 1, ids, Owned);
+      ids_of(ids, 'b1011110, shared);
+      z = place(ev, 2, ids, GuardOnly);
+      x.quality = y.quality;
+      z.quality = y.quality;
+      plan(x, DupDrop, "three sectors, equal quality, not owned");
+      plan(y, Kept, "three sectors, equal quality, owned");
+      plan(z, DupDrop, "three sectors, equal quality, not owned");
+
+      // three sectors, the highest quality stays against an owned track
       shared = none;
       for (int l = 2; l < 5; l++) shared[l] = fresh_stub();
       ids_of(ids, 'b0011100, shared);
@@ -941,11 +1010,11 @@ module tb_backend;
       ids_of(ids, 'b1011110, shared);
       z = place(ev, 2, ids, GuardOnly);
       y.quality = $urandom_range(5);
-      x.quality = y.quality + 1 + $urandom_range(6 - y.quality);
+      x.quality = y.quality + 1 + $urandom_range(5 - y.quality);
       z.quality = 7;
-      plan(x, DupDrop, "three sectors, not owned");
-      plan(y, Kept, "three sectors, owned");
-      plan(z, DupDrop, "three sectors, not owned");
+      plan(x, DupDrop, "three sectors, middle quality, not owned");
+      plan(y, DupDrop, "three sectors, lowest quality, owned");
+      plan(z, Kept, "three sectors, highest quality, not owned");
 
       // chain: x beats y, y beats z, x and z share one stub only
       shared = none;
@@ -966,9 +1035,9 @@ module tb_backend;
       z = place(ev, 3, ids, GuardOnly);
       y.quality = x.quality;
       z.quality = x.quality;
-      plan(x, Kept, "chain head");
-      plan(y, DupDrop, "chain middle");
-      plan(z, DupDrop, "chain tail");
+      plan(x, Kept, "chain of three, head");
+      plan(y, DupDrop, "chain of three, middle");
+      plan(z, Kept, "chain of three, tail beaten only by the dropped middle");
 
       // chain by quality against the address order, x beats y, y beats z
       shared = none;
@@ -990,9 +1059,9 @@ module tb_backend;
       x.quality = 7;
       y.quality = 6;
       z.quality = $urandom_range(5);
-      plan(x, Kept, "chain head by quality, highest sector");
-      plan(y, DupDrop, "chain middle by quality");
-      plan(z, DupDrop, "chain tail by quality, lowest sector");
+      plan(x, Kept, "chain of three by quality, head in the highest sector");
+      plan(y, DupDrop, "chain of three by quality, middle");
+      plan(z, Kept, "chain of three by quality, tail in the lowest sector");
 
       // layers outside a mask hold zero ids and never match
       shared = none;
@@ -1012,12 +1081,13 @@ module tb_backend;
       y = place(ev, 4, ids, GuardOnly);
       z = place(ev, 6, ids, Owned);
       x.tanl = ev.eta[2];
-      z.quality = 0;
+      x.quality = z.quality;
+      y.quality = z.quality;
       plan(x, DupDrop, "one sector, lower candidate, beaten by a higher sector");
       plan(y, DupDrop, "one sector, higher candidate");
-      plan(z, Kept, "owned, beats two tracks of one sector");
+      plan(z, Kept, "owned, beats two tracks of one sector at equal quality");
     end else if (variant == 1) begin
-      // the owned track beats a lower sector
+      // the higher quality beats an owned track, and at equal quality the owned track wins
       shared = none;
       shared[5] = fresh_stub();
       shared[6] = fresh_stub();
@@ -1027,8 +1097,18 @@ module tb_backend;
       y = place(ev, 3, ids, Owned);
       x.quality = 7;
       y.quality = $urandom_range(6);
-      plan(x, DupDrop, "higher quality, beaten by an owned higher sector");
-      plan(y, Kept, "owned, beats a lower sector of higher quality");
+      plan(x, Kept, "higher quality, not owned, beats an owned higher sector");
+      plan(y, DupDrop, "owned, lower quality");
+      shared = none;
+      shared[5] = fresh_stub();
+      shared[6] = fresh_stub();
+      ids_of(ids, 'b1110000, shared);
+      x = place(ev, 2, ids, GuardOnly);
+      ids_of(ids, 'b1100001, shared);
+      y = place(ev, 3, ids, Owned);
+      y.quality = x.quality;
+      plan(x, DupDrop, "equal quality, beaten by an owned higher sector");
+      plan(y, Kept, "owned, beats a lower sector of equal quality");
 
       // four sectors, all outside their guard bands, the lowest stays
       shared = none;
@@ -1094,7 +1174,7 @@ module tb_backend;
       plan(x, DupDrop, "one sector, both owned, lower candidate of lower quality");
       plan(y, Kept, "one sector, both owned, higher candidate of higher quality");
 
-      // one sector, the owned higher candidate beats the lower one
+      // one sector, equal quality, the owned higher candidate beats the lower one
       shared = none;
       shared[1] = fresh_stub();
       shared[4] = fresh_stub();
@@ -1102,7 +1182,7 @@ module tb_backend;
       x = place(ev, 3, ids, GuardOnly);
       ids_of(ids, 'b1011010, shared);
       y = place(ev, 3, ids, Owned);
-      x.quality = y.quality + $urandom_range(7 - y.quality);
+      x.quality = y.quality;
       plan(x, DupDrop, "one sector, lower candidate not owned");
       plan(y, Kept, "one sector, higher candidate owned");
 
@@ -1184,8 +1264,9 @@ module tb_backend;
       x = place(ev, 7, ids, Owned);
       ids_of(ids, 'b1111111, shared);
       y = place(ev, 7, ids, GuardOnly);
-      plan(x, Kept, "four and seven layers, two shared stubs, owned");
-      plan(y, DupDrop, "four and seven layers, two shared stubs, not owned");
+      y.quality = x.quality;
+      plan(x, Kept, "four and seven layers, two shared stubs, equal quality, owned");
+      plan(y, DupDrop, "four and seven layers, two shared stubs, equal quality, not owned");
 
       // two two-layer tracks with one shared stub fall below the floor of two
       shared = none;
@@ -1240,10 +1321,32 @@ module tb_backend;
       x.phi0 = ev.phi_boundary;
       y = place(ev, 5, ids, Owned);
       y.phi0 = ev.phi_boundary;
-      x.quality = 7;
-      y.quality = $urandom_range(7);
+      y.quality = x.quality;
       plan(x, DupDrop, "just outside its own phi sector");
       plan(y, Kept, "owned at the phi boundary beats a lower sector");
+
+      // an owned four-layer track against an unowned seven-layer track and its copy
+      shared = none;
+      shared[0] = fresh_stub();
+      shared[1] = fresh_stub();
+      ids_of(ids, 'b1100011, shared);
+      x = place(ev, 2, ids, Owned);
+      for (int l = 2; l < 7; l++) shared[l] = fresh_stub();
+      ids_of(ids, 'b1111111, shared);
+      y = place(ev, 3, ids, GuardOnly);
+      z = place(ev, 5, ids, GuardOnly);
+      x.quality = 3;
+      y.quality = 6;
+      z.quality = 6;
+      plan(x, DupDrop, "quality first, owned four layers sharing two stubs with seven");
+      plan(y, Kept, "quality first, seven layers inside the guard band");
+      plan(z, DupDrop, "quality first, copy of the seven-layer track");
+
+      // chain of four in address order, only neighbours are duplicates
+      chain_of_four(ev, '{0, 1, 2, 3}, '{-1, -1, -1, -1});
+
+      // chain of four by quality against the address order
+      chain_of_four(ev, '{7, 6, 5, 4}, '{7, 6, 5, 4});
     end
     ev.predict();
     foreach (planned[n]) begin
