@@ -271,8 +271,10 @@ The buffer is read four entries per cycle in address order over 32 cycles.
 In the next stage each entry takes the next rank of its quality, plus the
 number of earlier entries of the same quality in the same cycle, and the
 counters advance. The third stage writes the track into the output buffer at
-link r mod 4, slot r div 4. The last write ends 34 cycles after the rank start,
-two cycles before the egress start.
+link r mod 4, slot r div 4. The last write ends 34 cycles after the rank start.
+The egress starts 38 cycles after the rank start (one period and
+``LatVertex``) and reads slot 0 one cycle later, so the output buffer is
+complete four cycles before the egress start.
 
 The second stage also drives the drop counts and the vertex lanes. In cycle
 1 + a after the rank start, ``merge_reg_owner_drop_o`` and
@@ -291,8 +293,12 @@ needs no clearing between events. The read port is registered: the slot
 addressed at cycle t appears on ``merge_egress_track_o`` at t + 1, with the
 valid bit, the sector and the candidate set, or as an all-zero lane when the
 slot is empty. The summary of parity p is written at the rank start of its
-event and holds until the rank start two events later, which is one period
-after the egress start.
+event and holds until the rank start two events later, 72 cycles on. The
+egress starts 38 cycles after the rank start and reads the summary for the
+trailer 34 cycles after its start, which is the cycle of that next write.
+The trailer still reads the old entry, because the write takes effect at the
+end of the cycle, but the two are in the same cycle and leave no margin. The
+egress checker asserts that the trailer reads the same summary as the header.
 
 Flush
 ~~~~~
@@ -472,7 +478,8 @@ stay below the track count, that tracks arrive only in the intake window with
 the sector and candidate of their cycle, the frame timing, null slots and
 vertex fields of the output links, the APB response rules, a table response
 within one period, and that the active set changes only at a period start or
-while unlocked. For the duplicate remover they assert that every written
+while unlocked, and that the egress reads the same summary for the trailer as
+for the header. For the duplicate remover they assert that every written
 entry gets exactly one outcome, that a track with duplicates that none of them
 beats is kept, that a dominant track and its duplicate are never both kept,
 that the kept set equals the rule of the interface specification evaluated

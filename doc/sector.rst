@@ -160,8 +160,10 @@ included, at address ``36 index + addr``. The associator reads both lanes at
 the same address and gets the data in the next cycle.
 
 Four slots are needed because the associator reads event n from T0 + 136 to
-T0 + 171, while the fill of event n + 3 already writes from T0 + 160. With four
-slots, the next write to the slot of event n is event n + 4 at T0 + 196.
+T0 + 171, while the fill of event n + 3 already writes from T0 + 160. The write
+enable is the pop of the same cycle, so the first write of event n + 3 comes at
+3 x 36 + ``OfsFill``. With four slots, the next write to the slot of event n is
+event n + 4 at T0 + 196, 25 cycles after the last read.
 
 Checks
 ------

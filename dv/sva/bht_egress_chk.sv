@@ -16,6 +16,9 @@ module bht_egress_chk
 
     input logic parity_q,
     input vertex_result_t [1:0] vertex_egress_result_i,
+    input merge_summary_t summary,
+    input logic word_header,
+    input logic word_trailer,
 
     input logic [OutLinks-1:0]                tx_valid_o,
     input logic [OutLinks-1:0]                tx_ctrl_o,
@@ -64,6 +67,21 @@ module bht_egress_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sched_egress_i.start |-> since_q >= SinceWidth'(LastWord))
   else $error("frame start before the previous trailer");
+
+  // the ranking of event N + 2 rewrites the summary entry at the end of the trailer cycle of
+  // event N, so the trailer must still read the entry that the header read
+  merge_summary_t header_summary_q;
+
+  always_ff @(posedge clk_i) begin
+    if (word_header) begin
+      header_summary_q <= summary;
+    end
+  end
+
+  summary_held_to_trailer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      word_trailer |-> summary == header_summary_q)
+  else $error("the trailer reads a summary rewritten since the header");
 
   // vertex fields expected from the event's result, untagged without the histogrammer
   logic expected_tagged;
