@@ -203,18 +203,25 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
        quality 6), while X and Z share none. X beats Y and Y beats Z on its
        lower address, so Y and Z are both dropped and track Z leaves nowhere.
      - data loss
-     - Open. Dropping a track only when a duplicate that beats it is kept
-       would need the beats matrix stored and changes the specified chain
-       rule.
-     - none yet, listed as a known issue
+     - A track is dropped only when a dominant duplicate (one that no
+       duplicate beats) beats it, so X and Z are kept. The remover stores
+       which duplicates beat each entry and decides in the same cycle as
+       before, and the latency is unchanged. A chain of four still keeps two
+       duplicates, which the specification states.
+     - unit ``backend`` (chains of three and four, in address order and by
+       quality), assertion ``kept_by_rule`` in ``bht_merger_chk``,
+       ``dup_chain``
    * - V2
      - An owned 4-layer track that shares two stubs with an unowned 7-layer
        track inside its guard band, and with that track's copy in the
        neighbouring sector, beats both, because ownership is compared before
        quality.
      - data loss
-     - Open. Comparing quality before ownership would keep the 7-layer track.
-     - none yet, listed as a known issue
+     - Quality is compared first, then ownership, then the address, so the
+       7-layer track inside its guard band is kept and its copy and the
+       4-layer track are dropped.
+     - unit ``backend`` (this case, and owned against unowned at lower and
+       at equal quality), ``dup_quality_first``
    * - V3
      - A noise stub alone in layer 0 becomes the inner end of the first
        estimate's line. The true stubs of layers 2 to 4 then lie more than
@@ -253,6 +260,12 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
        the cycle the trailer reads it, and the stub store's next write is
        given as 161 and 160 in two documents.
      - lesser
-     - Open. The figures are to be corrected and the summary read given an
-       assertion.
-     - none
+     - The back-end document gives the output buffer as complete four cycles
+       before the egress start and the summary rewrite in the trailer cycle.
+       The stub store's write enable for event N + 3 is asserted at 160, in
+       the window's first pop cycle, and the sector document gives 160 and
+       196. The summary read stays in the rewrite cycle, which is correct
+       because the write takes effect at the end of the cycle, and is
+       asserted.
+     - assertion ``summary_held_to_trailer`` in ``bht_egress_chk``, unit
+       ``backend``, ``smoke``, ``merger_full_event``
