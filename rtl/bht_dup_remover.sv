@@ -345,7 +345,6 @@ module bht_dup_remover
         beaten_set[entry] = beaten_set[entry] | arrival_beaten[pipe_of(entry)];
         beaten_by_set[entry] = beaten_by_set[entry] | arrival_loses_to[pipe_of(entry)];
       end
-      beaten_by_set[entry] = beaten_by_set[entry] & ComparedPairs[entry];
     end
   end
 
@@ -362,7 +361,8 @@ module bht_dup_remover
     end
   end
 
-  // beaten_by_q[y][x] is set when x is a duplicate of y and beats it
+  // beaten_by_q[y][x] is set when x is a duplicate of y and beats it, and the mask leaves no
+  // flop where x and y are never compared
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int entry = 0; entry < NumTracks; entry++) begin
@@ -374,7 +374,7 @@ module bht_dup_remover
       end
     end else begin
       for (int entry = 0; entry < NumTracks; entry++) begin
-        beaten_by_q[entry] <= beaten_by_q[entry] | beaten_by_set[entry];
+        beaten_by_q[entry] <= (beaten_by_q[entry] | beaten_by_set[entry]) & ComparedPairs[entry];
       end
     end
   end
