@@ -221,11 +221,15 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
        ``residual_cut`` from it, three layers are left and the fit is
        rejected.
      - data loss
-     - Open. Lines through the second innermost or second outermost
-       single-stub layer, chosen by the number of layers kept, would survive
-       one noise stub.
-     - ``efficiency`` measures the effect (target met), listed as a known
-       issue
+     - With three or more single-stub layers the first estimate tries three
+       lines, through the innermost and the outermost single-stub layer and
+       through each of them with the second single-stub layer from the other
+       end, and uses the line that leaves the most layers (the first of them
+       on a tie). One noise stub at an end moves two of the lines, and the
+       third runs through the track.
+     - unit ``estimator`` (a noise stub alone in layer 0 and alone in layer 6,
+       two, three and four single-stub layers, ties between lines),
+       ``fit_noise_end``
    * - V4
      - With single stubs at y = 2047 in layer 0 and y = -2048 in layer 6 the
        floor of the shift puts the estimate of layer 6 two units from its own

@@ -6,15 +6,21 @@ associated candidates into fitted tracks. Pipe q serves sectors 2q and 2q + 1,
 reads one candidate per cycle from the two candidate-stub buffers and hands
 one track slot per cycle to the merger, with no stall. Each pipe computes the
 arithmetic of the Track estimator section of the interface specification bit
-for bit. It takes a first estimate along the line through the innermost and
-the outermost single-stub layer, keeps the best stub of every layer within the
-residual cut, fits a line in r-phi and in r-z with pattern-indexed reciprocal
-tables, and grades the track from its layer count and chi2.
+for bit. It takes a first estimate along lines through single-stub layers,
+keeps the best stub of every layer within the residual cut, fits a line in
+r-phi and in r-z with pattern-indexed reciprocal tables, and grades the track
+from its layer count and chi2.
 
 The first estimate follows the candidate's slope because the residuals of a
 track are not flat when its peak lies a column off the track. They then follow
 a line in r, and a flat estimate (the mean of the single-stub layers) can put
-the outer layers beyond the residual cut.
+the outer layers beyond the residual cut. A noise stub alone in the innermost
+or the outermost single-stub layer would become an end of that line and tilt
+it away from the track. With three or more single-stub layers the pipe
+therefore tries three lines, the line A through the two outer ends and the
+lines B and C that leave out one end each, and keeps the selection of the line
+that leaves the most layers. One noise stub at an end moves A and one of B and
+C, and the third line still runs through the track.
 
 The estimator has the ports and the read protocol of the track line
 (``bht_track_line``, see Stub association and track line) and replaces it when
@@ -29,7 +35,8 @@ The estimator has the ports and the read protocol of the track line
      - read sequencer, configuration per parity, control pipeline, chi2,
        q/pt, phi0, quality and the output slot
    * - ``bht_estimator_select``
-     - first estimate, stub distances, selection and residual cut
+     - first estimates of the three lines, stub distances, selection, residual
+       cut and the choice of line
    * - ``bht_estimator_regress``
      - pattern tables, sums, numerators and the products with DR[F]
    * - ``bht_estimator_mul``
@@ -98,17 +105,19 @@ output register.
    * - Stage
      - Work
    * - 1
-     - side select, single-stub layers U, innermost i and outermost o,
-       ``y_i``, ``y_o`` and the gains ``G[i][o][l]`` of the seven layers
+     - side select, single-stub layers U, the layers i1, i2, o1 and o2, their
+       residuals and the flag n_U >= 3
    * - 2
-     - ``y_o - y_i``, and ``y - y_i`` of every stub
+     - ``y_o - y_i`` and the gains ``G[i][o][l]`` of the seven layers for
+       each line, ``y - y_i1`` and ``y - y_i2`` of every stub
    * - 3
-     - offsets ``e_l = ((y_o - y_i) * G[i][o][l]) >>> 20``
+     - offsets ``e_l = ((y_o - y_i) * G[i][o][l]) >>> 20`` of each line
    * - 4
-     - distance ``|y - m_l| = |(y - y_i) - e_l|`` of every stub
+     - distance ``|y - m_l| = |(y - y_i) - e_l|`` of every stub to each line
    * - 5
-     - best stub per layer (slot 0 on a tie), residual cut, pattern F. The
-       residual, z and stub identity of a layer outside F are set to 0.
+     - per line, the best stub per layer (slot 0 on a tie), the residual cut
+       and the count of layers left, then the line used and its pattern F.
+       The residual, z and stub identity of a layer outside F are set to 0.
    * - 6
      - n and the first fit-reject test, ``S1[F]``, ``S2[F]`` and ``DR[F]``
        looked up, products ``R y`` and ``R z`` per layer
@@ -145,7 +154,7 @@ output register.
 
 Every multiply is at most 17 by 17 bits, apart from the products with the
 constant radii and the offsets of stage 3, and no stage holds more than one
-multiply or one wide add. The offsets are 13 by 25 bits, which takes fewer
+multiply or one wide add. The 21 offsets are 13 by 25 bits, which takes fewer
 partial products than a 17 by 17 multiply.
 The last stage of a product with three slices of a adds three rows, which is
 the deepest adder of the pipeline. The multiplier module takes a signed
@@ -165,9 +174,15 @@ long chain of small buffers, which would take most of the period.
 The first estimate and the selection take five stages. ``s (R_l - R_i)`` equals
 ``(y_o - y_i) G[i][o][l]`` with the constant ``G[i][o][l] = RECIP[i][o] (R_l -
 R_i)``, so each layer's offset is one product, and ``|y - m_l|`` is taken as
-``|(y - y_i) - e_l|``, one subtraction. With one single-stub layer, i equals o
-and ``G`` is 0. With none, i and o are layer 0, whose masked residual is 0.
-Both cases therefore need no special logic.
+``|(y - y_i) - e_l|``, one subtraction. Lines A and C share i1, so the
+differences ``y - y_i`` are formed for i1 and i2 only. With one single-stub
+layer, i1 equals o1 and ``G`` is 0. With none, i1 and o1 are layer 0, whose
+masked residual is 0. Both cases therefore need no special logic. Lines B and
+C are always formed, and the flag n_U >= 3 keeps them from being used, so that
+with two single-stub layers, where they would be flat lines through one stub,
+line A is used. A layer is kept when either of its stubs lies within the cut,
+which is the same as the nearer one doing so, and that test runs beside the
+comparison of the two distances.
 
 The pipeline fills ``LatEstimator`` with no delay stage. A ``LatEstimator``
 below 24 stops the elaboration with an error.
@@ -215,9 +230,10 @@ Every intermediate is exact. Its range below is the largest over all 128
 patterns with residuals from -2048 to 2047 and z from -8192 to 8191. Where a
 value is a linear form in y or z, the range is the exact extreme of that form
 over the input box, found per pattern. A range given as "within" is a bound
-from the ranges of the operands, not an extreme. Products are formed at their
-full width and only the final results are truncated, to widths that hold
-their ranges.
+from the ranges of the operands, not an extreme. The ranges of the first
+estimate are taken over every pair i < o, so they hold for all three lines.
+Products are formed at their full width and only the final results are
+truncated, to widths that hold their ranges.
 
 .. list-table::
    :header-rows: 1

@@ -477,16 +477,24 @@ In the default build, each candidate is fitted instead. The inputs are its
 kept stubs, each with residual y and z.
 
 1. First estimate. U is the set of layers with exactly one kept stub, n_U its
-   size, and y_l the residual of the one stub of layer l in U. When n_U >= 2,
-   i and o are the lowest and the highest layer of U,
-   ``s = (y_o - y_i) * RECIP[i][o]`` with the layer-pair table RECIP of the
-   build without the estimator (``round(2^20 / (R_o - R_i))``), and the
-   estimate of every layer l is ``m_l = y_i + ((s * (R_l - R_i)) >>> 20)``.
-   When n_U = 1, every m_l is the residual of that one stub. When n_U = 0,
-   every m_l is 0. This arithmetic is signed and exact, with no saturation.
-2. Selection. In each layer l the stub with the smaller ``|y - m_l|`` is kept,
-   the first on a tie. The layer is dropped when that value exceeds
-   ``residual_cut``. F is the set of layers left and n its size.
+   size, and y_l the residual of the one stub of layer l in U. The line (i, o)
+   through two layers i < o of U has the slope
+   ``s = (y_o - y_i) * RECIP[i][o]``, with the layer-pair table RECIP of the
+   build without the estimator (``round(2^20 / (R_o - R_i))``), and gives every
+   layer l the estimate ``m_l = y_i + ((s * (R_l - R_i)) >>> 20)``. This
+   arithmetic is signed and exact, with no saturation. Let i1 and i2 be the
+   lowest and the second lowest layer of U, and o1 and o2 the highest and the
+   second highest (with n_U = 3, i2 and o2 are both the middle layer). When
+   n_U = 2, the estimates come from line A = (i1, o1). When n_U >= 3, there are
+   three sets of estimates, from line A, from line B = (i2, o1) and from line
+   C = (i1, o2). When n_U = 1, every m_l is the residual of that one stub. When
+   n_U = 0, every m_l is 0.
+2. Selection. For one set of estimates, the stub with the smaller
+   ``|y - m_l|`` is kept in each layer l, the first on a tie, and the layer is
+   dropped when that value exceeds ``residual_cut``. With n_U >= 3 the
+   selection is made for each of the three lines and counts the layers left by
+   each. The line with the largest count is used, A before B before C on a
+   tie. F is the set of layers left by the selection used, and n its size.
 3. A candidate with n < 2 or n < ``min_layers`` is rejected and counted as a
    fit reject.
 4. Over F, with the nominal radii R: ``S1 = sum R``, ``S2 = sum R^2``,

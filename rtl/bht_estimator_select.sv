@@ -14,12 +14,22 @@ module bht_estimator_select
 );
 
   localparam int unsigned LayerWidth = $clog2(NumLayers);
+  localparam int unsigned LayerCountWidth = $clog2(NumLayers + 1);
   localparam int unsigned SpanWidth = ResidualWidth + 1;
   localparam int unsigned GainWidth = 25;
   localparam int unsigned ProductWidth = SpanWidth + GainWidth;
   localparam int unsigned OffsetWidth = 17;
   localparam int unsigned DiffWidth = 17;
   localparam int unsigned DistWidth = DiffWidth - 1;
+
+  // lines A, B and C, each from one of the two lowest and one of the two highest single layers
+  localparam int unsigned Lines = 3;
+  localparam int unsigned Ends = 2;
+  localparam int unsigned LineA = 0;
+  localparam int unsigned LineB = 1;
+  localparam int unsigned LineC = 2;
+  localparam int unsigned LineInner[Lines] = '{0, 1, 0};
+  localparam int unsigned LineOuter[Lines] = '{0, 0, 1};
 
   // G[i][o][l] = P[i][o] (R_l - R_i), so that s (R_l - R_i) is (y_o - y_i) G[i][o][l]
   function automatic logic [NumLayers-1:0][NumLayers-1:0][NumLayers-1:0][GainWidth-1:0]
@@ -39,43 +49,50 @@ module bht_estimator_select
   localparam logic [NumLayers-1:0][NumLayers-1:0][NumLayers-1:0][GainWidth-1:0] PairGain =
       pair_gain_table();
 
-  logic        [    NumLayers-1:0]                                   single;
-  logic        [    NumLayers-1:0][ResidualWidth-1:0]                single_y;
-  logic        [   LayerWidth-1:0]                                   inner;
-  logic        [   LayerWidth-1:0]                                   outer;
-  logic signed [ResidualWidth-1:0]                                   inner_y;
-  logic signed [ResidualWidth-1:0]                                   outer_y;
-  assoc_stub_t [    NumLayers-1:0][StubsPerLayer-1:0]                stubs_s1;
-  logic signed [ResidualWidth-1:0]                                   inner_y_s1;
-  logic signed [ResidualWidth-1:0]                                   outer_y_s1;
-  logic        [    NumLayers-1:0][    GainWidth-1:0]                gain_s1;
+  logic [NumLayers-1:0] single;
+  logic [NumLayers-1:0][ResidualWidth-1:0] single_y;
+  logic [LayerCountWidth-1:0] singles;
+  logic [Ends-1:0][LayerWidth-1:0] inner;
+  logic [Ends-1:0][LayerWidth-1:0] outer;
+  assoc_stub_t [NumLayers-1:0][StubsPerLayer-1:0] stubs_s1;
+  logic [Ends-1:0][LayerWidth-1:0] inner_s1;
+  logic [Ends-1:0][LayerWidth-1:0] outer_s1;
+  logic [Ends-1:0][ResidualWidth-1:0] inner_y_s1;
+  logic [Ends-1:0][ResidualWidth-1:0] outer_y_s1;
+  logic three_lines_s1;
 
-  assoc_stub_t [    NumLayers-1:0][StubsPerLayer-1:0]                stubs_s2;
-  logic signed [    SpanWidth-1:0]                                   span_s2;
-  logic        [    NumLayers-1:0][StubsPerLayer-1:0][SpanWidth-1:0] relative_s2;
-  logic        [    NumLayers-1:0][    GainWidth-1:0]                gain_s2;
+  assoc_stub_t [NumLayers-1:0][StubsPerLayer-1:0] stubs_s2;
+  logic [Lines-1:0][SpanWidth-1:0] span_s2;
+  logic [Ends-1:0][NumLayers-1:0][StubsPerLayer-1:0][SpanWidth-1:0] relative_s2;
+  logic [Lines-1:0][NumLayers-1:0][GainWidth-1:0] gain_s2;
+  logic three_lines_s2;
 
-  logic signed [ ProductWidth-1:0]                                   product     [NumLayers];
-  assoc_stub_t [    NumLayers-1:0][StubsPerLayer-1:0]                stubs_s3;
-  logic        [    NumLayers-1:0][  OffsetWidth-1:0]                offset_s3;
-  logic        [    NumLayers-1:0][StubsPerLayer-1:0][SpanWidth-1:0] relative_s3;
+  logic signed [ProductWidth-1:0] product[Lines][NumLayers];
+  assoc_stub_t [NumLayers-1:0][StubsPerLayer-1:0] stubs_s3;
+  logic [Lines-1:0][NumLayers-1:0][OffsetWidth-1:0] offset_s3;
+  logic [Ends-1:0][NumLayers-1:0][StubsPerLayer-1:0][SpanWidth-1:0] relative_s3;
+  logic three_lines_s3;
 
-  assoc_stub_t [    NumLayers-1:0][StubsPerLayer-1:0]                stubs_s4;
-  logic        [    NumLayers-1:0][StubsPerLayer-1:0][DistWidth-1:0] dist_s4;
+  assoc_stub_t [NumLayers-1:0][StubsPerLayer-1:0] stubs_s4;
+  logic [Lines-1:0][NumLayers-1:0][StubsPerLayer-1:0][DistWidth-1:0] dist_s4;
+  logic three_lines_s4;
 
-  logic        [    NumLayers-1:0]                                   second;
-  logic        [    NumLayers-1:0][    DistWidth-1:0]                dist_best;
-  logic        [    NumLayers-1:0]                                   keep;
-  assoc_stub_t [    NumLayers-1:0]                                   best;
-  logic        [    NumLayers-1:0]                                   mask_s5;
-  logic        [    NumLayers-1:0][ResidualWidth-1:0]                residual_s5;
-  logic        [    NumLayers-1:0][       ZWidth-1:0]                z_s5;
-  stub_id_t    [    NumLayers-1:0]                                   stub_id_s5;
+  logic [Lines-1:0][NumLayers-1:0] second;
+  logic [Lines-1:0][NumLayers-1:0] keep;
+  logic [Lines-1:0][LayerCountWidth-1:0] kept;
+  logic use_b;
+  logic use_c;
+  logic [NumLayers-1:0] chosen_keep;
+  logic [NumLayers-1:0] chosen_second;
+  assoc_stub_t [NumLayers-1:0] best;
+  logic [NumLayers-1:0] mask_s5;
+  logic [NumLayers-1:0][ResidualWidth-1:0] residual_s5;
+  logic [NumLayers-1:0][ZWidth-1:0] z_s5;
+  stub_id_t [NumLayers-1:0] stub_id_s5;
 
-  // single-stub layers, the innermost and the outermost of them
+  // single-stub layers, the two lowest and the two highest of them
   always_comb begin
-    inner = '0;
-    outer = '0;
+    singles = '0;
     for (int layer = 0; layer < NumLayers; layer++) begin
       single[layer]   = stubs_i[layer][0].valid ^ stubs_i[layer][1].valid;
       single_y[layer] = '0;
@@ -83,48 +100,61 @@ module bht_estimator_select
         single_y[layer] = stubs_i[layer][0].valid ? stubs_i[layer][0].residual
             : stubs_i[layer][1].residual;
       end
+      singles += LayerCountWidth'(single[layer]);
     end
+    inner = '0;
+    outer = '0;
     for (int layer = NumLayers - 1; layer >= 0; layer--) begin
-      if (single[layer]) inner = LayerWidth'(layer);
+      if (single[layer]) inner = {inner[0], LayerWidth'(layer)};
     end
     for (int layer = 0; layer < NumLayers; layer++) begin
-      if (single[layer]) outer = LayerWidth'(layer);
+      if (single[layer]) outer = {outer[0], LayerWidth'(layer)};
     end
   end
 
   // With one single layer, inner equals outer and the span is zero. With none, layer 0 is
   // selected and its masked residual is zero, so every estimate is zero.
-  assign inner_y = signed'(single_y[inner]);
-  assign outer_y = signed'(single_y[outer]);
-
   always_ff @(posedge clk_i) begin
     if (en_i[0]) begin
-      stubs_s1   <= stubs_i;
-      inner_y_s1 <= inner_y;
-      outer_y_s1 <= outer_y;
-      gain_s1    <= PairGain[inner][outer];
+      stubs_s1 <= stubs_i;
+      inner_s1 <= inner;
+      outer_s1 <= outer;
+      three_lines_s1 <= singles >= LayerCountWidth'(3);
+      for (int rank = 0; rank < Ends; rank++) begin
+        inner_y_s1[rank] <= single_y[inner[rank]];
+        outer_y_s1[rank] <= single_y[outer[rank]];
+      end
     end
   end
 
-  // y_o - y_i, and y - y_i of every stub
+  // y_o - y_i and the gains of every line, y - y_i of every stub from both inner ends
   always_ff @(posedge clk_i) begin
     if (en_i[1]) begin
       stubs_s2 <= stubs_s1;
-      span_s2  <= SpanWidth'(outer_y_s1) - SpanWidth'(inner_y_s1);
-      gain_s2  <= gain_s1;
-      for (int layer = 0; layer < NumLayers; layer++) begin
-        for (int slot = 0; slot < StubsPerLayer; slot++) begin
-          relative_s2[layer][slot] <= SpanWidth'(signed'(stubs_s1[layer][slot].residual))
-              - SpanWidth'(inner_y_s1);
+      three_lines_s2 <= three_lines_s1;
+      for (int line = 0; line < Lines; line++) begin
+        span_s2[line] <= SpanWidth'(signed'(outer_y_s1[LineOuter[line]]))
+            - SpanWidth'(signed'(inner_y_s1[LineInner[line]]));
+        gain_s2[line] <= PairGain[inner_s1[LineInner[line]]][outer_s1[LineOuter[line]]];
+      end
+      for (int rank = 0; rank < Ends; rank++) begin
+        for (int layer = 0; layer < NumLayers; layer++) begin
+          for (int slot = 0; slot < StubsPerLayer; slot++) begin
+            relative_s2[rank][layer][slot] <=
+                SpanWidth'(signed'(stubs_s1[layer][slot].residual))
+                - SpanWidth'(signed'(inner_y_s1[rank]));
+          end
         end
       end
     end
   end
 
-  // first estimate m_l = y_i + offset_l, kept as the offset and y - y_i
+  // first estimates m_l = y_i + offset_l, kept as the offsets and y - y_i
   always_comb begin
-    for (int layer = 0; layer < NumLayers; layer++) begin
-      product[layer] = span_s2 * signed'(gain_s2[layer]);
+    for (int line = 0; line < Lines; line++) begin
+      for (int layer = 0; layer < NumLayers; layer++) begin
+        product[line][layer] = signed'(span_s2[line]) * signed'(gain_s2[line][layer]);
+      end
     end
   end
 
@@ -132,13 +162,16 @@ module bht_estimator_select
     if (en_i[2]) begin
       stubs_s3    <= stubs_s2;
       relative_s3 <= relative_s2;
-      for (int layer = 0; layer < NumLayers; layer++) begin
-        offset_s3[layer] <= OffsetWidth'(product[layer] >>> RecipShift);
+      three_lines_s3    <= three_lines_s2;
+      for (int line = 0; line < Lines; line++) begin
+        for (int layer = 0; layer < NumLayers; layer++) begin
+          offset_s3[line][layer] <= OffsetWidth'(product[line][layer] >>> RecipShift);
+        end
       end
     end
   end
 
-  // distance |y - m_l| of every stub
+  // distance |y - m_l| of every stub to every line
   function automatic logic [DistWidth-1:0] abs_diff(logic signed [SpanWidth-1:0] relative,
                                                     logic signed [OffsetWidth-1:0] offset);
     logic signed [DiffWidth-1:0] up;
@@ -151,33 +184,62 @@ module bht_estimator_select
   always_ff @(posedge clk_i) begin
     if (en_i[3]) begin
       stubs_s4 <= stubs_s3;
-      for (int layer = 0; layer < NumLayers; layer++) begin
-        for (int slot = 0; slot < StubsPerLayer; slot++) begin
-          dist_s4[layer][slot] <= abs_diff(relative_s3[layer][slot], offset_s3[layer]);
+      three_lines_s4 <= three_lines_s3;
+      for (int line = 0; line < Lines; line++) begin
+        for (int layer = 0; layer < NumLayers; layer++) begin
+          for (int slot = 0; slot < StubsPerLayer; slot++) begin
+            dist_s4[line][layer][slot] <=
+                abs_diff(relative_s3[LineInner[line]][layer][slot], offset_s3[line][layer]);
+          end
         end
       end
     end
   end
 
-  // best stub per layer, slot 0 on a tie, and the residual cut
+  // Best stub per layer (slot 0 on a tie) and the residual cut, for every line. The cut is
+  // tested on both stubs in parallel with their comparison, because the nearer one passes
+  // whenever either does.
   always_comb begin
+    for (int line = 0; line < Lines; line++) begin
+      kept[line] = '0;
+      for (int layer = 0; layer < NumLayers; layer++) begin
+        second[line][layer] = stubs_s4[layer][1].valid && (!stubs_s4[layer][0].valid
+            || dist_s4[line][layer][1] < dist_s4[line][layer][0]);
+        keep[line][layer] = (stubs_s4[layer][0].valid
+            && dist_s4[line][layer][0] <= DistWidth'(residual_cut_i))
+            || (stubs_s4[layer][1].valid && dist_s4[line][layer][1] <= DistWidth'(residual_cut_i));
+        kept[line] += LayerCountWidth'(keep[line][layer]);
+      end
+    end
+  end
+
+  // the line with the most layers, A before B before C on a tie
+  assign use_b = three_lines_s4 && kept[LineB] > kept[LineA] && kept[LineB] >= kept[LineC];
+  assign use_c = three_lines_s4 && kept[LineC] > kept[LineA] && kept[LineC] > kept[LineB];
+
+  always_comb begin
+    chosen_keep   = keep[LineA];
+    chosen_second = second[LineA];
+    if (use_b) begin
+      chosen_keep   = keep[LineB];
+      chosen_second = second[LineB];
+    end
+    if (use_c) begin
+      chosen_keep   = keep[LineC];
+      chosen_second = second[LineC];
+    end
     for (int layer = 0; layer < NumLayers; layer++) begin
-      second[layer] = stubs_s4[layer][1].valid
-          && (!stubs_s4[layer][0].valid || dist_s4[layer][1] < dist_s4[layer][0]);
-      dist_best[layer] = second[layer] ? dist_s4[layer][1] : dist_s4[layer][0];
-      best[layer] = second[layer] ? stubs_s4[layer][1] : stubs_s4[layer][0];
-      keep[layer] = (stubs_s4[layer][0].valid || stubs_s4[layer][1].valid)
-          && dist_best[layer] <= DistWidth'(residual_cut_i);
+      best[layer] = chosen_second[layer] ? stubs_s4[layer][1] : stubs_s4[layer][0];
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (en_i[4]) begin
-      mask_s5 <= keep;
+      mask_s5 <= chosen_keep;
       for (int layer = 0; layer < NumLayers; layer++) begin
-        residual_s5[layer] <= keep[layer] ? best[layer].residual : '0;
-        z_s5[layer]        <= keep[layer] ? best[layer].z : '0;
-        stub_id_s5[layer]  <= keep[layer] ? best[layer].id : '0;
+        residual_s5[layer] <= chosen_keep[layer] ? best[layer].residual : '0;
+        z_s5[layer]        <= chosen_keep[layer] ? best[layer].z : '0;
+        stub_id_s5[layer]  <= chosen_keep[layer] ? best[layer].id : '0;
       end
     end
   end

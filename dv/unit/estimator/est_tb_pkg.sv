@@ -17,9 +17,13 @@ package est_tb_pkg;
     cfg_t cfg;
   } est_expect_t;
 
-  // stub choice of one candidate under the selection rule
+  // stub choice of one candidate under the selection rule, for every line and for the one used
+  localparam int MaxLines = 3;
+
   typedef struct {
     int singles;
+    int lines;
+    int line;
     int inner;
     int outer;
     int estimate[NumLayers];
@@ -27,6 +31,11 @@ package est_tb_pkg;
     int best[NumLayers];
     int distance[NumLayers];
     logic [NumLayers-1:0] set;
+    int line_inner[MaxLines];
+    int line_outer[MaxLines];
+    int line_count[MaxLines];
+    logic [NumLayers-1:0] line_set[MaxLines];
+    int line_best[MaxLines][NumLayers];
   } est_choice_t;
 
   function automatic int clamp_residual(int value);
@@ -186,13 +195,32 @@ package est_tb_pkg;
       end
     endfunction
 
+    // Steps 1 and 2 come from choose below. The model then fits a copy of the candidate that
+    // holds only the chosen stubs, one per layer, with the largest residual cut. Every layer of
+    // that copy lies on or between the ends of its first estimate, at most 4095 from it, so the
+    // model keeps exactly the chosen set.
     static function bit fit(assoc_cand_t cand, cfg_t cfg, int sector,
                             output bht_model_track_t track);
-      bht_model_cfg model_set = model_cfg(cfg);
+      est_choice_t choice = choose(cand, int'(cfg.residual_cut));
+      assoc_cand_t chosen = cand;
+      cfg_t open = cfg;
+      bht_model_cfg model_set;
       bht_model_engine model = get_engine();
+      bit fitted;
+      for (int layer = 0; layer < NumLayers; layer++) begin
+        chosen.stubs[layer] = '0;
+        if (choice.set[layer]) chosen.stubs[layer][0] = cand.stubs[layer][choice.best[layer]];
+      end
+      open.residual_cut = 12'(CutMax);
+      model_set = model_cfg(open);
       track = '{default: 0};
-      load(cand);
-      return model.fit_track(model_set, sector, 0, track);
+      load(chosen);
+      fitted = model.fit_track(model_set, sector, 0, track);
+      if (fitted && NumLayers'(track.mask) != choice.set) begin
+        $fatal(1, "testbench: the model fit layers %b of the chosen set %b", track.mask,
+               choice.set);
+      end
+      return fitted;
     endfunction
 
     // smallest chi2_cut that passes the candidate, which is its chi2; -1 when it never fits
@@ -213,53 +241,96 @@ package est_tb_pkg;
       return low;
     endfunction
 
+    // estimate of every layer from the line through single layers inner and outer
+    static function void line_estimate(int inner, int outer, int inner_y, int outer_y,
+                                       output int estimate[NumLayers]);
+      longint span = longint'(Radius[outer]) - longint'(Radius[inner]);
+      longint recip = ((longint'(2) << 20) + span) / (2 * span);
+      longint slope = (longint'(outer_y) - longint'(inner_y)) * recip;
+      for (int layer = 0; layer < NumLayers; layer++) begin
+        longint rise = slope * (longint'(Radius[layer]) - longint'(Radius[inner]));
+        estimate[layer] = inner_y + int'(rise >>> 20);
+      end
+    endfunction
+
+    // nearest stub per layer, the first on a tie, and the residual cut
+    static function void select(assoc_cand_t cand, int residual_cut, int estimate[NumLayers],
+                                output logic [NumLayers-1:0] set, output int best[NumLayers],
+                                output int distance[NumLayers]);
+      set = '0;
+      for (int layer = 0; layer < NumLayers; layer++) begin
+        best[layer] = 0;
+        distance[layer] = -1;
+        for (int slot = 0; slot < StubsPerLayer; slot++) begin
+          int gap = int'(cand.stubs[layer][slot].residual) - estimate[layer];
+          if (!cand.stubs[layer][slot].valid) continue;
+          gap = gap < 0 ? -gap : gap;
+          if (distance[layer] < 0 || gap < distance[layer]) begin
+            best[layer] = slot;
+            distance[layer] = gap;
+          end
+        end
+        if (distance[layer] >= 0 && distance[layer] <= residual_cut) set[layer] = 1'b1;
+      end
+    endfunction
+
     // first estimate and stub choice, steps 1 and 2 of the estimator
     static function est_choice_t choose(assoc_cand_t cand, int residual_cut);
       est_choice_t choice;
       int single_y[NumLayers];
-      choice.singles = 0;
-      choice.inner = -1;
-      choice.outer = -1;
+      int layers[$];
+      int estimate[MaxLines][NumLayers];
+      int distance[MaxLines][NumLayers];
       for (int layer = 0; layer < NumLayers; layer++) begin
         choice.kept[layer] = stubs_in(cand, layer);
         single_y[layer] = 0;
         if (choice.kept[layer] == 1) begin
           single_y[layer] = int'(cand.stubs[layer][cand.stubs[layer][0].valid ? 0 : 1].residual);
-          choice.singles++;
-          if (choice.inner < 0) choice.inner = layer;
-          choice.outer = layer;
+          layers.push_back(layer);
         end
       end
-      for (int layer = 0; layer < NumLayers; layer++) begin
-        if (choice.singles == 0) begin
-          choice.estimate[layer] = 0;
-        end else if (choice.singles == 1) begin
-          choice.estimate[layer] = single_y[choice.inner];
+      choice.singles = layers.size();
+
+      // lines A, B and C, or the one line of two single layers, or a flat estimate
+      if (choice.singles >= 3) begin
+        choice.lines = 3;
+        choice.line_inner = '{layers[0], layers[1], layers[0]};
+        choice.line_outer = '{layers[$], layers[$], layers[$-1]};
+      end else begin
+        choice.lines = 1;
+        choice.line_inner = '{-1, -1, -1};
+        choice.line_outer = '{-1, -1, -1};
+        if (choice.singles > 0) begin
+          choice.line_inner[0] = layers[0];
+          choice.line_outer[0] = layers[$];
+        end
+      end
+      for (int line = 0; line < choice.lines; line++) begin
+        if (choice.singles >= 2) begin
+          line_estimate(choice.line_inner[line], choice.line_outer[line],
+                        single_y[choice.line_inner[line]], single_y[choice.line_outer[line]],
+                        estimate[line]);
         end else begin
-          longint span = longint'(Radius[choice.outer] - Radius[choice.inner]);
-          longint recip = ((longint'(2) << 20) + span) / (2 * span);
-          longint slope = longint'(single_y[choice.outer] - single_y[choice.inner]) * recip;
-          longint rise = slope * longint'(Radius[layer] - Radius[choice.inner]);
-          choice.estimate[layer] = single_y[choice.inner] + int'(rise >>> 20);
-        end
-      end
-      choice.set = '0;
-      for (int layer = 0; layer < NumLayers; layer++) begin
-        choice.best[layer] = 0;
-        choice.distance[layer] = -1;
-        for (int slot = 0; slot < StubsPerLayer; slot++) begin
-          int distance = int'(cand.stubs[layer][slot].residual) - choice.estimate[layer];
-          if (!cand.stubs[layer][slot].valid) continue;
-          distance = distance < 0 ? -distance : distance;
-          if (choice.distance[layer] < 0 || distance < choice.distance[layer]) begin
-            choice.best[layer] = slot;
-            choice.distance[layer] = distance;
+          for (int layer = 0; layer < NumLayers; layer++) begin
+            estimate[line][layer] = choice.singles == 1 ? single_y[layers[0]] : 0;
           end
         end
-        if (choice.distance[layer] >= 0 && choice.distance[layer] <= residual_cut) begin
-          choice.set[layer] = 1'b1;
-        end
+        select(cand, residual_cut, estimate[line], choice.line_set[line], choice.line_best[line],
+               distance[line]);
+        choice.line_count[line] = $countones(choice.line_set[line]);
       end
+
+      // the most layers left, the earlier line on a tie
+      choice.line = 0;
+      for (int line = 1; line < choice.lines; line++) begin
+        if (choice.line_count[line] > choice.line_count[choice.line]) choice.line = line;
+      end
+      choice.inner = choice.line_inner[choice.line];
+      choice.outer = choice.line_outer[choice.line];
+      choice.estimate = estimate[choice.line];
+      choice.best = choice.line_best[choice.line];
+      choice.distance = distance[choice.line];
+      choice.set = choice.line_set[choice.line];
       return choice;
     endfunction
 
@@ -275,10 +346,6 @@ package est_tb_pkg;
       lane.cand = 4'(index);
       reject = cand.bin.valid && !fitted;
       if (!cand.bin.valid || !fitted) return;
-      if (NumLayers'(track.mask) != choice.set) begin
-        $fatal(1, "testbench: model layer set %h and stub choice %h disagree", track.mask,
-               choice.set);
-      end
       lane.track = '{
           valid: 1'b1,
           qpt: QptWidth'(track.qpt),

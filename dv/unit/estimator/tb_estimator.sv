@@ -152,6 +152,14 @@ module tb_estimator;
     choice = est_model::choose(cand, int'(cfg.residual_cut));
     if (choice.set != '0) patterns[choice.set] = 1'b1;
     count($sformatf("single layers %0d", choice.singles));
+    if (choice.lines == 3) begin
+      int winners = 0;
+      count($sformatf("line %0d used", choice.line));
+      for (int line = 0; line < 3; line++) begin
+        winners += int'(choice.line_count[line] == choice.line_count[choice.line]);
+      end
+      if (winners > 1) count("lines tie");
+    end
     if (choice.singles >= 2) begin
       bit below = 1'b0;
       bit above = 1'b0;
@@ -365,34 +373,45 @@ module tb_estimator;
         int base = (cuts[c] > 1000) ? -sign * 1000 : int'($urandom_range(1000)) - 500;
         int rise = (cuts[c] > 1000) ? 0 : int'($urandom_range(300)) - 150;
         est_choice_t choice;
-        assoc_cand_t cand = empty_cand($urandom_range(31), $urandom_range(31));
+        assoc_cand_t cand;
+        int tries = 0;
 
-        // layers 0 and 3 set the line, layer 1 sits on it and layer 2 at the cut
-        put_stub(cand, 0, 0, base, 0);
-        put_stub(cand, 3, 0, base + rise, 300);
-        choice = est_model::choose(cand, cuts[c]);
-        put_stub(cand, 1, 0, choice.estimate[1], 100);
-        put_stub(cand, 2, 0, choice.estimate[2] + sign * (cuts[c] + past), 200);
-        choice = est_model::choose(cand, cuts[c]);
+        // Layers 0 and 3 set line A, layer 1 sits on it and layer 2 at the cut. The case is
+        // drawn again until line A is the one used.
+        do begin
+          tries++;
+          if (tries > 1000) $fatal(1, "setup: line A is not used at the cut %0d", cuts[c]);
+          if (tries > 1 && cuts[c] <= 1000) begin
+            base = int'($urandom_range(1000)) - 500;
+            rise = int'($urandom_range(300)) - 150;
+          end
+          cand = empty_cand($urandom_range(31), $urandom_range(31));
+          put_stub(cand, 0, 0, base, 0);
+          put_stub(cand, 3, 0, base + rise, 300);
+          choice = est_model::choose(cand, cuts[c]);
+          put_stub(cand, 1, 0, choice.estimate[1], 100);
+          put_stub(cand, 2, 0, choice.estimate[2] + sign * (cuts[c] + past), 200);
+
+          // double layers, the best stub exactly at the cut or one past it, the other further
+          // out
+          put_stub(cand, 4, 0, choice.estimate[4] + sign * cuts[c], 400);
+          put_stub(cand, 4, 1, choice.estimate[4] + sign * (cuts[c] + 5), -400);
+          put_stub(cand, 5, 0, choice.estimate[5] + sign * (cuts[c] + 1), 500);
+          put_stub(cand, 5, 1, choice.estimate[5] + sign * (cuts[c] + 9), -500);
+          if (n % 3 == 0) begin
+            assoc_stub_t swap = cand.stubs[4][0];
+            cand.stubs[4][0] = cand.stubs[4][1];
+            cand.stubs[4][1] = swap;
+          end
+          if (n % 3 == 1) begin
+            int other = (cuts[c] > 1000) ? sign : -sign;
+            put_stub(cand, 6, 0, choice.estimate[6] + other * (cuts[c] + 2), 600);
+            put_stub(cand, 6, 1, choice.estimate[6] + other * cuts[c], -600);
+          end
+          choice = est_model::choose(cand, cuts[c]);
+        end while (choice.line != 0);
         expect_setup(choice.distance[1] == 0 && choice.distance[2] == cuts[c] + past
                      && choice.set[2] == (past == 0), "single layer at the cut", cand);
-
-        // double layers, the best stub exactly at the cut or one past it, the other further out
-        put_stub(cand, 4, 0, choice.estimate[4] + sign * cuts[c], 400);
-        put_stub(cand, 4, 1, choice.estimate[4] + sign * (cuts[c] + 5), -400);
-        put_stub(cand, 5, 0, choice.estimate[5] + sign * (cuts[c] + 1), 500);
-        put_stub(cand, 5, 1, choice.estimate[5] + sign * (cuts[c] + 9), -500);
-        if (n % 3 == 0) begin
-          assoc_stub_t swap = cand.stubs[4][0];
-          cand.stubs[4][0] = cand.stubs[4][1];
-          cand.stubs[4][1] = swap;
-        end
-        if (n % 3 == 1) begin
-          int other = (cuts[c] > 1000) ? sign : -sign;
-          put_stub(cand, 6, 0, choice.estimate[6] + other * (cuts[c] + 2), 600);
-          put_stub(cand, 6, 1, choice.estimate[6] + other * cuts[c], -600);
-        end
-        choice = est_model::choose(cand, cuts[c]);
         expect_setup(choice.set[4] && choice.distance[4] == cuts[c], "double layer at the cut",
                      cand);
         expect_setup(!choice.set[5] && choice.distance[5] == cuts[c] + 1,
@@ -674,6 +693,219 @@ module tb_estimator;
     run_until_idle();
   endtask
 
+  // a stub near the line y and one far from it, in random order
+  function automatic void add_far_pair(ref assoc_cand_t cand, input int layer, input int y,
+                                       input int far);
+    int sign = ($urandom_range(1) == 0) ? 1 : -1;
+    int z = int'($urandom_range(8000)) - 4000;
+    int other = y + sign * far;
+    if (other > ResidualMax || other < ResidualMin) other = y - sign * far;
+    if ($urandom_range(1) == 0) begin
+      put_stub(cand, layer, 0, y, z);
+      put_stub(cand, layer, 1, other, -z);
+    end else begin
+      put_stub(cand, layer, 0, other, -z);
+      put_stub(cand, layer, 1, y, z);
+    end
+  endfunction
+
+  // a track with single stubs in the given layers and a near and a far stub in the others, the
+  // lowest and the highest single stub moved off the track by up to shift
+  function automatic assoc_cand_t bent_cand(logic [NumLayers-1:0] singles, int shift, int far);
+    assoc_cand_t cand = empty_cand($urandom_range(31), $urandom_range(31));
+    int slope = int'($urandom_range(1200)) - 600;
+    int offset = -(slope * 1280) / 1024 + int'($urandom_range(400)) - 200;
+    int lowest = -1;
+    int highest = -1;
+    cand.bin.valid = 1'b1;
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      int y = line_at(offset, slope, layer) + int'($urandom_range(6)) - 3;
+      int z = int'($urandom_range(4000)) - 2000;
+      if (singles[layer]) begin
+        if (lowest < 0) lowest = layer;
+        highest = layer;
+        put_stub(cand, layer, 0, y, z);
+      end else begin
+        add_far_pair(cand, layer, y, far);
+      end
+    end
+    for (int n = 0; n < 2; n++) begin
+      int layer = (n == 0) ? lowest : highest;
+      int moved = int'(cand.stubs[layer][0].residual) + int'($urandom_range(2 * shift)) - shift;
+      if ($urandom_range(2) != 0) begin
+        cand.stubs[layer][0].residual = ResidualWidth'(clamp_residual(moved));
+      end
+    end
+    return cand;
+  endfunction
+
+  // lowest (end 0) or highest (end 1) layer of a set
+  function automatic int choice_end(logic [NumLayers-1:0] layers, int end_index);
+    int found = -1;
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      if (layers[layer] && (found < 0 || end_index == 1)) found = layer;
+    end
+    return found;
+  endfunction
+
+  // two lines leave different layers or keep different stubs
+  function automatic bit differs(est_choice_t choice, int first, int second);
+    if (choice.line_set[first] != choice.line_set[second]) return 1'b1;
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      if (choice.line_set[first][layer]
+          && choice.line_best[first][layer] != choice.line_best[second][layer]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic [NumLayers-1:0] random_singles(int size);
+    logic [NumLayers-1:0] layers = '0;
+    while ($countones(layers) < size) layers[$urandom_range(NumLayers - 1)] = 1'b1;
+    return layers;
+  endfunction
+
+  // first-estimate lines: a noise stub alone in layer 0 or 6, two to four single layers, and
+  // ties between lines
+  task automatic test_lines();
+    // A noise stub alone in an end layer takes line A off the track, so that too few layers
+    // are left under it. Line B (noise in layer 0) or C (layer 6) runs through the track.
+    begin
+      cfg_t cfg = open_cfg();
+      assoc_cand_t cands[$];
+      string labels[$];
+      cfg.residual_cut = 12'($urandom_range(300, 150));
+      cfg.min_layers = 3'd5;
+      for (int n = 0; n < 32; n++) begin
+        int noise_layer = (n % 2 == 0) ? 0 : NumLayers - 1;
+        int line = (noise_layer == 0) ? 1 : 2;
+        logic [NumLayers-1:0] track = ~NumLayers'(1 << noise_layer);
+        assoc_cand_t cand;
+        est_choice_t choice;
+        int tries = 0;
+        do begin
+          int slope = int'($urandom_range(1000)) - 500;
+          int offset = -(slope * 1280) / 1024 + int'($urandom_range(300)) - 150;
+          int true_y = line_at(offset, slope, noise_layer);
+          int sign = (true_y > 0) ? -1 : 1;
+          tries++;
+          if (tries > 1000) $fatal(1, "setup: no noise end case found");
+          cand = line_cand(track, offset, slope, 6, int'($urandom_range(400)) - 200,
+                           int'($urandom_range(400)) - 200);
+          cand.bin.valid = 1'b1;
+          for (int layer = 1; layer < NumLayers - 1; layer++) begin
+            if (layer != noise_layer && $urandom_range(3) == 0) begin
+              add_second(cand, layer, clamp_residual(int'(cand.stubs[layer][0].residual)
+                         + (($urandom_range(1) == 0) ? 1 : -1) * int'($urandom_range(1800, 900))),
+                         int'($urandom_range(8000)) - 4000, $urandom_range(1) == 1);
+            end
+          end
+          put_stub(cand, noise_layer, 0, clamp_residual(true_y + sign * int'($urandom_range(
+                   1800, 800))), int'($urandom_range(8000)) - 4000);
+          choice = est_model::choose(cand, int'(cfg.residual_cut));
+        end while (choice.singles < 3 || choice.line_count[0] >= int'(cfg.min_layers));
+        expect_setup(choice.line == line && choice.set == track,
+                     "noise end: the other line keeps the whole track", cand);
+        cands.push_back(cand);
+        labels.push_back(noise_layer == 0 ? "noise alone in layer 0" : "noise alone in layer 6");
+      end
+      schedule_list(cfg, cands, labels);
+    end
+
+    // Two single layers give line A only, also where a flat estimate at either single stub
+    // would keep more layers.
+    begin
+      cfg_t cfg = open_cfg();
+      assoc_cand_t cands[$];
+      string labels[$];
+      cfg.residual_cut = 12'd200;
+      for (int n = 0; n < 16; n++) begin
+        assoc_cand_t cand;
+        est_choice_t choice;
+        int flat[NumLayers];
+        logic [NumLayers-1:0] flat_set;
+        int best[NumLayers];
+        int distance[NumLayers];
+        int noise_layer;
+        int tries = 0;
+        do begin
+          logic [NumLayers-1:0] singles = random_singles(2);
+          tries++;
+          if (tries > 1000) $fatal(1, "setup: no two-layer case found");
+          cand = bent_cand(singles, 0, 1500);
+          noise_layer = (n % 2 == 0) ? choice_end(singles, 0) : choice_end(singles, 1);
+          cand.stubs[noise_layer][0].residual = ResidualWidth'(clamp_residual(int'(
+              cand.stubs[noise_layer][0].residual) + int'($urandom_range(1200, 600))));
+          choice = est_model::choose(cand, 200);
+          for (int layer = 0; layer < NumLayers; layer++) begin
+            flat[layer] = int'(cand.stubs[choice_end(singles, n % 2 == 0 ? 1 : 0)][0].residual);
+          end
+          est_model::select(cand, 200, flat, flat_set, best, distance);
+        end while ($countones(flat_set) <= choice.line_count[0]);
+        expect_setup(choice.singles == 2 && choice.lines == 1, "two single layers, line A only",
+                     cand);
+        cands.push_back(cand);
+        labels.push_back("lines of two single layers");
+      end
+      schedule_list(cfg, cands, labels);
+    end
+
+    // three and four single layers, ends on and off the track
+    for (int size = 3; size <= 4; size++) begin
+      cfg_t cfg = open_cfg();
+      assoc_cand_t cands[$];
+      string labels[$];
+      cfg.residual_cut = 12'($urandom_range(400, 100));
+      for (int n = 0; n < 32; n++) begin
+        assoc_cand_t cand = bent_cand(random_singles(size), 3 * int'(cfg.residual_cut), 1500);
+        est_choice_t choice = est_model::choose(cand, int'(cfg.residual_cut));
+        expect_setup(choice.singles == size && choice.lines == 3, "single layers", cand);
+        if (size == 3) begin
+          expect_setup(choice.line_inner[1] == choice.line_outer[2],
+                       "three single layers: B and C share the middle layer", cand);
+        end
+        cands.push_back(cand);
+        labels.push_back($sformatf("lines of %0d single layers", size));
+      end
+      schedule_list(cfg, cands, labels);
+    end
+
+    // ties between lines that keep as many layers but different stubs
+    begin
+      cfg_t cfg = open_cfg();
+      assoc_cand_t cands[$];
+      string labels[$];
+      string kinds[4] = '{"A, B and C", "A and B", "A and C", "B and C"};
+      int found[4] = '{0, 0, 0, 0};
+      int tries = 0;
+      cfg.residual_cut = 12'd250;
+      while (found[0] + found[1] + found[2] + found[3] < 4 * 8) begin
+        assoc_cand_t cand = bent_cand(random_singles(3 + int'($urandom_range(3))),
+                                      int'($urandom_range(2)) * 500, 1200);
+        est_choice_t choice = est_model::choose(cand, 250);
+        int counts[3] = choice.line_count;
+        int kind = -1;
+        tries++;
+        if (tries > 200000) $fatal(1, "setup: ties found %p", found);
+        if (choice.lines != 3) continue;
+        if (counts[0] == counts[1] && counts[1] == counts[2]) kind = 0;
+        else if (counts[0] == counts[1] && counts[0] > counts[2]) kind = 1;
+        else if (counts[0] == counts[2] && counts[0] > counts[1]) kind = 2;
+        else if (counts[1] == counts[2] && counts[1] > counts[0]) kind = 3;
+        if (kind < 0 || found[kind] == 8) continue;
+        if (kind < 3 && !differs(choice, 0, 1) && !differs(choice, 0, 2)) continue;
+        if (kind == 3 && !differs(choice, 1, 2)) continue;
+        expect_setup(choice.line == (kind == 3 ? 1 : 0), "tie between lines", cand);
+        found[kind]++;
+        cands.push_back(cand);
+        labels.push_back({"tie of lines ", kinds[kind]});
+      end
+      schedule_list(cfg, cands, labels);
+    end
+    run_until_idle();
+  endtask
+
   // residual reference: a noise stub next to the bin centre in the layer of a true stub that
   // sits far from the centre, where the bin-centre residual would keep the noise
   task automatic test_residual_reference();
@@ -916,6 +1148,8 @@ module tb_estimator;
              hits("single layers 3") + hits("single layers 4") + hits("single layers 5")
              + hits("single layers 6"), hits("single layers 7"),
              hits("estimate below the inner layer"), hits("estimate above the outer layer"));
+    $display("  lines A/B/C used %0d/%0d/%0d, ties between lines %0d", hits("line 0 used"),
+             hits("line 1 used"), hits("line 2 used"), hits("lines tie"));
     $display("  residual at the cut/one past %0d/%0d, ties %0d, at -2048/2047 %0d/%0d",
              hits("residual at the cut"), hits("residual one past the cut"), hits("residual tie"),
              hits("residual -2048"), hits("residual 2047"));
@@ -953,6 +1187,7 @@ module tb_estimator;
     test_cut_edges();
     test_ties();
     test_first_estimate();
+    test_lines();
     test_residual_reference();
     test_chi2();
     test_saturation();
