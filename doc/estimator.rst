@@ -328,11 +328,10 @@ bin centre.
 Reset and flush
 ---------------
 
-The read sequencer, the copies of the side select and the control pipeline
-(slot valid, parity, side, candidate number, fit and reject flags) are reset
-by ``rst_ni`` and cleared by ``flush_i``, so no track or reject leaves for a
-candidate read before either.
-Data registers have no reset. Each is written only when its stage holds a
+The read sequencer (``bht_event_seq``), the copies of the side select and the
+control pipeline (slot valid, parity, side, candidate number, fit and reject
+flags) are reset by ``rst_ni`` and cleared by ``flush_i``, so no track or
+reject leaves for a candidate read before either. Data registers have no reset. Each is written only when its stage holds a
 slot, and it holds its value otherwise. ``track.valid``, ``sector``, ``cand``
 and ``line_reg_reject_o`` come from the control pipeline, so they are known
 from reset on.

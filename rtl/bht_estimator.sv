@@ -119,10 +119,9 @@ module bht_estimator
   endfunction
 
   // read sequencer
-  logic read_active_q;
-  logic [SlotWidth-1:0] read_slot_q;
-  logic read_parity_q;
+  logic read_live;
   logic [SlotWidth-1:0] read_slot;
+  logic read_parity;
   ctl_t issue;
   fit_cfg_t [1:0] cfg_q;
 
@@ -172,29 +171,27 @@ module bht_estimator
   logic [QualityWidth-1:0] quality;
 
   // read sequencer, candidate i of side j at start + 2i + j
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_active_q <= 1'b0;
-      read_slot_q   <= '0;
-      read_parity_q <= 1'b0;
-    end else if (flush_i) begin
-      read_active_q <= 1'b0;
-      read_slot_q   <= '0;
-    end else if (sched_track_i.start) begin
-      read_active_q <= 1'b1;
-      read_slot_q   <= SlotWidth'(1);
-      read_parity_q <= sched_track_i.index[0];
-    end else if (read_active_q) begin
-      read_active_q <= read_slot_q != SlotWidth'(Slots - 1);
-      read_slot_q   <= read_slot_q + 1'b1;
-    end
-  end
-
-  assign read_slot = sched_track_i.start ? '0 : read_slot_q;
+  // busy and the held parity are not used, the control pipeline carries the parity
+  // verilator lint_off PINCONNECTEMPTY
+  bht_event_seq #(
+      .Steps(Slots)
+  ) u_read_seq (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush_i),
+      .start_i          (sched_track_i.start),
+      .start_parity_i   (sched_track_i.index[0]),
+      .seq_busy_o       (),
+      .seq_live_o       (read_live),
+      .seq_step_o       (read_slot),
+      .seq_parity_o     (read_parity),
+      .seq_held_parity_o()
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
   assign issue = '{
-          valid: (sched_track_i.start || read_active_q) && !flush_i,
-          parity: sched_track_i.start ? sched_track_i.index[0] : read_parity_q,
+          valid: read_live && !flush_i,
+          parity: read_parity,
           side: read_slot[0],
           cand: CandIndexWidth'(read_slot[SlotWidth-1:1]),
           fit: 1'b0,

@@ -1,5 +1,6 @@
 +incdir+dv/tb
 rtl/bht_pkg.sv
+rtl/bht_event_seq.sv
 rtl/bht_estimator_mul.sv
 rtl/bht_estimator_select.sv
 rtl/bht_estimator_regress.sv
