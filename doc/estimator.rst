@@ -165,11 +165,11 @@ register holds only the shifted result, truncated to a width that the bounds
 below guarantee.
 
 The side select of stage 1 steers every bit of the read data, about 520
-multiplexer inputs. It is therefore held in one flop per stub slot, next to
-the side bit of the control pipeline, which selects only the bin. The copies
-carry the ``keep`` attribute, because synthesis would otherwise merge them
-back into one flop. Before placement abc buffers a net of that fanout as a
-long chain of small buffers, which would take most of the period.
+multiplexer inputs. It is therefore held in one flop per layer, which steers
+the 72 bits of the layer's two stubs, next to the side bit of the control
+pipeline, which selects only the bin. The copies carry the ``keep``
+attribute, because synthesis would otherwise merge them back into one flop. Before placement abc buffers a net of that fanout as a long chain of
+small buffers, which would take most of the period.
 
 The first estimate and the selection take five stages. ``s (R_l - R_i)`` equals
 ``(y_o - y_i) G[i][o][l]`` with the constant ``G[i][o][l] = RECIP[i][o] (R_l -

@@ -219,25 +219,23 @@ module bht_estimator
   // side select of the read data
   assign cand_rd.bin = sector_line_rd_data_i[ctl_q[0].side].bin;
 
-  // One side flop per stub slot, marked keep so that synthesis does not merge the copies. A
-  // single flop drives about 520 mux inputs, and abc buffers such a net as a long chain.
+  // One side flop per layer, marked keep so that synthesis does not merge the copies. A single
+  // flop drives about 500 mux inputs, and abc buffers such a net as a long chain.
   for (genvar layer = 0; layer < NumLayers; layer++) begin : g_side_layer
-    for (genvar slot = 0; slot < StubsPerLayer; slot++) begin : g_side_slot
-      logic side_q;
+    logic side_q;
 
-      (* keep *)
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          side_q <= 1'b0;
-        end else if (flush_i) begin
-          side_q <= 1'b0;
-        end else begin
-          side_q <= issue.side;
-        end
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        side_q <= 1'b0;
+      end else if (flush_i) begin
+        side_q <= 1'b0;
+      end else begin
+        side_q <= issue.side;
       end
-
-      assign cand_rd.stubs[layer][slot] = sector_line_rd_data_i[side_q].stubs[layer][slot];
     end
+
+    assign cand_rd.stubs[layer] = sector_line_rd_data_i[side_q].stubs[layer];
   end
 
   // control pipeline
