@@ -17,9 +17,9 @@ a line in r, and a flat estimate (the mean of the single-stub layers) can put
 the outer layers beyond the residual cut. A noise stub alone in the innermost
 or the outermost single-stub layer would become an end of that line and tilt
 it away from the track. With three or more single-stub layers the pipe
-therefore tries three lines, the line A through the two outer ends and the
-lines B and C that leave out one end each, and keeps the selection of the line
-that leaves the most layers. One noise stub at an end moves A and one of B and
+therefore tries three lines, line A through the innermost and the outermost
+single-stub layer and lines B and C that each leave out one of them, and keeps
+the selection of the line that leaves the most layers. One noise stub at an end moves A and one of B and
 C, and the third line still runs through the track.
 
 The estimator has the ports and the read protocol of the track line
@@ -165,11 +165,12 @@ register holds only the shifted result, truncated to a width that the bounds
 below guarantee.
 
 The side select of stage 1 steers every bit of the read data, about 520
-multiplexer inputs. It is therefore held in one flop per layer, which steers
-the 72 bits of the layer's two stubs, next to the side bit of the control
+multiplexer inputs. It is therefore held in one flop per layer, each steering
+the 72 bits of its layer's two stubs, next to the side bit of the control
 pipeline, which selects only the bin. The copies carry the ``keep``
-attribute, because synthesis would otherwise merge them back into one flop. Before placement abc buffers a net of that fanout as a long chain of
-small buffers, which would take most of the period.
+attribute, because synthesis would otherwise merge them back into one flop.
+Before placement abc buffers a net of that fanout as a long chain of small
+buffers, which would take most of the period.
 
 The first estimate and the selection take five stages. ``s (R_l - R_i)`` equals
 ``(y_o - y_i) G[i][o][l]`` with the constant ``G[i][o][l] = RECIP[i][o] (R_l -
@@ -356,10 +357,15 @@ after reset, and that a track has at least two layers and ``min_layers``
 layers, a quality from its layer count less two up to its layer count, and no
 stub identity outside its mask.
 
-The unit testbench (``dv/unit/estimator``) compares every slot with the
-estimator arithmetic of the reference model, and checks the stub choice
-against its own implementation of the first estimate and the selection. Its
+The unit testbench (``dv/unit/estimator``) makes the first estimate and the
+selection with its own implementation of steps 1 and 2, and takes the fit of
+the chosen stubs from the reference model, which is given only those stubs.
+It compares every slot, including the stub identities, with the result. Its
 directed cases include stubs on a sloped line (a peak a column off the track)
-where a flat estimate would drop a layer, zero, one, two and seven single-stub
-layers, estimates below the innermost and above the outermost single-stub
-layer, and ties in layers on both sides of them.
+where a flat estimate would drop a layer, zero to seven single-stub layers,
+estimates below the innermost and above the outermost single-stub layer, ties
+in layers on both sides of them, a noise stub alone in layer 0 and alone in
+layer 6 where line A would leave too few layers, two single-stub layers where
+a flat line through either stub would keep more layers than line A, three and
+four single-stub layers, and ties between the lines (A, B and C; A and B; A
+and C; B and C) that keep different stubs.

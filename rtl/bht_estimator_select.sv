@@ -113,12 +113,13 @@ module bht_estimator_select
   end
 
   // With one single layer, inner equals outer and the span is zero. With none, layer 0 is
-  // selected and its masked residual is zero, so every estimate is zero.
+  // selected and its masked residual is zero, so every estimate is zero. With two, lines B and
+  // C are flat lines through one stub and must not be used.
   always_ff @(posedge clk_i) begin
     if (en_i[0]) begin
-      stubs_s1 <= stubs_i;
-      inner_s1 <= inner;
-      outer_s1 <= outer;
+      stubs_s1       <= stubs_i;
+      inner_s1       <= inner;
+      outer_s1       <= outer;
       three_lines_s1 <= singles >= LayerCountWidth'(3);
       for (int rank = 0; rank < Ends; rank++) begin
         inner_y_s1[rank] <= single_y[inner[rank]];
@@ -130,7 +131,7 @@ module bht_estimator_select
   // y_o - y_i and the gains of every line, y - y_i of every stub from both inner ends
   always_ff @(posedge clk_i) begin
     if (en_i[1]) begin
-      stubs_s2 <= stubs_s1;
+      stubs_s2       <= stubs_s1;
       three_lines_s2 <= three_lines_s1;
       for (int line = 0; line < Lines; line++) begin
         span_s2[line] <= SpanWidth'(signed'(outer_y_s1[LineOuter[line]]))
@@ -160,9 +161,9 @@ module bht_estimator_select
 
   always_ff @(posedge clk_i) begin
     if (en_i[2]) begin
-      stubs_s3    <= stubs_s2;
-      relative_s3 <= relative_s2;
-      three_lines_s3    <= three_lines_s2;
+      stubs_s3       <= stubs_s2;
+      relative_s3    <= relative_s2;
+      three_lines_s3 <= three_lines_s2;
       for (int line = 0; line < Lines; line++) begin
         for (int layer = 0; layer < NumLayers; layer++) begin
           offset_s3[line][layer] <= OffsetWidth'(product[line][layer] >>> RecipShift);
@@ -183,7 +184,7 @@ module bht_estimator_select
 
   always_ff @(posedge clk_i) begin
     if (en_i[3]) begin
-      stubs_s4 <= stubs_s3;
+      stubs_s4       <= stubs_s3;
       three_lines_s4 <= three_lines_s3;
       for (int line = 0; line < Lines; line++) begin
         for (int layer = 0; layer < NumLayers; layer++) begin
