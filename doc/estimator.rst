@@ -343,8 +343,33 @@ Timing
 The estimator is synthesized and timed on its own by ``make synth`` (see the
 Synthesis and timing section of the architecture document). Stage 16, the
 product ``b * qpt_gain`` behind the ``qpt_gain`` select, the offsets of stage
-3 and the partial products of stages 9 and 13 are the deepest stages by design. Hold timing and
-the fast corner are not checked.
+3 and the partial products of stages 9 and 13 are the deepest stages by
+design. Hold timing and the fast corner are not checked.
+
+.. list-table:: One pipe at the slow corner, ``make synth-unit UNIT=bht_estimator``
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Flops
+     - Area (um2)
+   * - ``bht_estimator``
+     - 104,955
+     - 11,060
+     - 1,571,909
+   * - ``bht_estimator_select``
+     - 51,572
+     - 4,628
+     - 733,362
+   * - ``bht_estimator_regress``
+     - 36,462
+     - 2,722
+     - 493,405
+
+The three lines of the first estimate triple the offset products of stage 3
+and the distances of stage 4, which makes the selection the largest module of
+the pipe. The worst setup slack is 1.999 ns, from the read sequencer to the
+read address outputs, and 3.854 ns between registers.
 
 Verification
 ------------
