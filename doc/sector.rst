@@ -48,12 +48,18 @@ one multiply or one wide add.
        ``col_lo <= c <= col_hi``
    * - 2
      - P, 3P, 5P and 7P, each one add of shifted copies of P, and
-       ``(2^n - 1) P`` for the column value offset
+       ``16 f + 32 P``
    * - 3
-     - ``base = 16 f + 31 P`` and, for every column, ``c * 2P`` as
-       ``8 (c div 4) P + 2 (c mod 4) P``, one add each
+     - four bases ``16 f + (31 - 2 m) P`` for ``m = c mod 4``, each
+       ``16 f + 32 P`` minus P, 3P, 5P or 7P
    * - 4
-     - ``phi0(c) = base - c * 2P``, then row, row valid bit and residual
+     - ``phi0(c) = 16 f + (31 - 2c) P``, the base of ``c mod 4`` minus
+       ``8 (c div 4) P``, then row, row valid bit and residual
+
+Only the four bases and P, 3P, 5P and 7P are registered after stage 3, and
+every column forms its own ``8 (c div 4) P`` by wiring. This keeps the copies
+of the bin function small, because a per-column offset register would hold 32
+values of 22 bits.
 
 The row is ``(phi0 >>> 12) + 16``, valid when bits 22 to 16 of phi0 all equal
 bit 16. The residual is bit 11 of phi0 inverted above bits 10 to 0. The bin of

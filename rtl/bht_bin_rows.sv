@@ -19,7 +19,7 @@ module bht_bin_rows
   localparam int unsigned ProductWidth = KWidth + RadiusWidth;
   localparam int unsigned PWidth = ProductWidth - BinFracWidth;
   localparam int unsigned MultWidth = PWidth + 3;
-  localparam int unsigned OffsetWidth = PWidth + ColBits + 1;
+  localparam int unsigned LowCols = (Cols < 4) ? Cols : 4;
   localparam int unsigned PhiScaledWidth = LocalPhiWidth + 4;
   localparam int unsigned Phi0Width =
       ((PWidth + ColBits > PhiScaledWidth) ? PWidth + ColBits : PhiScaledWidth) + 2;
@@ -34,7 +34,7 @@ module bht_bin_rows
     $error("bht_bin_rows: Rows must be a power of two");
   end
 
-  // m times P for m from 0 to 7, from the stage 2 multiples
+  // m times P for m from 0 to 7, from P, 3P, 5P and 7P
   function automatic logic [MultWidth-1:0] small_multiple(
       input int unsigned m, input logic [MultWidth-1:0] p1, input logic [MultWidth-1:0] p3,
       input logic [MultWidth-1:0] p5, input logic [MultWidth-1:0] p7);
@@ -99,14 +99,13 @@ module bht_bin_rows
     end
   end
 
-  // stage 2: small multiples of P
+  // stage 2: small multiples of P and the value before any column offset
   logic [MultWidth-1:0] p1;
   logic [MultWidth-1:0] p1_s2;
   logic [MultWidth-1:0] p3_s2;
   logic [MultWidth-1:0] p5_s2;
   logic [MultWidth-1:0] p7_s2;
-  logic [OffsetWidth-1:0] p_base_s2;
-  logic signed [LocalPhiWidth-1:0] phi_s2;
+  logic [Phi0Width-1:0] top_s2;
   logic valid_s2;
   logic [Cols-1:0] range_s2;
 
@@ -124,18 +123,22 @@ module bht_bin_rows
 
   always_ff @(posedge clk_i) begin
     if (valid_s1) begin
-      p1_s2     <= p1;
-      p3_s2     <= (p1 << 1) + p1;
-      p5_s2     <= (p1 << 2) + p1;
-      p7_s2     <= (p1 << 3) - p1;
-      p_base_s2 <= (OffsetWidth'(p_s1) << ColBits) - OffsetWidth'(p_s1);
-      phi_s2    <= phi_s1;
+      p1_s2  <= p1;
+      p3_s2  <= (p1 << 1) + p1;
+      p5_s2  <= (p1 << 2) + p1;
+      p7_s2  <= (p1 << 3) - p1;
+      top_s2 <= (Phi0Width'(phi_s1) << 4) + (Phi0Width'(p_s1) << ColBits);
     end
   end
 
-  // stage 3: base value and column offsets c * 2P
-  logic signed [Phi0Width-1:0] base_s3;
-  logic [Cols-1:0][OffsetWidth-1:0] offset_s3;
+  // stage 3: one base per column mod 4 and the multiples of P
+  // every column subtracts its 8 (c div 4) P from one of the four bases in
+  // stage 4, so no per-column offset is registered
+  logic [LowCols-1:0][Phi0Width-1:0] base_s3;
+  logic [MultWidth-1:0] p1_s3;
+  logic [MultWidth-1:0] p3_s3;
+  logic [MultWidth-1:0] p5_s3;
+  logic [MultWidth-1:0] p7_s3;
   logic valid_s3;
   logic [Cols-1:0] range_s3;
 
@@ -151,22 +154,21 @@ module bht_bin_rows
 
   always_ff @(posedge clk_i) begin
     if (valid_s2) begin
-      base_s3 <= (Phi0Width'(phi_s2) <<< 4) + $signed(Phi0Width'(p_base_s2));
+      p1_s3 <= p1_s2;
+      p3_s3 <= p3_s2;
+      p5_s3 <= p5_s2;
+      p7_s3 <= p7_s2;
     end
   end
 
-  for (genvar c = 0; c < Cols; c++) begin : g_offset
-    localparam int unsigned High = c / 4;
-    localparam int unsigned Low = c % 4;
-    logic [MultWidth-1:0] high_multiple;
-    logic [MultWidth-1:0] low_multiple;
+  for (genvar low = 0; low < LowCols; low++) begin : g_base
+    logic [MultWidth-1:0] odd_multiple;
 
-    assign high_multiple = small_multiple(High, p1_s2, p3_s2, p5_s2, p7_s2);
-    assign low_multiple  = small_multiple(Low, p1_s2, p3_s2, p5_s2, p7_s2);
+    assign odd_multiple = small_multiple(2 * low + 1, p1_s2, p3_s2, p5_s2, p7_s2);
 
     always_ff @(posedge clk_i) begin
       if (valid_s2) begin
-        offset_s3[c] <= (OffsetWidth'(high_multiple) << 3) + (OffsetWidth'(low_multiple) << 1);
+        base_s3[low] <= top_s2 - Phi0Width'(odd_multiple);
       end
     end
   end
@@ -179,7 +181,12 @@ module bht_bin_rows
   logic [Cols-1:0][Phi0Width-1:0] phi0;
 
   for (genvar c = 0; c < Cols; c++) begin : g_bin
-    assign phi0[c]   = Phi0Width'(base_s3 - $signed(Phi0Width'(offset_s3[c])));
+    localparam int unsigned High = c / LowCols;
+    localparam int unsigned Low = c % LowCols;
+    logic [MultWidth-1:0] high_multiple;
+
+    assign high_multiple = small_multiple(High, p1_s3, p3_s3, p5_s3, p7_s3);
+    assign phi0[c] = base_s3[Low] - (Phi0Width'(high_multiple) << 3);
     assign row_ok[c] = (phi0[c][Phi0Width-1:RowMsb] == '0) || (phi0[c][Phi0Width-1:RowMsb] == '1);
 
     always_ff @(posedge clk_i) begin
