@@ -41,13 +41,11 @@ module bht_associator
   } ctl_t;
 
   // read sequencer
-  logic read_active_q;
-  logic read_active_d;
-  logic [ReadCountWidth-1:0] read_count_q;
-  logic [ReadCountWidth-1:0] read_count_d;
+  logic read_busy_q;
+  logic read_live;
+  logic [ReadCountWidth-1:0] read_step;
+  logic read_parity;
   logic [AddrWidth-1:0] read_addr_q;
-  logic [AddrWidth-1:0] read_addr_d;
-  logic read_parity_q;
   logic [AddrWidth-1:0] slot_base;
   ctl_t issue;
 
@@ -96,49 +94,35 @@ module bht_associator
   // read sequencer
   assign slot_base = AddrWidth'(sched_assoc_i.index) * AddrWidth'(SlotDepth);
 
-  always_comb begin
-    read_active_d = read_active_q;
-    read_count_d  = read_count_q;
-    read_addr_d   = read_addr_q;
-    if (sched_assoc_i.start) begin
-      read_active_d = 1'b1;
-      read_count_d  = ReadCountWidth'(1);
-      read_addr_d   = slot_base + AddrWidth'(1);
-    end else if (read_active_q) begin
-      read_active_d = read_count_q != ReadCountWidth'(SlotDepth - 1);
-      read_count_d  = read_count_q + 1'b1;
-      read_addr_d   = read_addr_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_active_q <= 1'b0;
-      read_count_q  <= '0;
-      read_parity_q <= 1'b0;
-    end else if (flush_i) begin
-      read_active_q <= 1'b0;
-      read_count_q  <= '0;
-    end else begin
-      read_active_q <= read_active_d;
-      read_count_q  <= read_count_d;
-      if (sched_assoc_i.start) begin
-        read_parity_q <= sched_assoc_i.index[0];
-      end
-    end
-  end
+  // the held parity is not needed, because the reads end with the last step
+  // verilator lint_off PINCONNECTEMPTY
+  bht_event_seq #(
+      .Steps(SlotDepth)
+  ) u_read_seq (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush_i),
+      .start_i          (sched_assoc_i.start),
+      .start_parity_i   (sched_assoc_i.index[0]),
+      .seq_busy_o       (read_busy_q),
+      .seq_live_o       (read_live),
+      .seq_step_o       (read_step),
+      .seq_parity_o     (read_parity),
+      .seq_held_parity_o()
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
   always_ff @(posedge clk_i) begin
-    if (sched_assoc_i.start || read_active_q) begin
-      read_addr_q <= read_addr_d;
+    if (read_live) begin
+      read_addr_q <= sched_assoc_i.start ? slot_base + AddrWidth'(1) : read_addr_q + 1'b1;
     end
   end
 
   assign issue = '{
-          valid: (sched_assoc_i.start || read_active_q) && !flush_i,
+          valid: read_live && !flush_i,
           first: sched_assoc_i.start,
-          last: !sched_assoc_i.start && read_active_q && !read_active_d,
-          parity: sched_assoc_i.start ? sched_assoc_i.index[0] : read_parity_q
+          last: !sched_assoc_i.start && read_busy_q && read_step == ReadCountWidth'(SlotDepth - 1),
+          parity: read_parity
       };
 
   assign assoc_store_rd_en_o = issue.valid;

@@ -1,4 +1,5 @@
 rtl/bht_pkg.sv
+rtl/bht_event_seq.sv
 rtl/bht_bin_rows.sv
 rtl/bht_associator.sv
 dv/sva/bht_associator_chk.sv
