@@ -38,15 +38,20 @@ module bht_schedule
   localparam int unsigned OfsEgress = ofs_egress(EstimatorEnable);
   localparam int unsigned MaxOfs = OfsEgress;
 
-  // a ring slot is read up to MaxOfs - 1 cycles after its event starts, so the
-  // ring holds every event started in that span
-  localparam int unsigned RingWidth = $clog2((MaxOfs - 1) / Period + 1);
-  localparam int unsigned RingSize = 2 ** RingWidth;
+  // Events in flight start exactly one period apart, so an event is known by its
+  // slot (periods since its start) and the phase of the newest event. A unit due
+  // at age A reads slot (A - 1) / Period when the phase is the rest.
+  function automatic int unsigned slot_of(int unsigned age);
+    return (age - 1) / Period;
+  endfunction
 
-  typedef struct packed {
-    logic live;
-    logic [RingWidth-1:0] index;
-  } age_t;
+  function automatic int unsigned phase_of(int unsigned age);
+    return age - slot_of(age) * Period;
+  endfunction
+
+  localparam int unsigned Slots = slot_of(MaxOfs) + 1;
+  localparam int unsigned PhaseWidth = $clog2(Period + 2);
+  localparam logic [PhaseWidth-1:0] PhaseIdle = PhaseWidth'(Period + 1);
 
   // units with a configuration copy come first
   typedef enum int unsigned {
@@ -68,16 +73,78 @@ module bht_schedule
     OfsLaneFirst, OfsDistIn, OfsFill, OfsScan, OfsAssoc, OfsTrack, OfsMerge, OfsRank, OfsEgress
   };
 
-  logic [RingWidth-1:0] event_count_q;
-  age_t [MaxOfs:1] age_q;
-  age_t age_in;
-  cfg_t [RingSize-1:0] ring_cfg_q;
-  event_desc_t [RingSize-1:0] ring_desc_q;
+  // fields that each unit reads
+  function automatic cfg_t unit_fields(int unsigned unit);
+    cfg_t fields;
+    fields = '0;
+    case (unit)
+      UnitGeom: begin
+        fields.bend_tol = '1;
+      end
+      UnitDistIn, UnitMerge: begin
+        fields.phi_boundary = '1;
+        fields.phi_margin = '1;
+        fields.eta_boundary = '1;
+        fields.eta_margin = '1;
+        if (unit == UnitDistIn) fields.phi_origin = '1;
+      end
+      UnitFill, UnitAssoc: begin
+        fields.k_field = '1;
+      end
+      UnitScan: begin
+        fields.peak_threshold = '1;
+      end
+      UnitTrack: begin
+        fields.min_layers = '1;
+        fields.phi_origin = '1;
+        if (EstimatorEnable) begin
+          fields.residual_cut = '1;
+          fields.chi2_cut = '1;
+          fields.qpt_gain = '1;
+        end
+      end
+      UnitRank: begin
+        fields.vertex_window = '1;
+        fields.vertex_weight = '1;
+      end
+      default: ;
+    endcase
+    return fields;
+  endfunction
+
+  // a slot keeps the fields of the units that load from it or from a later slot
+  function automatic cfg_t slot_fields(int unsigned slot);
+    cfg_t fields;
+    fields = '0;
+    for (int unsigned unit = 0; unit < NumCfgUnits; unit++) begin
+      if (slot_of(UnitOffset[unit] - 1) >= slot) fields |= unit_fields(unit);
+    end
+    return fields;
+  endfunction
+
+  localparam int unsigned CfgSlots = slot_of(OfsRank - 1) + 1;
+
+  // the descriptor arrives in the slot that its event enters at that edge
+  localparam int unsigned DescFirst = OfsDesc / Period;
+  localparam int unsigned DescLast = slot_of(OfsEgress - 1);
+
+  if (OfsDesc >= OfsAssoc - 1) begin : g_desc_check
+    $error("bht_schedule: the descriptor must arrive before association starts");
+  end
+
+  logic advance;
+  logic [SchedIndexWidth-1:0] event_count_q;
+  logic [PhaseWidth-1:0] phase_q;
+  logic [Slots-1:0] live_q;
+  cfg_t [CfgSlots-1:0] slot_cfg_q;
+  event_desc_t [DescLast:DescFirst] slot_desc_q;
+  logic desc_write;
   sched_t [NumUnits-1:0] unit_q;
   cfg_t [NumCfgUnits-1:0] unit_cfg_q;
   event_desc_t unit_assoc_desc_q;
   event_desc_t unit_egress_desc_q;
-  age_t desc_age;
+
+  assign advance = align_sched_period_start_i & ~align_sched_flush_i;
 
   // event numbering
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -88,38 +155,57 @@ module bht_schedule
     end
   end
 
-  assign age_in = '{live: align_sched_period_start_i & ~align_sched_flush_i, index: event_count_q};
-
-  // age line, one entry per cycle since each period start
+  // phase of the newest event and the live slots
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      age_q <= '0;
+      phase_q <= PhaseIdle;
+      live_q  <= '0;
     end else if (align_sched_flush_i) begin
-      age_q <= '0;
-    end else begin
-      age_q <= {age_q[MaxOfs-1:1], age_in};
+      phase_q <= PhaseIdle;
+      live_q  <= '0;
+    end else if (advance) begin
+      phase_q <= PhaseWidth'(1);
+      live_q  <= {live_q[Slots-2:0], 1'b1};
+    end else if (phase_q != PhaseIdle) begin
+      phase_q <= phase_q + 1'b1;
     end
   end
 
-  // per-event configuration and descriptor
+  // configuration by slot, each field only as far as its last user
   always_ff @(posedge clk_i) begin
-    if (age_in.live) begin
-      ring_cfg_q[age_in.index] <= reg_sched_cfg_i;
+    if (advance) begin
+      slot_cfg_q[0] <= reg_sched_cfg_i & slot_fields(0);
+      for (int unsigned slot = 1; slot < CfgSlots; slot++) begin
+        slot_cfg_q[slot] <= slot_cfg_q[slot-1] & slot_fields(slot);
+      end
     end
   end
 
-  assign desc_age = age_q[OfsDesc];
+  // descriptor by slot, from its arrival to egress
+  assign desc_write = align_sched_desc_valid_i && live_q[slot_of(OfsDesc)] &&
+      phase_q == PhaseWidth'(phase_of(OfsDesc));
 
   always_ff @(posedge clk_i) begin
-    if (align_sched_desc_valid_i && desc_age.live) begin
-      ring_desc_q[desc_age.index] <= align_sched_desc_i;
+    if (advance) begin
+      for (int unsigned slot = DescFirst + 1; slot <= DescLast; slot++) begin
+        slot_desc_q[slot] <= slot_desc_q[slot-1];
+      end
+    end
+    if (desc_write) begin
+      slot_desc_q[DescFirst] <= align_sched_desc_i;
     end
   end
 
   // unit starts, registered one cycle ahead of each offset
   for (genvar unit = 0; unit < NumUnits; unit++) begin : g_unit
-    age_t due;
-    assign due = age_q[UnitOffset[unit]-1];
+    localparam int unsigned Slot = slot_of(UnitOffset[unit] - 1);
+    localparam int unsigned Phase = phase_of(UnitOffset[unit] - 1);
+
+    logic due;
+    logic [SchedIndexWidth-1:0] index;
+
+    assign due = live_q[Slot] && phase_q == PhaseWidth'(Phase);
+    assign index = event_count_q - SchedIndexWidth'(Slot + 1);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -127,25 +213,25 @@ module bht_schedule
       end else if (align_sched_flush_i) begin
         unit_q[unit] <= '0;
       end else begin
-        unit_q[unit] <= '{start: due.live, index: due.index[SchedIndexWidth-1:0]};
+        unit_q[unit] <= '{start: due, index: index};
       end
     end
 
     if (unit < NumCfgUnits) begin : g_cfg
       always_ff @(posedge clk_i) begin
-        if (due.live) begin
-          unit_cfg_q[unit] <= ring_cfg_q[due.index];
+        if (due) begin
+          unit_cfg_q[unit] <= slot_cfg_q[Slot] & unit_fields(unit);
         end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (age_q[OfsAssoc-1].live) begin
-      unit_assoc_desc_q <= ring_desc_q[age_q[OfsAssoc-1].index];
+    if (g_unit[UnitAssoc].due) begin
+      unit_assoc_desc_q <= slot_desc_q[slot_of(OfsAssoc-1)];
     end
-    if (age_q[OfsEgress-1].live) begin
-      unit_egress_desc_q <= ring_desc_q[age_q[OfsEgress-1].index];
+    if (g_unit[UnitEgress].due) begin
+      unit_egress_desc_q <= slot_desc_q[DescLast];
     end
   end
 

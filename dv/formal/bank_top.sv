@@ -14,18 +14,8 @@ module bank_top
     input sector_stub_t [      1:0] dist_acc_pop_stub_i
 );
 
-  // reset in the first cycle, the only initial value the proof relies on
-  logic first_q = 1'b1;
-  logic rst_n;
-
-  always_ff @(posedge clk_i) begin
-    first_q <= 1'b0;
-  end
-
-  assign rst_n = rst_ni && !first_q;
-
   // event timer, schedule, the distributor's fill window and one accumulator
-  logic period_start;
+  logic rst_n;
   logic flush;
   sched_t sched_dist_in;
   cfg_t sched_dist_in_cfg;
@@ -35,54 +25,25 @@ module bank_top
   logic pop_valid;
   logic [1:0] pop_index;
 
-  bht_event_timer #(
-      .Links(Links),
-      .Stubs(StubsPerFrame),
-      .Skew (SkewBudget)
-  ) u_timer (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_n),
-      .rx_timer_header_i   (rx_timer_header_i),
-      .reg_timer_enable_i  (reg_timer_enable_i),
-      .reg_timer_relock_i  (reg_timer_relock_i),
-      .timer_period_start_o(period_start),
-      .timer_window_o      (),
-      .timer_read_o        (),
-      .timer_read_index_o  (),
-      .timer_flush_o       (flush),
-      .timer_locked_o      (),
-      .timer_lock_o        ()
-  );
-
-  bht_schedule #(
-      .EstimatorEnable(1'b1)
-  ) u_schedule (
-      .clk_i                     (clk_i),
-      .rst_ni                    (rst_n),
-      .align_sched_period_start_i(period_start),
-      .align_sched_flush_i       (flush),
-      .align_sched_desc_valid_i  (1'b0),
-      .align_sched_desc_i        ('0),
-      .reg_sched_cfg_i           (reg_sched_cfg_i),
-      .sched_geom_o              (),
-      .sched_geom_cfg_o          (),
-      .sched_dist_in_o           (sched_dist_in),
-      .sched_dist_in_cfg_o       (sched_dist_in_cfg),
-      .sched_fill_o              (sched_fill),
-      .sched_fill_cfg_o          (sched_fill_cfg),
-      .sched_scan_o              (sched_scan),
-      .sched_scan_cfg_o          (),
-      .sched_assoc_o             (),
-      .sched_assoc_cfg_o         (),
-      .sched_assoc_desc_o        (),
-      .sched_track_o             (),
-      .sched_track_cfg_o         (),
-      .sched_merge_o             (),
-      .sched_merge_cfg_o         (),
-      .sched_rank_o              (),
-      .sched_rank_cfg_o          (),
-      .sched_egress_o            (),
-      .sched_egress_desc_o       ()
+  timer_schedule #(
+      .EstimatorEnable(1'b1),
+      .Links          (Links)
+  ) u_harness (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .rx_timer_header_i       (rx_timer_header_i),
+      .reg_timer_enable_i      (reg_timer_enable_i),
+      .reg_timer_relock_i      (reg_timer_relock_i),
+      .align_sched_desc_valid_i(1'b0),
+      .align_sched_desc_i      ('0),
+      .reg_sched_cfg_i         (reg_sched_cfg_i),
+      .rst_no                  (rst_n),
+      .flush_o                 (flush),
+      .sched_dist_in_o         (sched_dist_in),
+      .sched_dist_in_cfg_o     (sched_dist_in_cfg),
+      .sched_fill_o            (sched_fill),
+      .sched_fill_cfg_o        (sched_fill_cfg),
+      .sched_scan_o            (sched_scan)
   );
 
   bht_distributor #(
@@ -135,16 +96,8 @@ module bank_top
   logic [OfsScan+NumRows-1:1][1:0] due_number;
 
   for (genvar ofs = 1; ofs < OfsScan + NumRows; ofs++) begin : g_due
-    assign due[ofs] = u_schedule.u_chk.due_q[ofs];
-    assign due_number[ofs] = u_schedule.u_chk.due_number_q[ofs][1:0];
-  end
-
-  // a period start less than a period back is the timer's last one
-  for (genvar ofs = 1; ofs < Period; ofs++) begin : g_timer
-    timer_start_lemma :
-    assert property (@(posedge clk_i) disable iff (!rst_n)
-        !due[ofs] || (u_timer.locked_q && u_timer.u_chk.started_q &&
-                      32'(u_timer.u_chk.since_start_q) == ofs));
+    assign due[ofs] = u_harness.u_schedule.u_chk.due_q[ofs];
+    assign due_number[ofs] = u_harness.u_schedule.u_chk.due_number_q[ofs][1:0];
   end
 
   window_active_lemma :

@@ -14,68 +14,25 @@ module latency_top
     input cfg_t                                  reg_sched_cfg_i
 );
 
-  // reset in the first cycle, the only initial value the proof relies on
-  logic first_q = 1'b1;
-  logic rst_n;
-
-  always_ff @(posedge clk_i) begin
-    first_q <= 1'b0;
-  end
-
-  assign rst_n = rst_ni && !first_q;
-
-  // event timer and schedule
-  logic period_start;
-  logic flush;
-
-  bht_event_timer #(
-      .Links(Links),
-      .Stubs(StubsPerFrame),
-      .Skew (SkewBudget)
-  ) u_timer (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_n),
-      .rx_timer_header_i   (rx_timer_header_i),
-      .reg_timer_enable_i  (reg_timer_enable_i),
-      .reg_timer_relock_i  (reg_timer_relock_i),
-      .timer_period_start_o(period_start),
-      .timer_window_o      (),
-      .timer_read_o        (),
-      .timer_read_index_o  (),
-      .timer_flush_o       (flush),
-      .timer_locked_o      (),
-      .timer_lock_o        ()
-  );
-
-  bht_schedule #(
-      .EstimatorEnable(EstimatorEnable)
-  ) u_schedule (
-      .clk_i                     (clk_i),
-      .rst_ni                    (rst_n),
-      .align_sched_period_start_i(period_start),
-      .align_sched_flush_i       (flush),
-      .align_sched_desc_valid_i  (align_sched_desc_valid_i),
-      .align_sched_desc_i        (align_sched_desc_i),
-      .reg_sched_cfg_i           (reg_sched_cfg_i),
-      .sched_geom_o              (),
-      .sched_geom_cfg_o          (),
-      .sched_dist_in_o           (),
-      .sched_dist_in_cfg_o       (),
-      .sched_fill_o              (),
-      .sched_fill_cfg_o          (),
-      .sched_scan_o              (),
-      .sched_scan_cfg_o          (),
-      .sched_assoc_o             (),
-      .sched_assoc_cfg_o         (),
-      .sched_assoc_desc_o        (),
-      .sched_track_o             (),
-      .sched_track_cfg_o         (),
-      .sched_merge_o             (),
-      .sched_merge_cfg_o         (),
-      .sched_rank_o              (),
-      .sched_rank_cfg_o          (),
-      .sched_egress_o            (),
-      .sched_egress_desc_o       ()
+  timer_schedule #(
+      .EstimatorEnable(EstimatorEnable),
+      .Links          (Links)
+  ) u_harness (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .rx_timer_header_i       (rx_timer_header_i),
+      .reg_timer_enable_i      (reg_timer_enable_i),
+      .reg_timer_relock_i      (reg_timer_relock_i),
+      .align_sched_desc_valid_i(align_sched_desc_valid_i),
+      .align_sched_desc_i      (align_sched_desc_i),
+      .reg_sched_cfg_i         (reg_sched_cfg_i),
+      .rst_no                  (),
+      .flush_o                 (),
+      .sched_dist_in_o         (),
+      .sched_dist_in_cfg_o     (),
+      .sched_fill_o            (),
+      .sched_fill_cfg_o        (),
+      .sched_scan_o            ()
   );
 
   latency_within_limit :

@@ -4,18 +4,18 @@ module bht_schedule_chk
   import bht_pkg::*;
 #(
     parameter bit EstimatorEnable = 1'b0,
-    localparam int unsigned RingWidth = 3,
-    localparam int unsigned MaxOfs = ofs_egress(EstimatorEnable)
+    localparam int unsigned MaxOfs = ofs_egress(EstimatorEnable),
+    localparam int unsigned Slots = (MaxOfs - 1) / Period + 1,
+    localparam int unsigned PhaseWidth = $clog2(Period + 2),
+    localparam int unsigned NumberWidth = SchedIndexWidth
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic align_sched_period_start_i,
     input logic align_sched_flush_i,
-    // only the start and index of the units are checked here
-    // verilator lint_off UNUSEDSIGNAL
-    input logic [MaxOfs:1][RingWidth:0] age_q,
-    input logic [RingWidth-1:0] event_count_q,
-    // verilator lint_on UNUSEDSIGNAL
+    input logic [PhaseWidth-1:0] phase_q,
+    input logic [Slots-1:0] live_q,
+    input logic [NumberWidth-1:0] event_count_q,
     input sched_t sched_geom_o,
     input sched_t sched_dist_in_o,
     input sched_t sched_fill_o,
@@ -56,9 +56,9 @@ module bht_schedule_chk
   };
 
   // period starts k cycles back with no flush since, and their event numbers
-  logic [RingWidth-1:0] number_q;
+  logic [NumberWidth-1:0] number_q;
   logic [MaxOfs:1] due_q;
-  logic [MaxOfs:1][RingWidth-1:0] due_number_q;
+  logic [MaxOfs:1][NumberWidth-1:0] due_number_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -134,16 +134,28 @@ module bht_schedule_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni) !due_q[ofs] || &consecutive);
   end
 
-  // the age line holds exactly the live period starts, which makes the proof inductive
+  // the slots hold exactly the live period starts, which makes the proof inductive
   event_numbers :
   assert property (@(posedge clk_i) disable iff (!rst_ni) event_count_q == number_q);
 
-  for (genvar ofs = 1; ofs < MaxOfs; ofs++) begin : g_age
-    age_matches_starts :
+  for (genvar ofs = 1; ofs <= MaxOfs; ofs++) begin : g_slot
+    localparam int unsigned Slot = (ofs - 1) / Period;
+    localparam int unsigned Phase = ofs - Slot * Period;
+
+    slot_matches_starts :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        age_q[ofs][RingWidth] == due_q[ofs] &&
-        (!due_q[ofs] || age_q[ofs][RingWidth-1:0] == due_number_q[ofs]));
+        due_q[ofs] == (live_q[Slot] && 32'(phase_q) == Phase) &&
+        (!due_q[ofs] || due_number_q[ofs] == number_q - NumberWidth'(Slot + 1)));
   end
+
+  // the next period start comes exactly one period after the newest live one
+  start_at_period_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(align_sched_period_start_i && !align_sched_flush_i && |live_q &&
+        32'(phase_q) != Period));
+
+  no_live_slot_past_period :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(|live_q && 32'(phase_q) > Period));
 
 endmodule
 // verilator lint_on SYNCASYNCNET
@@ -155,7 +167,8 @@ bind bht_schedule bht_schedule_chk #(
     .rst_ni                    (rst_ni),
     .align_sched_period_start_i(align_sched_period_start_i),
     .align_sched_flush_i       (align_sched_flush_i),
-    .age_q                     (age_q),
+    .phase_q                   (phase_q),
+    .live_q                    (live_q),
     .event_count_q             (event_count_q),
     .sched_geom_o              (sched_geom_o),
     .sched_dist_in_o           (sched_dist_in_o),
