@@ -70,20 +70,23 @@ for a from 0 to 31, with its valid bit set when the track is kept.
      - histogram cleared at the end of the cycle, tag flag cleared
    * - 1 to 32
      - bin ``(z0 + 1024) >> 3`` and weight ``vertex_weight[min(31, |qpt| >> 3)]``
-       of each lane registered
+       of each lane registered, the weights of lanes with one bin merged into
+       the lowest of them
    * - 2 to 33
-     - read-modify-write of the lane's bin
+     - each bin adds the weight of the lane that hits it, saturated at 65535
    * - 34
-     - snapshot: the four lanes of every bin summed and saturated at 65535
+     - lower half: window sums ``h[b - 1] + h[b] + h[b + 1]`` of bins 0 to 127,
+       zero outside the range, and argmax levels 1 and 2, 128 bins to 32
    * - 35
-     - window sums ``h[b - 1] + h[b] + h[b + 1]``, zero outside the range, and
-       argmax levels 1 and 2, 256 bins to 64
+     - upper half: the same for bins 128 to 255; lower half: levels 3 and 4,
+       32 to 8
    * - 36
-     - argmax levels 3 and 4, 64 to 16
+     - upper half: levels 3 and 4; lower half: levels 5 and 6, 8 to 2
    * - 37
-     - argmax levels 5 and 6, 16 to 4
+     - upper half: levels 5 and 6; lower half: level 7, its winner registered
    * - 38
-     - argmax levels 7 and 8, result written at the end of the cycle
+     - upper half: level 7 and the compare with the lower winner, result
+       written at the end of the cycle
 
 The result is on ``vertex_egress_result_o[parity]`` from cycle 39 and holds
 until the same parity is written again 72 cycles later, which covers the whole
@@ -95,43 +98,50 @@ no spare cycle.
 Histogram
 ~~~~~~~~~
 
-The histogram is kept as one bank per merger lane, so each bank takes at most
-one track per cycle and the four tracks of a cycle never meet, even when all of
-them fall in one bin. A bank bin is read through a 256-to-1 multiplexer, the
-weight is added and the sum is written back in the same cycle, so two tracks of
-one lane in consecutive cycles need no forwarding.
+The histogram is a single bank of 256 bins of 16 bits. Up to four tracks
+arrive per cycle and several of them can share a bin, so the fill stage
+merges them first. Each lane compares its bin with the other three, and the
+lowest lane of a bin carries the summed weight of every lane in that bin
+(at most 1,020) while the others are dropped. After the merge each bin is hit
+by at most one lane, so the bin selects that lane's weight with an AND-OR and
+adds it with one 16-bit adder, saturating at 65535. No bin is read through a
+multiplexer, and two tracks of one bin in consecutive cycles need no
+forwarding.
 
-A lane takes at most 32 weights of 255 per event, so a lane bin is 13 bits wide
-and cannot wrap. The lane sum is saturated at 65535 as specified. With 8-bit
-weights and at most 128 tracks an event reaches at most 32,640 in one bin, so
-the saturation cannot occur in the default build.
+Saturating every addition gives the same bin as saturating the total, because
+the weights are never negative. With 8-bit weights and at most 128 tracks an
+event reaches at most 32,640 in one bin, so the saturation cannot occur in the
+default build.
 
-Every bin of the four banks is cleared in parallel by the start pulse, two
-cycles before the first write of the event. The snapshot in cycle 34 reads the
-whole histogram at once into the lane-sum register, and the next event's start
-pulse comes in cycle 36. One bank per lane therefore serves back-to-back
-events, and no copy by parity is needed. Because the clear is tied to the start
-pulse, a bank left part-filled by a flush or holding a random state after reset
-is cleared before it is used.
+Every bin is cleared by the start pulse, two cycles before the first write of
+the event. The search reads the histogram in cycles 34 and 35, and the next
+start pulse comes in cycle 36 at the earliest, so it clears the bank only
+after both halves have been read. One bank therefore serves back-to-back
+events, and no copy by parity is needed. Because the clear is tied to the
+start pulse, a bank left part-filled by a flush or holding a random state
+after reset is cleared before it is used.
 
 Vertex search
 ~~~~~~~~~~~~~
 
-The search is a tree over the 256 window sums of 18 bits with two compare
-levels per stage. At each node the entry of the upper bins wins only when its
-sum is strictly greater, so the lowest bin wins a tie and the tree gives the
-lowest b with the largest window sum.
+The search runs over the 256 window sums of 18 bits in two halves, one cycle
+apart, through one tree with two compare levels per stage. The lower half
+(bins 0 to 127) enters in cycle 34 and the upper half in cycle 35, both
+straight from the histogram, so no snapshot register is needed. At each node
+the entry of the upper bins wins only when its sum is strictly greater, so
+the lowest bin wins a tie. The winner of the lower half is held for one cycle
+and compared with that of the upper half by the same rule, which gives the
+lowest b with the largest window sum over the whole range.
 
 The first level compares the window sums of bins 2k and 2k + 1, which differ by
 ``h[2k + 2] - h[2k - 1]``. That level therefore compares two bins of the
-snapshot and runs beside the window adders, and the stage in cycle 35 holds one
-adder and one compare level in series. The register after it keeps 64 entries
-instead of 256 window sums.
+histogram and runs beside the window adders, and the first stage holds one
+adder and one compare level in series. The register after it keeps 32 entries.
 
 The event is tagged when at least one kept track arrived in cycles 1 to 32,
 whatever its weight. An event whose kept tracks all have weight 0 is tagged
 with vertex bin 0, because every window sum is 0. An untagged event gets
-vertex bin 0. The window is taken from ``sched_rank_cfg_i`` at the snapshot and
+vertex bin 0. The window is taken from ``sched_rank_cfg_i`` in cycle 34 and
 travels with the result, so the egress applies the window of the event itself.
 
 Note that the vertex bin is never 255. The window sum of bin 254 is never
@@ -155,9 +165,9 @@ Flush and reset
 result is written for an event in flight. The results already written stay in
 place. A track that the merger still presents in the cycle after a flush is
 ignored, because tracks are taken only in cycles 1 to 32 of a running
-sequence. Reset clears the control state and both results. The banks and the
-search registers are not reset, because the start pulse clears the banks and
-each search register is written before it is read.
+sequence. Reset clears the control state and both results. The histogram and
+the search registers are not reset, because the start pulse clears the
+histogram and each search register is written before it is read.
 
 Storage
 -------
@@ -167,27 +177,25 @@ Storage
 
    * - Structure
      - Flops
-   * - lane banks, 4 x 256 x 13
-     - 13,312
-   * - lane sums, 256 x 16
+   * - histogram, 256 x 16
      - 4,096
-   * - first search stage, 64 x 26
-     - 1,664
-   * - argmax stages, (16 + 4) x 26
-     - 520
-   * - fill stage, control and results
-     - about 120
+   * - first search stage, 32 x 26
+     - 832
+   * - argmax stages and lower-half winner, (8 + 2 + 1) x 26
+     - 286
+   * - fill stage, 4 x (1 + 8 + 10)
+     - 76
+   * - control and results
+     - about 60
 
 Timing
 ------
 
-The unit is synthesized and timed on its own by ``make synth`` (see the Synthesis
-and timing section of the architecture document). The read-modify-write is
-the deepest stage and the one most exposed to wire delay, because its read
-multiplexer gathers the 256 bins of a bank. Should it fail after placement,
-the read can be registered with the write data forwarded to a track of the
-same bin in the next cycle, which adds one fill cycle and leaves the search
-one stage fewer.
+The unit is synthesized and timed on its own by ``make synth-unit
+UNIT=bht_vertex``. The histogram write is the deepest fill stage: a bin
+decode, the AND-OR of four merged weights and a 16-bit saturating add. The
+merge itself sits in the first fill stage, after the weight table lookup, and
+holds three narrow adders in series.
 
 Checks
 ------
@@ -196,13 +204,13 @@ Checks
 
 * a track arrives only in cycles 1 to 32 of a running sequence, or in the
   cycle after a flush
-* no lane bin wraps, and no track is written in the cycle of a clear or a
-  snapshot
-* the lane sums equal a shadow histogram that adds the weights of the kept
-  tracks by the specified rule, with saturation
+* no two lanes write the same bin in one cycle, and no track is written in
+  the cycle of a clear or of the first half of the search
+* the histogram equals a shadow histogram that adds the weights of the kept
+  tracks by the specified rule, with saturation, in both cycles of the search
 * the tag equals the presence of a kept track
-* each of the 64 entries after the first search stage holds the lowest bin of
-  the largest window sum in its group of four bins, with that sum
+* each of the 32 entries after the first search stage holds the lowest bin of
+  the largest window sum in its group of four bins of the half, with that sum
 * no window sum exceeds that of the written vertex bin, and no lower bin has an
   equal one
 * an untagged result has bin 0
@@ -269,7 +277,7 @@ bin can reach the saturation.
        default, small and random weights, back to back and with gaps
      - results and output words
    * - flush
-     - a flush 1 to 73 cycles into an event, in the fill, at the snapshot, in
+     - a flush 1 to 73 cycles into an event, in the fill, in each cycle of
        the search, at the result write and in the frame
      - no result for the events in flight, older results kept, frames cut
    * - reset

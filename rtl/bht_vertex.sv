@@ -24,19 +24,17 @@ module bht_vertex
   localparam int unsigned WeightIndexBits = $clog2(NumWeights);
   localparam int unsigned WeightShift = 3;
   localparam int unsigned ScaledBits = QptWidth - WeightShift;
-  localparam int unsigned WindowBits = 8;
-  localparam int unsigned LaneMax = FillCycles * ((1 << WeightBits) - 1);
-  localparam int unsigned LaneWidth = $clog2(LaneMax + 1);
-  localparam int unsigned SumWidth = LaneWidth + $clog2(Lanes);
+  localparam int unsigned MergedWidth = $clog2(Lanes * ((1 << WeightBits) - 1) + 1);
   localparam int unsigned BinMax = 65535;
   localparam int unsigned BinValueWidth = $clog2(BinMax + 1);
   localparam int unsigned WindowSumWidth = BinValueWidth + 2;
   localparam int unsigned StepSnap = FillCycles + 2;
   localparam int unsigned StepWidth = $clog2(StepSnap + 1);
   localparam int unsigned SearchStages = 4;
-  localparam int unsigned PairCount = Bins / 2;
-  localparam int unsigned QuadCount = Bins / 4;
-  localparam int unsigned TreeLevels = BinBits - 2;
+  localparam int unsigned Chunks = 2;
+  localparam int unsigned ChunkBins = Bins / Chunks;
+  localparam int unsigned ChunkQuads = ChunkBins / 4;
+  localparam int unsigned TreeLevels = $clog2(ChunkQuads);
   localparam int unsigned TreeStages = 3;
 
   localparam int unsigned ResultBinBits = $bits(vertex_egress_result_o[0].bin);
@@ -84,18 +82,18 @@ module bht_vertex
 
   function automatic int unsigned tree_inputs(int unsigned stage);
     int unsigned count;
-    count = QuadCount;
+    count = ChunkQuads;
     for (int unsigned earlier = 0; earlier < stage; earlier++) begin
       count = count >> tree_levels(earlier);
     end
     return count;
   endfunction
 
-  // fill and snapshot sequencing, step counts cycles after the start pulse
+  // fill and snapshot sequencing, the step counts cycles after the start pulse
   logic start;
-  logic fill_busy_q;
-  logic [StepWidth-1:0] fill_step_q;
-  logic fill_parity_q;
+  logic fill_busy;
+  logic [StepWidth-1:0] fill_step;
+  logic fill_parity;
   logic fill_found_q;
   logic fill_accept;
   logic snap;
@@ -103,32 +101,38 @@ module bht_vertex
 
   assign start = sched_rank_i.start & ~flush_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_busy_q   <= 1'b0;
-      fill_step_q   <= '0;
-      fill_parity_q <= 1'b0;
-    end else if (flush_i) begin
-      fill_busy_q <= 1'b0;
-    end else if (start) begin
-      fill_busy_q   <= 1'b1;
-      fill_step_q   <= StepWidth'(1);
-      fill_parity_q <= sched_rank_i.index[0];
-    end else if (fill_busy_q) begin
-      fill_busy_q <= fill_step_q != StepWidth'(StepSnap);
-      fill_step_q <= fill_step_q + 1'b1;
-    end
-  end
+  // the live flag and the start-cycle parity are not needed, because the fill
+  // begins one cycle after the start pulse
+  // verilator lint_off PINCONNECTEMPTY
+  bht_event_seq #(
+      .Steps(StepSnap + 1)
+  ) u_fill_seq (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush_i),
+      .start_i          (start),
+      .start_parity_i   (sched_rank_i.index[0]),
+      .seq_busy_o       (fill_busy),
+      .seq_live_o       (),
+      .seq_step_o       (fill_step),
+      .seq_parity_o     (),
+      .seq_held_parity_o(fill_parity)
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
-  assign fill_accept = fill_busy_q && fill_step_q <= StepWidth'(FillCycles) && !flush_i;
-  assign snap = fill_busy_q && fill_step_q == StepWidth'(StepSnap) && !flush_i;
+  assign fill_accept = fill_busy && fill_step <= StepWidth'(FillCycles) && !flush_i;
+  assign snap = fill_busy && fill_step == StepWidth'(StepSnap) && !flush_i;
 
   logic [Lanes-1:0][WeightIndexBits-1:0] lane_weight_index;
+  logic [Lanes-1:0][BinBits-1:0] lane_bin;
+  logic [Lanes-1:0][WeightBits-1:0] lane_weight;
 
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       lane_valid[lane] = fill_accept && merge_vertex_track_i[lane].valid;
       lane_weight_index[lane] = weight_index_of(merge_vertex_track_i[lane].qpt);
+      lane_bin[lane] = bin_of(merge_vertex_track_i[lane].z0);
+      lane_weight[lane] = sched_rank_cfg_i.vertex_weight[lane_weight_index[lane]];
     end
   end
 
@@ -143,56 +147,76 @@ module bht_vertex
     end
   end
 
-  // fill stage 1: bin and weight of each track
+  // fill stage 1: bin and weight of each track, with the tracks of one bin merged
+  // into the lowest lane, so that every bin takes at most one lane per cycle
+  logic [Lanes-1:0] lane_first;
+  logic [Lanes-1:0][MergedWidth-1:0] lane_merged;
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      lane_first[lane]  = lane_valid[lane];
+      lane_merged[lane] = MergedWidth'(lane_weight[lane]);
+      for (int other = 0; other < Lanes; other++) begin
+        if (other != lane && lane_valid[other] && lane_bin[other] == lane_bin[lane]) begin
+          if (other < lane) lane_first[lane] = 1'b0;
+          lane_merged[lane] = lane_merged[lane] + MergedWidth'(lane_weight[other]);
+        end
+      end
+    end
+  end
+
   logic [Lanes-1:0] fill_valid_s1;
   logic [Lanes-1:0][BinBits-1:0] fill_bin_s1;
-  logic [Lanes-1:0][WeightBits-1:0] fill_weight_s1;
+  logic [Lanes-1:0][MergedWidth-1:0] fill_weight_s1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_valid_s1 <= '0;
     end else begin
-      fill_valid_s1 <= lane_valid;
+      fill_valid_s1 <= lane_first;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (fill_accept) begin
-      for (int lane = 0; lane < Lanes; lane++) begin
-        fill_bin_s1[lane] <= bin_of(merge_vertex_track_i[lane].z0);
-        fill_weight_s1[lane] <= sched_rank_cfg_i.vertex_weight[lane_weight_index[lane]];
-      end
+      fill_bin_s1 <= lane_bin;
+      fill_weight_s1 <= lane_merged;
     end
   end
 
-  // fill stage 2: read-modify-write, one bank per lane so that tracks of one cycle never meet
-  // a lane takes at most FillCycles weights per event, so its bins cannot wrap
-  logic [Lanes-1:0][Bins-1:0][LaneWidth-1:0] bank_q;
+  // fill stage 2: saturating add of the one lane that hits each bin
+  logic [Bins-1:0][BinValueWidth-1:0] hist_q;
 
-  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-    logic [LaneWidth-1:0] bank_read;
-    logic [LaneWidth-1:0] bank_sum;
+  for (genvar bin = 0; bin < Bins; bin++) begin : g_bin
+    logic [Lanes-1:0] hit;
+    logic [MergedWidth-1:0] weight;
+    logic [BinValueWidth:0] total;
 
-    assign bank_read = bank_q[lane][fill_bin_s1[lane]];
-    assign bank_sum  = bank_read + LaneWidth'(fill_weight_s1[lane]);
+    always_comb begin
+      weight = '0;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        hit[lane] = fill_valid_s1[lane] && fill_bin_s1[lane] == BinBits'(bin);
+        weight |= hit[lane] ? fill_weight_s1[lane] : '0;
+      end
+    end
+
+    assign total = (BinValueWidth + 1)'(hist_q[bin]) + (BinValueWidth + 1)'(weight);
 
     // cleared at every start pulse, two cycles before the first write of the event
     always_ff @(posedge clk_i) begin
-      for (int bin = 0; bin < Bins; bin++) begin
-        if (sched_rank_i.start) begin
-          bank_q[lane][bin] <= '0;
-        end else if (fill_valid_s1[lane] && fill_bin_s1[lane] == BinBits'(bin)) begin
-          bank_q[lane][bin] <= bank_sum;
-        end
+      if (sched_rank_i.start) begin
+        hist_q[bin] <= '0;
+      end else if (|hit) begin
+        hist_q[bin] <= total[BinValueWidth] ? BinValueWidth'(BinMax) : total[BinValueWidth-1:0];
       end
     end
   end
 
   // search control, stage k holds the event from k cycles after the snapshot
   logic [SearchStages:1] search_valid_q;
-  logic [SearchStages:1] search_parity_q;
-  logic [SearchStages:1] search_found_q;
-  logic [SearchStages:1][WindowBits-1:0] search_window_q;
+  logic search_parity_q;
+  logic search_found_q;
+  logic [VertexWindowWidth-1:0] search_window_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -206,79 +230,58 @@ module bht_vertex
 
   always_ff @(posedge clk_i) begin
     if (snap) begin
-      search_parity_q[1] <= fill_parity_q;
-      search_found_q[1]  <= fill_found_q;
-      search_window_q[1] <= sched_rank_cfg_i.vertex_window;
-    end
-    for (int stage = 2; stage <= SearchStages; stage++) begin
-      if (search_valid_q[stage-1]) begin
-        search_parity_q[stage] <= search_parity_q[stage-1];
-        search_found_q[stage]  <= search_found_q[stage-1];
-        search_window_q[stage] <= search_window_q[stage-1];
-      end
+      search_parity_q <= fill_parity;
+      search_found_q  <= fill_found_q;
+      search_window_q <= sched_rank_cfg_i.vertex_window;
     end
   end
 
-  // search stage 1: lane sum, saturated at 65535
-  logic [Bins-1:0][BinValueWidth-1:0] hist_d;
-  logic [Bins-1:0][BinValueWidth-1:0] hist_s1;
-
-  always_comb begin
-    logic [SumWidth-1:0] total;
-    for (int bin = 0; bin < Bins; bin++) begin
-      total = '0;
-      for (int lane = 0; lane < Lanes; lane++) begin
-        total = total + SumWidth'(bank_q[lane][bin]);
-      end
-      hist_d[bin] = (32'(total) > BinMax) ? BinValueWidth'(BinMax) : BinValueWidth'(total);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (snap) begin
-      hist_s1 <= hist_d;
-    end
-  end
-
-  // search stage 2: window sums, bins outside the range count as zero, and the
-  // first two compare levels
+  // The lower half of the windows is searched from the snapshot cycle and the
+  // upper half one cycle later, both from the histogram itself. The next start
+  // pulse clears it at the end of cycle FillCycles + 4 at the earliest.
+  logic chunk;
   logic [Bins+1:0][BinValueWidth-1:0] hist_padded;
-  logic [Bins-1:0][WindowSumWidth-1:0] window_d;
-  best_t [PairCount-1:0] pair_d;
-  best_t [QuadCount-1:0] best_d2;
-  best_t [QuadCount-1:0] best_s2;
+  logic [ChunkBins+1:0][BinValueWidth-1:0] chunk_hist;
+  logic [ChunkBins-1:0][WindowSumWidth-1:0] window_d;
+  best_t [ChunkBins/2-1:0] pair_d;
+  best_t [ChunkQuads-1:0] best_d2;
+  best_t [ChunkQuads-1:0] best_s2;
 
-  assign hist_padded = {BinValueWidth'(0), hist_s1, BinValueWidth'(0)};
+  assign chunk = search_valid_q[1];
+  assign hist_padded = {BinValueWidth'(0), hist_q, BinValueWidth'(0)};
+  assign chunk_hist = chunk ? hist_padded[Bins+1:ChunkBins] : hist_padded[ChunkBins+1:0];
 
+  // search stage 1: window sums, bins outside the range count as zero, and the
+  // first two compare levels
   always_comb begin
-    for (int bin = 0; bin < Bins; bin++) begin
-      window_d[bin] = WindowSumWidth'(hist_padded[bin]) + WindowSumWidth'(hist_padded[bin+1]) +
-          WindowSumWidth'(hist_padded[bin+2]);
+    for (int window = 0; window < ChunkBins; window++) begin
+      window_d[window] = WindowSumWidth'(chunk_hist[window]) +
+          WindowSumWidth'(chunk_hist[window+1]) + WindowSumWidth'(chunk_hist[window+2]);
     end
   end
 
   // The window sums of bins 2k + 1 and 2k differ by h[2k + 2] - h[2k - 1], so the
   // first level compares those two bins beside the adders instead of after them.
   always_comb begin
-    for (int pair = 0; pair < PairCount; pair++) begin
-      if (hist_padded[2*pair+3] > hist_padded[2*pair]) begin
-        pair_d[pair] = '{sum: window_d[2*pair+1], bin: BinBits'(2 * pair + 1)};
+    for (int pair = 0; pair < ChunkBins / 2; pair++) begin
+      if (chunk_hist[2*pair+3] > chunk_hist[2*pair]) begin
+        pair_d[pair] = '{sum: window_d[2*pair+1], bin: {chunk, (BinBits - 1)'(2 * pair + 1)}};
       end else begin
-        pair_d[pair] = '{sum: window_d[2*pair], bin: BinBits'(2 * pair)};
+        pair_d[pair] = '{sum: window_d[2*pair], bin: {chunk, (BinBits - 1)'(2 * pair)}};
       end
     end
-    for (int quad = 0; quad < QuadCount; quad++) begin
+    for (int quad = 0; quad < ChunkQuads; quad++) begin
       best_d2[quad] = pick(pair_d[2*quad], pair_d[2*quad+1]);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (search_valid_q[1]) begin
+    if (snap || search_valid_q[1]) begin
       best_s2 <= best_d2;
     end
   end
 
-  // search stages 3 to 5: argmax tree, two compare levels per stage
+  // search stages 2 to 4: argmax tree, then the upper half against the lower
   for (genvar stage = 0; stage < TreeStages; stage++) begin : g_tree
     localparam int unsigned Inputs = tree_inputs(stage);
     localparam int unsigned Levels = tree_levels(stage);
@@ -293,7 +296,7 @@ module bht_vertex
       best_t [Inputs-1:0] tree_q;
 
       always_ff @(posedge clk_i) begin
-        if (search_valid_q[stage+1]) begin
+        if (search_valid_q[stage] || search_valid_q[stage+1]) begin
           tree_q <= g_tree[stage-1].tree_out;
         end
       end
@@ -313,12 +316,19 @@ module bht_vertex
     end
   end
 
-  // the winning sum is not needed past the tree
+  // the winning sum is not needed past the last compare
   // verilator lint_off UNUSEDSIGNAL
+  best_t lower_q;
   best_t best_d5;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign best_d5 = g_tree[TreeStages-1].tree_out[0];
+  always_ff @(posedge clk_i) begin
+    if (search_valid_q[SearchStages-1]) begin
+      lower_q <= g_tree[TreeStages-1].tree_out[0];
+    end
+  end
+
+  assign best_d5 = pick(lower_q, g_tree[TreeStages-1].tree_out[0]);
 
   // results by event parity, each held until the same parity is searched again
   vertex_result_t [1:0] result_q;
@@ -327,10 +337,10 @@ module bht_vertex
     if (!rst_ni) begin
       result_q <= '0;
     end else if (search_valid_q[SearchStages] && !flush_i) begin
-      result_q[search_parity_q[SearchStages]] <= '{
-          found: search_found_q[SearchStages],
-          bin: search_found_q[SearchStages] ? best_d5.bin : '0,
-          window: search_window_q[SearchStages]
+      result_q[search_parity_q] <= '{
+          found: search_found_q,
+          bin: search_found_q ? best_d5.bin : '0,
+          window: search_window_q
       };
     end
   end

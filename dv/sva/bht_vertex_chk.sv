@@ -5,10 +5,9 @@ module bht_vertex_chk
     parameter int unsigned Bins = bht_pkg::NumVertexBins,
     parameter int unsigned FillCycles = bht_pkg::MaxTracks / bht_pkg::NumOutLinks,
     localparam int unsigned BinBits = $clog2(Bins),
-    localparam int unsigned LaneWidth = $clog2(FillCycles * 255 + 1),
     localparam int unsigned BinValueWidth = 16,
     localparam int unsigned WindowSumWidth = BinValueWidth + 2,
-    localparam int unsigned QuadCount = Bins / 4,
+    localparam int unsigned ChunkQuads = Bins / 8,
     localparam int unsigned SearchStages = 4
 ) (
     input logic clk_i,
@@ -26,13 +25,11 @@ module bht_vertex_chk
     input logic snap,
     input logic [Lanes-1:0] fill_valid_s1,
     input logic [Lanes-1:0][BinBits-1:0] fill_bin_s1,
-    input logic [Lanes-1:0][7:0] fill_weight_s1,
-    input logic [Lanes-1:0][Bins-1:0][LaneWidth-1:0] bank_q,
-    input logic [Bins-1:0][BinValueWidth-1:0] hist_s1,
-    input logic [QuadCount-1:0][WindowSumWidth+BinBits-1:0] best_s2,
+    input logic [Bins-1:0][BinValueWidth-1:0] hist_q,
+    input logic [ChunkQuads-1:0][WindowSumWidth+BinBits-1:0] best_s2,
     input logic [SearchStages:1] search_valid_q,
-    input logic [SearchStages:1] search_parity_q,
-    input logic [SearchStages:1] search_found_q,
+    input logic search_parity_q,
+    input logic search_found_q,
     input vertex_result_t [1:0] result_q
 );
 
@@ -53,7 +50,7 @@ module bht_vertex_chk
   end
 
   always_ff @(posedge clk_i) begin
-    written_parity_q <= search_parity_q[SearchStages];
+    written_parity_q <= search_parity_q;
   end
 
   // shadow histogram of the whole event, written from the interface rule
@@ -92,34 +89,42 @@ module bht_vertex_chk
   logic quad_wrong;
   logic [1:0] argmax_wrong;
   int window_sum[Bins];
+  int snap_sum_q[Bins];
 
   always_comb begin
     hist_mismatch = 1'b0;
     for (int bin = 0; bin < Bins; bin++) begin
-      if (int'(hist_s1[bin]) != shadow_q[bin]) hist_mismatch = 1'b1;
+      if (int'(hist_q[bin]) != shadow_q[bin]) hist_mismatch = 1'b1;
     end
   end
 
-  // window sums of the snapshot, which holds until the next event's snapshot
+  // window sums of the shadow, kept from the snapshot until the next one
   always_comb begin
     for (int bin = 0; bin < Bins; bin++) begin
-      window_sum[bin] = int'(hist_s1[bin]);
-      if (bin > 0) window_sum[bin] += int'(hist_s1[bin-1]);
-      if (bin < Bins - 1) window_sum[bin] += int'(hist_s1[bin+1]);
+      window_sum[bin] = shadow_q[bin];
+      if (bin > 0) window_sum[bin] += shadow_q[bin-1];
+      if (bin < Bins - 1) window_sum[bin] += shadow_q[bin+1];
     end
   end
 
-  // each group of four bins keeps its lowest bin of the largest window sum
+  always_ff @(posedge clk_i) begin
+    if (snap) snap_sum_q <= window_sum;
+  end
+
+  // each group of four bins of the half in search keeps its lowest bin of the
+  // largest window sum, the lower half one cycle after the snapshot
   always_comb begin
     quad_wrong = 1'b0;
-    for (int quad = 0; quad < QuadCount; quad++) begin
+    for (int quad = 0; quad < ChunkQuads; quad++) begin
       int sum;
       int winner;
+      int group;
       sum = int'(best_s2[quad][WindowSumWidth+BinBits-1:BinBits]);
       winner = int'(best_s2[quad][BinBits-1:0]);
-      if (winner / 4 != quad || sum != window_sum[winner]) quad_wrong = 1'b1;
-      for (int bin = 4 * quad; bin < 4 * quad + 4; bin++) begin
-        if (window_sum[bin] > sum || (bin < winner && window_sum[bin] == sum)) quad_wrong = 1'b1;
+      group = quad + (search_valid_q[2] ? ChunkQuads : 0);
+      if (winner / 4 != group || sum != snap_sum_q[winner]) quad_wrong = 1'b1;
+      for (int bin = 4 * group; bin < 4 * group + 4; bin++) begin
+        if (snap_sum_q[bin] > sum || (bin < winner && snap_sum_q[bin] == sum)) quad_wrong = 1'b1;
       end
     end
   end
@@ -130,23 +135,26 @@ module bht_vertex_chk
     winner = int'(result_q[written_parity_q].bin);
     argmax_wrong = '0;
     for (int bin = 0; bin < Bins; bin++) begin
-      if (window_sum[bin] > window_sum[winner]) argmax_wrong[0] = 1'b1;
-      if (bin < winner && window_sum[bin] == window_sum[winner]) argmax_wrong[1] = 1'b1;
+      if (snap_sum_q[bin] > snap_sum_q[winner]) argmax_wrong[0] = 1'b1;
+      if (bin < winner && snap_sum_q[bin] == snap_sum_q[winner]) argmax_wrong[1] = 1'b1;
     end
   end
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-    lane_never_wraps :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        fill_valid_s1[lane] |->
-        (LaneWidth + 1)'(bank_q[lane][fill_bin_s1[lane]]) + (LaneWidth + 1)'(fill_weight_s1[lane])
-        < (LaneWidth + 1)'(1 << LaneWidth))
-    else $error("%m: lane %0d bin wraps", lane);
-
     track_in_fill_window :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         merge_vertex_track_i[lane].valid |-> fill_accept || flush_i || flush_q)
     else $error("%m: track on lane %0d outside the fill window", lane);
+  end
+
+  // the tracks of one bin reach the histogram merged into one lane
+  for (genvar lane = 1; lane < Lanes; lane++) begin : g_merged
+    for (genvar other = 0; other < lane; other++) begin : g_other
+      one_lane_per_bin :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !(fill_valid_s1[lane] && fill_valid_s1[other] && fill_bin_s1[lane] == fill_bin_s1[other]))
+      else $error("%m: lanes %0d and %0d write the same bin", other, lane);
+    end
   end
 
   no_fill_at_clear :
@@ -158,16 +166,21 @@ module bht_vertex_chk
   else $error("%m: histogram read while a track is written");
 
   histogram_is_sum_of_weights :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) search_valid_q[1] |-> !hist_mismatch)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) snap |-> !hist_mismatch)
   else $error("%m: histogram differs from the saturated sum of the kept tracks' weights");
+
+  histogram_held_for_search :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) search_valid_q[1] |-> !hist_mismatch)
+  else $error("%m: histogram changed before the upper half was searched");
 
   tagged_when_track_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      search_valid_q[1] |-> search_found_q[1] == shadow_found_q)
+      search_valid_q[1] |-> search_found_q == shadow_found_q)
   else $error("%m: tag differs from the presence of a kept track");
 
   quad_winner_exact :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) search_valid_q[2] |-> !quad_wrong)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      search_valid_q[1] || search_valid_q[2] |-> !quad_wrong)
   else $error("%m: a group of four bins does not keep its lowest bin of the largest window sum");
 
   vertex_is_lowest_maximum :

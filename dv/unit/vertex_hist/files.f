@@ -1,4 +1,5 @@
 rtl/bht_pkg.sv
+rtl/bht_event_seq.sv
 rtl/bht_vertex.sv
 rtl/bht_egress.sv
 dv/sva/bht_vertex_chk.sv
