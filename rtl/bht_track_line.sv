@@ -63,10 +63,9 @@ module bht_track_line
   endfunction
 
   // read sequencer
-  logic                                          read_active_q;
-  logic        [    SlotWidth-1:0]               read_slot_q;
-  logic                                          read_parity_q;
+  logic                                          read_live;
   logic        [    SlotWidth-1:0]               read_slot;
+  logic                                          read_parity;
   ctl_t                                          issue;
   logic        [              2:0]               min_layers_q;
   logic        [              1:0][PhiWidth-1:0] phi_origin_q;
@@ -129,23 +128,22 @@ module bht_track_line
   logic                                          reject_out_q;
 
   // read sequencer, candidate i of side j at start + 2i + j
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_active_q <= 1'b0;
-      read_slot_q   <= '0;
-      read_parity_q <= 1'b0;
-    end else if (flush_i) begin
-      read_active_q <= 1'b0;
-      read_slot_q   <= '0;
-    end else if (sched_track_i.start) begin
-      read_active_q <= 1'b1;
-      read_slot_q   <= SlotWidth'(1);
-      read_parity_q <= sched_track_i.index[0];
-    end else if (read_active_q) begin
-      read_active_q <= read_slot_q != SlotWidth'(Slots - 1);
-      read_slot_q   <= read_slot_q + 1'b1;
-    end
-  end
+  // verilator lint_off PINCONNECTEMPTY
+  bht_event_seq #(
+      .Steps(Slots)
+  ) u_read_seq (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush_i),
+      .start_i          (sched_track_i.start),
+      .start_parity_i   (sched_track_i.index[0]),
+      .seq_busy_o       (),
+      .seq_live_o       (read_live),
+      .seq_step_o       (read_slot),
+      .seq_parity_o     (read_parity),
+      .seq_held_parity_o()
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
   always_ff @(posedge clk_i) begin
     if (sched_track_i.start) begin
@@ -154,17 +152,14 @@ module bht_track_line
     end
   end
 
-  assign read_slot = sched_track_i.start ? '0 : read_slot_q;
-
   assign issue = '{
-          valid: (sched_track_i.start || read_active_q) && !flush_i,
+          valid: read_live && !flush_i,
           side: read_slot[0],
           cand: CandIndexWidth'(read_slot[SlotWidth-1:1])
       };
 
   for (genvar side = 0; side < 2; side++) begin : g_read
-    assign line_sector_rd_parity_o[side] = sched_track_i.start ? sched_track_i.index[0]
-        : read_parity_q;
+    assign line_sector_rd_parity_o[side] = read_parity;
     assign line_sector_rd_cand_o[side] = issue.cand;
   end
 
