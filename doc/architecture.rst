@@ -220,7 +220,7 @@ last reader.
      - 224 (event N + 1)
    * - vertex histogram
      - 226 to 257
-     - 258 (snapshot)
+     - 258 to 259 (search)
      - 260 (event N + 1, cleared at 260)
    * - output buffer N mod 2
      - 224 to 263
@@ -235,12 +235,18 @@ Configuration and events in flight
 ----------------------------------
 
 The register file hands ``bht_schedule`` the configuration for an event at its
-period start. The schedule keeps it, with the aligner's event descriptor, in a
-ring of eight events and gives each unit a copy at its start pulse, held for
-one period. A unit whose work on one event runs past the next start pulse
-carries the fields it needs down its pipeline. A re-lock or a reset drops
-every event in flight: the schedule stops issuing their pulses and every unit
-clears its control state.
+period start. While events are in flight their period starts come exactly one
+period apart, so the schedule knows each of them by its slot (the number of
+whole periods since its start) and by one phase counter, the age of the newest
+event. A unit's start pulse is due when its slot is live and the phase equals
+the rest of its offset. At each period start the configuration moves on by one
+slot, and each field is carried only as far as the slot of its last user. The
+aligner's event descriptor enters its slot when it arrives and is carried to
+egress the same way. Each unit gets a copy of the fields that it reads at its
+start pulse, held for one period, and its other fields read as zero. A unit
+whose work on one event runs past the next start pulse carries the fields it
+needs down its pipeline. A re-lock or a reset drops every event in flight: the
+schedule stops issuing their pulses and every unit clears its control state.
 
 Size parameters
 ---------------
