@@ -155,7 +155,8 @@ module bht_schedule
     end
   end
 
-  // phase of the newest event and the live slots
+  // phase of the newest event and the live slots; without a next start the
+  // phase stops one past the period, where no unit is due
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q <= PhaseIdle;
