@@ -73,7 +73,7 @@ Units
    * - ``bht_vertex``
      - 1
      - pt-weighted z0 histogram of the kept tracks and the vertex search
-     - flops, one histogram bank per merger lane
+     - flops, one histogram bank
    * - ``bht_egress``
      - 1
      - output framing and CRC
@@ -311,8 +311,8 @@ elaboration checks.
 the fill window and adds the copies of event N still waiting, 2 fewer per
 cycle from ``SectorCap``, to those of event N + 1 that have arrived, up to
 ``NumPairs`` per cycle from window cycle ``Period - FillAnchor`` and at most
-``SectorCap``. The schedule ring holds every event started within the
-egress offset, eight at full size and sixteen at the reduced size.
+``SectorCap``. The schedule has one slot for every period that starts within
+the egress offset, eight at full size and ten at the reduced size.
 
 ``bht_top`` stops the elaboration with an error when a size breaks the
 schedule:
@@ -496,11 +496,11 @@ buffering against an assumed load, gave 4,066,528 cells and 574,229 flops.
    * - ``bht_schedule``
      - 1
      - 29,525
-     - 29,525
+     - 7,956
      - 9,088
-     - 9,088
-     - 4,200
-     - 956,318
+     - 3,952
+     - 3,225
+     - 265,465
    * - ``bht_geom``
      - 9
      - 2,088
@@ -608,11 +608,11 @@ buffering against an assumed load, gave 4,066,528 cells and 574,229 flops.
    * - ``bht_vertex``
      - 1
      - 181,383
-     - 181,383
+     - 70,140
      - 18,951
-     - 18,951
-     - 19,712
-     - 2,528,825
+     - 5,123
+     - 5,350
+     - 922,434
    * - ``bht_egress``
      - 1
      - 6,528
@@ -639,15 +639,15 @@ buffering against an assumed load, gave 4,066,528 cells and 574,229 flops.
      - 56,001,992
 
 Storage counts the elastic buffers of the link receivers (six words of 68
-bits), eight events of configuration (454 bits) and descriptor (71 bits) in
-the schedule, 108 entries of 64 bits per intake FIFO, the two accumulator
+bits), the configuration slots (2,728 bits) and descriptor slots (497 bits)
+of the schedule, 108 entries of 64 bits per intake FIFO, the two accumulator
 banks, the candidate-stub buffer with its stub identities and the candidate
 bins of both parities, the two peak lists, the merger and register file
 storage of the back-end document and the vertex storage of the vertex
 document. The flops above storage are pipeline registers. The largest of them
 are the four bin functions of a sector (about 1,080 flops each, 704 of them
 column offsets), the three row copies of the peak finder, the per-unit
-configuration copies and the delay line of the schedule, and the estimator
+configuration copies of the schedule, and the estimator
 pipeline.
 
 The intake FIFO was a shift register in which every entry selected among nine
@@ -689,14 +689,14 @@ flattening it into its parent.
      - 3.9 min, 0.2 GB
      - 5.2 min, 0.4 GB
    * - ``bht_schedule``
-     - 2.448
+     - 2.274
      - 0.190
-     - 10.271
-     - 7.627
-     - 2.448
-     - 3801 of 3801
-     - 0.8 min, 0.2 GB
-     - 10.0 min, 0.3 GB
+     - 10.098
+     - 7.886
+     - 2.274
+     - 723 of 3801
+     - 0.3 min, 0.1 GB
+     - 1.0 min, 0.2 GB
    * - ``bht_geom``
      - 0.358
      - -0.908
@@ -745,12 +745,12 @@ flattening it into its parent.
    * - ``bht_vertex``
      - 2.447
      - 0.195
-     - 6.066
-     - 6.592
+     - 5.462
+     - 2.782
      - 2.447
      - 34 of 34
-     - 7.0 min, 0.7 GB
-     - 11.7 min, 0.9 GB
+     - 6.2 min, 0.5 GB
+     - 4.2 min, 0.4 GB
    * - ``bht_egress``
      - 1.675
      - 0.197
