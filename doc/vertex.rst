@@ -192,10 +192,14 @@ Timing
 ------
 
 The unit is synthesized and timed on its own by ``make synth-unit
-UNIT=bht_vertex``. The histogram write is the deepest fill stage: a bin
-decode, the AND-OR of four merged weights and a 16-bit saturating add. The
-merge itself sits in the first fill stage, after the weight table lookup, and
-holds three narrow adders in series.
+UNIT=bht_vertex``, which maps it to 70,140 cells and 5,123 flops. Synthesis
+keeps fewer flops than the storage table lists, because most bin bits of the
+search registers are constant. The worst slacks at the slow corner are
+5.462 ns from register to register and 2.782 ns from input to register. The
+latter runs from the q/pt of a track through the weight table and the lane
+merge, which holds three narrow adders in series. The histogram write is the
+deepest stage inside the unit: a bin decode, the AND-OR of four merged
+weights and a 16-bit saturating add.
 
 Checks
 ------
