@@ -272,26 +272,68 @@ class bht_model_engine;
     return 1'b1;
   endfunction
 
-  // first estimate per layer, the line through the innermost and outermost single-stub layers
-  function void first_estimate(int cand, output longint estimate[7]);
-    int inner;
-    int outer;
+  // estimate of every layer on the line through the single stubs of layers inner and outer
+  function void line_estimate(int cand, int inner, int outer, output longint estimate[7]);
     longint slope;
-    inner = -1;
-    outer = -1;
+    slope = longint'(kept_y[cand][outer][0] - kept_y[cand][inner][0]) * pair_recip[inner][outer];
+    for (int l = 0; l < 7; l++)
+      estimate[l] = kept_y[cand][inner][0] + ((slope * (radius[l] - radius[inner])) >>> 20);
+  endfunction
+
+  // stub of every layer nearest the estimate, the first on a tie, and the set of layers whose
+  // nearest stub lies within the residual cut
+  function int select_stubs(int cand, longint estimate[7], int residual_cut, output int choice[7]);
+    int set;
+    longint distance;
+    set = 0;
     for (int l = 0; l < 7; l++) begin
-      if (kept_n[cand][l] == 1) begin
-        if (inner < 0) inner = l;
-        outer = l;
+      choice[l] = 0;
+      if (kept_n[cand][l] == 0) continue;
+      distance = abs_long(kept_y[cand][l][0] - estimate[l]);
+      if (kept_n[cand][l] == 2 && abs_long(kept_y[cand][l][1] - estimate[l]) < distance) begin
+        choice[l] = 1;
+        distance = abs_long(kept_y[cand][l][1] - estimate[l]);
       end
+      if (distance <= residual_cut) set |= 1 << l;
     end
-    slope = 0;
-    if (outer > inner) begin
-      slope = longint'(kept_y[cand][outer][0] - kept_y[cand][inner][0]) * pair_recip[inner][outer];
+    return set;
+  endfunction
+
+  // first estimate per layer: the line through the innermost and outermost single-stub layers,
+  // or with three or more of them the line that swaps one end for the next single-stub layer
+  // when that keeps more layers
+  virtual function void first_estimate(int cand, output longint estimate[7],
+                                      input int residual_cut = 4095);
+    int single[$];
+    int inner[3];
+    int outer[3];
+    int lines;
+    int kept_layers;
+    int most;
+    int choice[7];
+    longint trial[7];
+    for (int l = 0; l < 7; l++) if (kept_n[cand][l] == 1) single.push_back(l);
+    if (single.size() < 2) begin
+      for (int l = 0; l < 7; l++) estimate[l] = single.size() == 1 ? kept_y[cand][single[0]][0] : 0;
+      return;
     end
-    for (int l = 0; l < 7; l++) begin
-      if (inner < 0) estimate[l] = 0;
-      else estimate[l] = kept_y[cand][inner][0] + ((slope * (radius[l] - radius[inner])) >>> 20);
+
+    // lines A, B and C in the order that wins a tie
+    inner[0] = single[0];
+    outer[0] = single[single.size()-1];
+    inner[1] = single[1];
+    outer[1] = single[single.size()-1];
+    inner[2] = single[0];
+    outer[2] = single[single.size()-2];
+    lines = single.size() >= 3 ? 3 : 1;
+    most = -1;
+    for (int n = 0; n < lines; n++) begin
+      line_estimate(cand, inner[n], outer[n], trial);
+      kept_layers = popcount(select_stubs(cand, trial, residual_cut, choice));
+      if (kept_layers > most) begin
+        most = kept_layers;
+        estimate = trial;
+      end
     end
   endfunction
 
@@ -300,8 +342,7 @@ class bht_model_engine;
     longint first[7];
     int set;
     int count;
-    int best;
-    longint distance;
+    int choice[7];
     longint y[7];
     longint z[7];
     bit [8:0] id[7];
@@ -309,23 +350,15 @@ class bht_model_engine;
     longint a, b, chi, chi2, deviation;
     int quality;
 
-    first_estimate(cand, first);
+    first_estimate(cand, first, cfg.residual_cut);
 
     // stub selection and residual cut
-    set = 0;
+    set = select_stubs(cand, first, cfg.residual_cut, choice);
     for (int l = 0; l < 7; l++) begin
-      if (kept_n[cand][l] == 0) continue;
-      best = 0;
-      distance = abs_long(kept_y[cand][l][0] - first[l]);
-      if (kept_n[cand][l] == 2 && abs_long(kept_y[cand][l][1] - first[l]) < distance) begin
-        best = 1;
-        distance = abs_long(kept_y[cand][l][1] - first[l]);
-      end
-      if (distance > cfg.residual_cut) continue;
-      set |= 1 << l;
-      y[l] = kept_y[cand][l][best];
-      z[l] = kept_z[cand][l][best];
-      id[l] = kept_id[cand][l][best];
+      if (!set[l]) continue;
+      y[l] = kept_y[cand][l][choice[l]];
+      z[l] = kept_z[cand][l][choice[l]];
+      id[l] = kept_id[cand][l][choice[l]];
     end
     count = popcount(set);
     if (count < 2 || count < cfg.min_layers) return 1'b0;
@@ -417,28 +450,41 @@ class bht_model_engine;
     bit y_owned;
     x_owned = owned(cfg, x);
     y_owned = owned(cfg, y);
-    if (x_owned != y_owned) return x_owned;
     if (x.quality != y.quality) return x.quality > y.quality;
+    if (x_owned != y_owned) return x_owned;
     return 16 * x.sector + x.cand < 16 * y.sector + y.cand;
   endfunction
 
-  // fate of every fitted track, kept tracks stay in address order
+  // fate of every fitted track, kept tracks stay in address order; a track beaten only by
+  // duplicates that are beaten themselves is kept
   function void remove_duplicates(bht_model_cfg cfg);
-    bit has_duplicate;
+    bit has_duplicate[$];
+    bit dominant[$];
     bit beaten;
     fate.delete();
     kept.delete();
     ownership_drops = 0;
     duplicate_removals = 0;
+
+    // tracks that no duplicate beats
     foreach (fitted[i]) begin
-      has_duplicate = 1'b0;
-      beaten = 1'b0;
+      has_duplicate.push_back(1'b0);
+      dominant.push_back(1'b1);
       foreach (fitted[j]) begin
         if (j == i || !duplicates(fitted[i], fitted[j])) continue;
-        has_duplicate = 1'b1;
-        if (beats(cfg, fitted[j], fitted[i])) beaten = 1'b1;
+        has_duplicate[i] = 1'b1;
+        if (beats(cfg, fitted[j], fitted[i])) dominant[i] = 1'b0;
       end
-      if (!has_duplicate && !in_guard(cfg, fitted[i])) begin
+    end
+
+    foreach (fitted[i]) begin
+      beaten = 1'b0;
+      foreach (fitted[j]) begin
+        if (j != i && dominant[j] && duplicates(fitted[i], fitted[j]) &&
+            beats(cfg, fitted[j], fitted[i]))
+          beaten = 1'b1;
+      end
+      if (!has_duplicate[i] && !in_guard(cfg, fitted[i])) begin
         fate.push_back(BhtModelOwnershipDrop);
         ownership_drops++;
       end else if (beaten) begin
