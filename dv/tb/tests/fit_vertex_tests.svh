@@ -26,35 +26,58 @@ class bht_fit_calc;
     return value < 0 ? -value : value;
   endfunction
 
-  function void run(int count[NumLayers], int y[NumLayers][2], bht_config c, int sector, int row);
-    int inner = -1;
-    int outer = -1;
-    longint slope = 0;
-    longint chosen[NumLayers];
-    longint n, s1, s2, sy, sry, recip, sum;
-
-    // first estimate, a line through the innermost and outermost single-stub layers
-    for (int l = 0; l < NumLayers; l++) begin
-      if (count[l] == 1) begin
-        if (inner < 0) inner = l;
-        outer = l;
-      end
-    end
-    if (outer > inner)
-      slope = longint'(y[outer][0] - y[inner][0]) *
-          round_div(longint'(1) << 20, radius(outer) - radius(inner));
-    for (int l = 0; l < NumLayers; l++)
-      first[l] = inner < 0 ? 0 : y[inner][0] + ((slope * (radius(l) - radius(inner))) >>> 20);
-
-    // selection and residual cut
-    mask = 0;
+  // layers whose nearest stub to the line estimate lies within the cut, and those stubs
+  static function int select(int count[NumLayers], int y[NumLayers][2], longint line[NumLayers],
+                             int cut, ref longint chosen[NumLayers]);
+    int kept = 0;
     for (int l = 0; l < NumLayers; l++) begin
       int best = 0;
       if (count[l] == 0) continue;
-      if (count[l] == 2 && magnitude(y[l][1] - first[l]) < magnitude(y[l][0] - first[l])) best = 1;
-      if (magnitude(y[l][best] - first[l]) > c.residual_cut) continue;
-      mask |= 1 << l;
+      if (count[l] == 2 && magnitude(y[l][1] - line[l]) < magnitude(y[l][0] - line[l])) best = 1;
+      if (magnitude(y[l][best] - line[l]) > cut) continue;
+      kept |= 1 << l;
       chosen[l] = y[l][best];
+    end
+    return kept;
+  endfunction
+
+  function void run(int count[NumLayers], int y[NumLayers][2], bht_config c, int sector, int row);
+    int single[$];
+    int ends[3][2];
+    int lines = 0;
+    longint chosen[NumLayers];
+    longint n, s1, s2, sy, sry, recip, sum;
+
+    // first estimate: lines through the outer single-stub layers, and with three or more of
+    // them through the second innermost or the second outermost, the line keeping most layers
+    for (int l = 0; l < NumLayers; l++) if (count[l] == 1) single.push_back(l);
+    if (single.size() >= 2) begin
+      ends[0] = '{single[0], single[$]};
+      lines = 1;
+    end
+    if (single.size() >= 3) begin
+      ends[1] = '{single[1], single[$]};
+      ends[2] = '{single[0], single[$-1]};
+      lines = 3;
+    end
+    for (int l = 0; l < NumLayers; l++) first[l] = single.size() == 1 ? y[single[0]][0] : 0;
+    mask = lines == 0 ? select(count, y, first, c.residual_cut, chosen) : 0;
+    for (int i = 0; i < lines; i++) begin
+      longint line[NumLayers];
+      longint trial[NumLayers];
+      int inner = ends[i][0];
+      int outer = ends[i][1];
+      int kept;
+      longint slope = longint'(y[outer][0] - y[inner][0]) *
+          round_div(longint'(1) << 20, radius(outer) - radius(inner));
+      for (int l = 0; l < NumLayers; l++)
+        line[l] = y[inner][0] + ((slope * (radius(l) - radius(inner))) >>> 20);
+      kept = select(count, y, line, c.residual_cut, trial);
+      if (i == 0 || popcount(kept) > popcount(mask)) begin
+        mask = kept;
+        first = line;
+        chosen = trial;
+      end
     end
     n = popcount(mask);
     fitted = n >= 2 && n >= c.min_layers;

@@ -241,17 +241,26 @@ virtual class bht_merger_test extends bht_bench_test;
   static function bit beats(bht_config c, bht_merger_cand x, bht_merger_cand y);
     bit x_owned = within_bounds(c, x, 0, 0);
     bit y_owned = within_bounds(c, y, 0, 0);
-    if (x_owned != y_owned) return x_owned;
     if (x.quality != y.quality) return x.quality > y.quality;
+    if (x_owned != y_owned) return x_owned;
     return x.address() < y.address();
   endfunction
 
-  // fate of every candidate of an event
+  // fate of every candidate of an event; a candidate goes when a duplicate beats it that no
+  // duplicate of its own beats
   static function void resolve(bht_config c, ref bht_merger_cand cands[$]);
+    bit unbeaten[$];
     number(cands);
     foreach (cands[i]) begin
+      unbeaten.push_back(1);
+      foreach (cands[j])
+        if (j != i && cands[i].fitted && cands[j].fitted && are_duplicates(cands[i], cands[j]) &&
+            beats(c, cands[j], cands[i]))
+          unbeaten[i] = 0;
+    end
+    foreach (cands[i]) begin
       bit duplicated = 0;
-      bit beaten = 0;
+      bit removed = 0;
       if (!cands[i].fitted) begin
         cands[i].fate = MergerFitReject;
         continue;
@@ -259,11 +268,11 @@ virtual class bht_merger_test extends bht_bench_test;
       foreach (cands[j]) begin
         if (j == i || !cands[j].fitted || !are_duplicates(cands[i], cands[j])) continue;
         duplicated = 1;
-        if (beats(c, cands[j], cands[i])) beaten = 1;
+        if (unbeaten[j] && beats(c, cands[j], cands[i])) removed = 1;
       end
       if (!duplicated)
         cands[i].fate = within_bounds(c, cands[i], c.phi_margin, c.eta_margin) ? MergerKept : MergerOwnershipDrop;
-      else cands[i].fate = beaten ? MergerDuplicateRemoval : MergerKept;
+      else cands[i].fate = removed ? MergerDuplicateRemoval : MergerKept;
     end
   endfunction
 
