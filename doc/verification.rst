@@ -369,6 +369,26 @@ covers.
      - Both tracks leave, each matched to its own truth, and no duplicate
        removal is counted
      - S4
+   * - ``dup_quality_first``
+     - A seven-layer track just above the upper eta boundary of eta sector 2,
+       inside the guard band, on the phi boundary, so that both phi sectors
+       fit it and neither owns it. A four-layer track that is owned crosses
+       it and takes two of its stubs. The four-layer track has stubs of its
+       own in two layers only, the bend tolerance is 72, the peak threshold
+       and minimum layer count are 4, and the phi origins are moved by 600 so
+       that both phi sectors bin the boundary. Four such events, each drawn
+       until the model fits it as described.
+     - The seven-layer track leaves exactly once and the four-layer track
+       does not, each output track counted for its nearest truth track
+     - V2
+   * - ``dup_chain``
+     - Two tracks in one sector that cross between layers 3 and 4 with q/pt
+       2.5 to 4 column-value units apart, the second missing one layer. Four events, each
+       drawn until the model finds, in one sector, a fit of the first track
+       that beats a fit holding stubs of both, which beats a fit of the
+       second track, with no stub shared by the two track fits.
+     - Both tracks leave, each once and matched to its own truth
+     - V1
    * - ``merger_eta_chain``
      - A narrow middle eta sector with wide margins, so a track reaches three
        eta sectors whose outer two are not duplicates of each other
@@ -442,6 +462,15 @@ covers.
        (chi-square 4095) at a cut of 4095
      - Rejects and quality steps at cut / 4 and cut / 2, fit-reject counter
      -
+   * - ``fit_noise_end``
+     - A track without its stub in layer 0, and a noise stub alone in layer 0
+       that lies on the track moved by 70 to 240 phi units and falls in the
+       candidate's bin. Then the same in layer 6. Two events of each, drawn
+       until the model keeps exactly the true stubs while the line through
+       the innermost and outermost single-stub layers alone would not.
+     - The track leaves once, matched to its truth, with every true layer in
+       its mask and the noise layer out of it
+     - V3
 
 A truth track is found when exactly one output track lies within 24 q/pt units
 (1.5 columns) and 384 phi units (1.5 rows) of it. In ``efficiency`` each output

@@ -104,6 +104,14 @@ function automatic bht_test create_test(string name, bht_env env);
       bht_dup_shared_test test = new(env);
       return test;
     end
+    "dup_quality_first": begin
+      bht_dup_quality_first_test test = new(env);
+      return test;
+    end
+    "dup_chain": begin
+      bht_dup_chain_test test = new(env);
+      return test;
+    end
     "vertex_cases": begin
       bht_vertex_cases_test test = new(env);
       return test;
@@ -118,6 +126,10 @@ function automatic bht_test create_test(string name, bht_env env);
     end
     "fit_chi2": begin
       bht_fit_chi2_test test = new(env);
+      return test;
+    end
+    "fit_noise_end": begin
+      bht_fit_noise_end_test test = new(env);
       return test;
     end
     "merger_eta_chain": begin

@@ -703,4 +703,374 @@ class bht_dup_shared_test extends bht_physics_test;
     $display("dup_shared_stubs: %0d events, %0d failures", events.size(), failures);
   endtask
 endclass
+// the model's arithmetic on one event alone, every link good
+class bht_model_trial;
+  bht_model_lut lut;
+  bht_model_cfg cfg;
+  bht_model_engine engine;
+
+  function new(bht_detector detector, bht_config c, bht_model_engine engine);
+    bit [31:0] words[NumStageWords];
+    foreach (words[i]) words[i] = c.word(i);
+    cfg = new(words);
+    lut = new();
+    foreach (lut.entry[p, e]) lut.entry[p][e] = detector.table_entry(p, e);
+    this.engine = engine;
+  endfunction
+
+  function bht_model_event run(bht_event ev);
+    bht_model_event result = new(0, cfg, 1'b1);
+    result.event_id = ev.id;
+    for (int link = 0; link < NumLinks; link++) begin
+      result.start_frame(link, {4'hA, 7'd0, 5'(link), 32'd0, ev.id});
+      for (int k = 0; k < StubsPerFrame; k++) result.slot[link][k] = ev.slot_word(link, k);
+      result.trailer_seen[link] = 1'b1;
+      result.trailer_crc[link]  = result.frame_crc(link);
+    end
+    engine.run(result, lut);
+    return result;
+  endfunction
+endclass
+
+// events drawn until the model finds the wanted case in each, then sent; the model checks
+// every word, and the test matches the output tracks to the generator's truth
+virtual class bht_layout_test extends bht_physics_test;
+  int layouts = 4;
+  int tries = 20000;
+  bht_config c;
+  bht_model_trial trial;
+  bht_event events[$];
+  string notes[$];
+
+  function new(bht_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  pure virtual function bht_event draw(output string note);
+
+  // an empty string when the model's outcome is the wanted case
+  pure virtual function string judge(bht_event ev, bht_model_event result);
+
+  // fitted track whose stubs come mostly from one generated track, -1 for a mix or noise
+  static function int origin_of(bht_event ev, bht_model_track_t track);
+    int counts[int];
+    int best = -1;
+    for (int l = 0; l < NumLayers; l++) begin
+      bht_stub stub;
+      int origin;
+      if (!track.mask[l]) continue;
+      stub = ev.slots[int'(track.stub_id[l][8:4])][int'(track.stub_id[l][3:0])];
+      origin = stub == null ? -1 : stub.track;
+      counts[origin] = counts.exists(origin) ? counts[origin] + 1 : 1;
+    end
+    foreach (counts[origin]) begin
+      if (best == -1 || counts[origin] > counts[best]) best = origin;
+      else if (counts[origin] == counts[best]) best = -2;
+    end
+    return best < 0 ? -1 : best;
+  endfunction
+
+  // layers of a fitted track that hold a stub of the generated track
+  static function int stubs_of(bht_event ev, bht_model_track_t track, int origin);
+    int mask = 0;
+    for (int l = 0; l < NumLayers; l++) begin
+      bht_stub stub;
+      if (!track.mask[l]) continue;
+      stub = ev.slots[int'(track.stub_id[l][8:4])][int'(track.stub_id[l][3:0])];
+      if (stub != null && stub.track == origin) mask |= 1 << l;
+    end
+    return mask;
+  endfunction
+
+  static function int shared_count(bht_model_track_t a, bht_model_track_t b);
+    int shared = 0;
+    for (int l = 0; l < NumLayers; l++)
+      if (a.mask[l] && b.mask[l] && a.stub_id[l] == b.stub_id[l]) shared++;
+    return shared;
+  endfunction
+
+  function string describe(bht_event ev, bht_model_event result);
+    string text = "";
+    foreach (result.fitted[i]) begin
+      bht_model_track_t track = result.fitted[i];
+      text = {text, $sformatf("\n  sector %0d cand %0d from track %0d, mask %07b quality %0d phi0 %0d tanl %0d owned %0d %s",
+                               track.sector, track.cand, origin_of(ev, track), track.mask,
+                               track.quality, track.phi0, track.tanl,
+                               bht_model_engine::owned(result.cfg, track), result.fate[i].name())};
+      for (int j = 0; j < i; j++)
+        if (bht_model_engine::duplicates(result.fitted[i], result.fitted[j]))
+          text = {text, $sformatf(", duplicate of %0d (%0d shared)", j,
+                                  shared_count(result.fitted[i], result.fitted[j]))};
+    end
+    return text;
+  endfunction
+
+  // layouts drawn on the test's configuration, one cycle given to the simulator every few
+  // hundred tries so that it can free the trial events
+  task find_layouts();
+    int rejected[string];
+    int count = 0;
+    while (events.size() < layouts && count < tries) begin
+      bht_event ev;
+      string note;
+      string verdict;
+      count++;
+      if (count % 250 == 0) env.wait_cycles(1);
+      ev = draw(note);
+      verdict = ev == null ? "a stub outside every module" : judge(ev, trial.run(ev));
+      if (verdict != "") begin
+        rejected[verdict] = rejected.exists(verdict) ? rejected[verdict] + 1 : 1;
+        continue;
+      end
+      events.push_back(ev);
+      notes.push_back(note);
+    end
+    $display("%s: %0d layouts in %0d tries", name, events.size(), count);
+    if (events.size() < layouts) begin
+      foreach (rejected[verdict]) $display("%s: %0d tries with %s", name, rejected[verdict], verdict);
+      env.fail($sformatf("%0d of %0d layouts found in %0d tries", events.size(), layouts, count));
+    end
+  endtask
+
+  // output tracks against the truth, each counted for its nearest generated track; expected
+  // holds how many times each generated track must leave
+  function void check_truth(int index, int expected[$]);
+    bht_event ev = events[index];
+    bht_out_event out = output_of(ev.id);
+    int matched[$];
+    string seen = "";
+    bit good = 1;
+    if (out == null) return;
+    foreach (ev.tracks[t]) matched.push_back(0);
+    foreach (out.tracks[n]) begin
+      real best = 0.0;
+      int nearest = -1;
+      foreach (ev.tracks[t]) begin
+        real dq = (real'(out.tracks[n].qpt) - 8.0 * ev.tracks[t].qpt_value) / 24.0;
+        real dphi = (real'(out.tracks[n].phi0) - ev.tracks[t].phi0) / 384.0;
+        real distance = dq * dq + dphi * dphi;
+        if (dq > 1.0 || dq < -1.0 || dphi > 1.0 || dphi < -1.0) continue;
+        if (nearest < 0 || distance < best) begin
+          nearest = t;
+          best = distance;
+        end
+      end
+      if (nearest >= 0) matched[nearest]++;
+      else good = 0;
+      seen = {seen, $sformatf("\n  %s, nearest track %0d", out.tracks[n].describe(), nearest)};
+    end
+    foreach (expected[t]) if (matched[t] != expected[t]) good = 0;
+    if (good) return;
+    foreach (ev.tracks[t]) seen = {seen, $sformatf("\n  truth %s", ev.tracks[t].describe())};
+    env.fail($sformatf("%s, event %0d: output tracks against the truth%s", notes[index], ev.id, seen));
+  endfunction
+
+  // the model's outcome when the events ran, against the layout
+  function void check_model(int index);
+    bht_model_event result = env.model.event_of(events[index].id);
+    string verdict;
+    if (result == null) return;
+    verdict = judge(events[index], result);
+    if (verdict != "")
+      env.fail($sformatf("%s, event %0d: %s%s", notes[index], events[index].id, verdict,
+                         describe(events[index], result)));
+  endfunction
+
+  // search, lock, then send with ids in sending order
+  task send_layouts();
+    longint first;
+    find_layouts();
+    start(first, c);
+    env.model.keep_history = 1;
+    foreach (events[i]) events[i].id = env.gen.next_id++;
+    send_all(first, events);
+    env.drain();
+    check_clean(events);
+  endtask
+
+  virtual task run();
+  endtask
+endclass
+
+// an owned four-layer track that crosses a seven-layer track and takes two of its stubs, while
+// the seven-layer track lies above the upper eta boundary of eta sector 2, inside the guard
+// band, and is found by both phi sectors. A wide bend tolerance lets the short track reach the
+// crossing stubs, and a far z0 keeps the inner layers out of eta sector 3. The phi origins are
+// moved so that both phi sectors bin the phi boundary.
+class bht_dup_quality_first_test extends bht_layout_test;
+  function new(bht_env env);
+    super.new(env, "dup_quality_first");
+  endfunction
+
+  function bht_event draw(output string note);
+    bht_event ev = new();
+    bht_track_truth tracks[2];
+    int cross_layer = urange(0, NumLayers - 2);
+    int own[2];
+    real step = uniform(1.5, 6.0) * (urange(0, 1) ? 1.0 : -1.0);
+    real cross_radius = uniform(real'(LayerRadius[cross_layer]), real'(LayerRadius[cross_layer+1]));
+    real tanl = uniform(1.03, 1.2);
+    real z0 = uniform((-0.25 - tanl) * 400.0 + 20.0, (0.75 - tanl) * 1120.0 - 20.0);
+    real qpt = uniform(-20.0, 20.0);
+    real phi0 = real'(c.phi_boundary) + uniform(-250.0, 250.0);
+    do begin
+      own[0] = urange(0, NumLayers - 1);
+      own[1] = urange(0, NumLayers - 1);
+    end while (own[0] == own[1] || own[0] == cross_layer || own[0] == cross_layer + 1 ||
+               own[1] == cross_layer || own[1] == cross_layer + 1);
+    tracks[0] = env.gen.track_at(phi0, tanl, z0, qpt);
+    tracks[1] = env.gen.track_at(phi0 - real'(c.k) * cross_radius * step / 65536.0,
+                                 uniform(0.5, 0.95), z0, qpt + step);
+    foreach (tracks[t]) begin
+      tracks[t].index = t;
+      ev.tracks.push_back(tracks[t]);
+      for (int l = 0; l < NumLayers; l++) begin
+        bht_stub stub;
+        if (t == 1 && l != own[0] && l != own[1]) continue;
+        stub = env.detector.make_stub(l, tracks[t].phi0, tracks[t].qpt_value, tracks[t].z0,
+                                      tracks[t].tanl, env.gen.bend_noise);
+        if (stub == null) return null;
+        stub.track = t;
+        ev.link_stubs[stub.link].push_back(stub);
+      end
+    end
+    env.gen.shuffle_links(ev);
+    ev.finalize();
+    note = $sformatf("crossing between layers %0d and %0d, own layers %0d and %0d of the short track",
+                     cross_layer, cross_layer + 1, own[0], own[1]);
+    return ev;
+  endfunction
+
+  function string judge(bht_event ev, bht_model_event result);
+    int full_fits[$];
+    int short_track = -1;
+    int leaving = 0;
+    foreach (result.fitted[i]) begin
+      bht_model_track_t track = result.fitted[i];
+      if (track.mask == 'h7F && stubs_of(ev, track, 0) == 'h7F) full_fits.push_back(i);
+      if (popcount(track.mask) == 4 && popcount(stubs_of(ev, track, 1)) == 2 &&
+          popcount(stubs_of(ev, track, 0)) == 2 && bht_model_engine::owned(result.cfg, track))
+        short_track = i;
+      if (result.fate[i] == BhtModelKept && origin_of(ev, track) == 0) leaving++;
+    end
+    if (full_fits.size() != 2) return $sformatf("%0d seven-layer fits", full_fits.size());
+    if (result.fitted[full_fits[0]].sector / 2 != 2 || result.fitted[full_fits[1]].sector / 2 != 2)
+      return "seven-layer fits outside eta sector 2";
+    foreach (full_fits[n]) begin
+      if (bht_model_engine::owned(result.cfg, result.fitted[full_fits[n]])) return "seven-layer fit owned";
+      if (!bht_model_engine::in_guard(result.cfg, result.fitted[full_fits[n]]))
+        return "seven-layer fit outside its guard band";
+    end
+    if (short_track < 0) return "no owned four-layer fit with two stubs of each track";
+    foreach (full_fits[n])
+      if (!bht_model_engine::duplicates(result.fitted[short_track], result.fitted[full_fits[n]]))
+        return "four-layer fit not a duplicate of both seven-layer fits";
+    if (leaving != 1) return $sformatf("the seven-layer track leaves %0d times", leaving);
+    return "";
+  endfunction
+
+  task run();
+    bht_model_engine engine = new(env.estimator_en, env.vertex_en);
+    c = env.detector.cfg.copy();
+    c.phi_origin[0] = 4096 + 600;
+    c.phi_origin[1] = 12288 - 600;
+    c.peak_threshold = 4;
+    c.min_layers = 4;
+    c.bend_tol = 72;
+    trial = new(env.detector, c, engine);
+    send_layouts();
+    foreach (events[i]) begin
+      check_model(i);
+      check_truth(i, '{1, 0});
+    end
+    $display("%s: %0d events", name, events.size());
+  endtask
+endclass
+
+// two generated tracks that cross between layers 3 and 4 at a shallow angle, the second missing
+// one layer; a peak between them takes stubs of both. The first beats that peak and the peak
+// beats the second, while the two tracks share no stub, so both must leave.
+class bht_dup_chain_test extends bht_layout_test;
+  function new(bht_env env);
+    super.new(env, "dup_chain");
+  endfunction
+
+  function bht_event draw(output string note);
+    bht_event ev = new();
+    bht_track_truth tracks[2];
+    int missing = urange(0, NumLayers - 1);
+    real step = uniform(2.5, 4.0) * (urange(0, 1) ? 1.0 : -1.0);
+    real cross_radius = uniform(real'(LayerRadius[3]), real'(LayerRadius[4]));
+    real tanl = (urange(0, 1) ? 0.5 : -0.5) + uniform(-0.12, 0.12);
+    real z0 = uniform(-40.0, 40.0);
+    real qpt = uniform(14.0, 30.0) * (urange(0, 1) ? 1.0 : -1.0);
+    real phi0 = (urange(0, 1) ? 12288.0 : 4096.0) + uniform(-400.0, 400.0);
+    tracks[0] = env.gen.track_at(phi0, tanl, z0, qpt);
+    tracks[1] = env.gen.track_at(phi0 - real'(c.k) * cross_radius * step / 65536.0, tanl, z0,
+                                 qpt + step);
+    foreach (tracks[t]) begin
+      tracks[t].index = t;
+      ev.tracks.push_back(tracks[t]);
+      for (int l = 0; l < NumLayers; l++) begin
+        bht_stub stub;
+        if (t == 1 && l == missing) continue;
+        stub = env.detector.make_stub(l, tracks[t].phi0, tracks[t].qpt_value, tracks[t].z0,
+                                      tracks[t].tanl, env.gen.bend_noise);
+        if (stub == null) return null;
+        stub.track = t;
+        ev.link_stubs[stub.link].push_back(stub);
+      end
+    end
+    env.gen.shuffle_links(ev);
+    ev.finalize();
+    note = $sformatf("crossing at radius %0.0f, q/pt step %0.2f, layer %0d missing", cross_radius,
+                     step, missing);
+    return ev;
+  endfunction
+
+  // x beats the peak between them, which beats z, in one sector; x and z are not duplicates,
+  // come from different tracks, and are the two tracks that leave
+  function string judge(bht_event ev, bht_model_event result);
+    bht_model_track_t fits[$] = result.fitted;
+    int chains = 0;
+    int kept[2] = '{0, 0};
+    foreach (fits[x]) foreach (fits[g]) foreach (fits[z]) begin
+      int from_x = origin_of(ev, fits[x]);
+      int from_z = origin_of(ev, fits[z]);
+      if (x == g || g == z || x == z) continue;
+      if (fits[x].sector != fits[g].sector || fits[g].sector != fits[z].sector) continue;
+      if (from_x < 0 || from_z < 0 || from_x == from_z) continue;
+      if (!bht_model_engine::duplicates(fits[x], fits[g]) ||
+          !bht_model_engine::duplicates(fits[g], fits[z]) ||
+          bht_model_engine::duplicates(fits[x], fits[z]))
+        continue;
+      if (bht_model_engine::beats(result.cfg, fits[x], fits[g]) &&
+          bht_model_engine::beats(result.cfg, fits[g], fits[z]))
+        chains++;
+    end
+    if (chains == 0) return "no chain of three fits in one sector";
+    foreach (fits[i]) begin
+      int origin = origin_of(ev, fits[i]);
+      if (result.fate[i] != BhtModelKept) continue;
+      if (origin < 0) return "a mixed fit kept";
+      kept[origin]++;
+    end
+    if (kept[0] != 1 || kept[1] != 1)
+      return $sformatf("tracks kept %0d and %0d times", kept[0], kept[1]);
+    return "";
+  endfunction
+
+  task run();
+    bht_model_engine engine = new(env.estimator_en, env.vertex_en);
+    c = env.detector.cfg.copy();
+    tries = 60000;
+    trial = new(env.detector, c, engine);
+    send_layouts();
+    foreach (events[i]) begin
+      check_model(i);
+      check_truth(i, '{1, 1});
+    end
+    $display("%s: %0d events", name, events.size());
+  endtask
+endclass
 // verilator lint_on DECLFILENAME

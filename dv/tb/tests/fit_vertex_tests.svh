@@ -872,5 +872,123 @@ class bht_fit_chi2_test extends bht_fit_residual_cut_test;
     check_counter(AddrFitRejectCount, rejects, "fit rejects");
   endtask
 endclass
+// the first estimate on the line through the innermost and outermost single-stub layers alone
+class bht_end_line_engine extends bht_model_engine;
+  function new(bit estimator, bit vertex);
+    super.new(estimator, vertex);
+  endfunction
+
+  virtual function void first_estimate(int cand, output longint estimate[7],
+                                       input int residual_cut = 4095);
+    int inner = -1;
+    int outer = -1;
+    for (int l = 0; l < NumLayers; l++) begin
+      if (kept_n[cand][l] != 1) continue;
+      if (inner < 0) inner = l;
+      outer = l;
+    end
+    if (outer > inner) line_estimate(cand, inner, outer, estimate);
+    else super.first_estimate(cand, estimate, residual_cut);
+  endfunction
+endclass
+
+// a track without its stub in layer 0 (or 6) and a noise stub alone in that layer, in the
+// candidate's bin but beyond the residual cut from the track. The line through the end layers
+// would run through the noise stub and lose true layers, so each layout is also run with that
+// line alone and kept only when it loses the track's true stubs there.
+class bht_fit_noise_end_test extends bht_layout_test;
+  bht_model_trial end_line;
+
+  function new(bht_env env);
+    super.new(env, "fit_noise_end");
+  endfunction
+
+  function int end_layer(int index);
+    return index % 2 ? NumLayers - 1 : 0;
+  endfunction
+
+  function bht_event draw(output string note);
+    bht_event ev = new();
+    bht_track_truth track;
+    bht_stub noise;
+    int layer = end_layer(events.size());
+    real offset = uniform(70.0, 240.0) * (urange(0, 1) ? 1.0 : -1.0);
+    track = env.gen.track_at((urange(0, 1) ? 12288.0 : 4096.0) + uniform(-600.0, 600.0),
+                             (urange(0, 1) ? 0.5 : -0.5) + uniform(-0.12, 0.12),
+                             uniform(-40.0, 40.0), uniform(-16.0, 16.0));
+    track.index = 0;
+    ev.tracks.push_back(track);
+    for (int l = 0; l < NumLayers; l++) begin
+      bht_stub stub;
+      if (l == layer) continue;
+      stub = env.detector.make_stub(l, track.phi0, track.qpt_value, track.z0, track.tanl,
+                                    env.gen.bend_noise);
+      if (stub == null) return null;
+      stub.track = 0;
+      ev.link_stubs[stub.link].push_back(stub);
+    end
+
+    // the noise stub lies on the track moved by the offset in phi
+    noise = env.detector.make_stub(layer, track.phi0 + offset, track.qpt_value, track.z0,
+                                   track.tanl, env.gen.bend_noise);
+    if (noise == null) return null;
+    ev.link_stubs[noise.link].push_back(noise);
+    env.gen.shuffle_links(ev);
+    ev.finalize();
+    note = $sformatf("noise stub in layer %0d, %0.0f phi units off the track", layer, offset);
+    return ev;
+  endfunction
+
+  // the one kept track holds every true stub and nothing else
+  function string true_fit(bht_event ev, bht_model_event result, int layer);
+    int kept = 0;
+    string verdict = "";
+    foreach (result.fitted[i]) begin
+      bht_model_track_t track = result.fitted[i];
+      if (result.fate[i] != BhtModelKept) continue;
+      kept++;
+      if (track.mask != ('h7F & ~(1 << layer)) || stubs_of(ev, track, 0) != track.mask)
+        verdict = $sformatf("kept fit with mask %07b, true stubs in %07b", track.mask,
+                            stubs_of(ev, track, 0));
+    end
+    if (kept != 1) return $sformatf("%0d kept fits", kept);
+    return verdict;
+  endfunction
+
+  function string judge(bht_event ev, bht_model_event result);
+    int layer = -1;
+    string verdict;
+    foreach (ev.slots[l, k]) if (ev.slots[l][k] != null && ev.slots[l][k].track < 0) layer = ev.slots[l][k].layer;
+    verdict = true_fit(ev, result, layer);
+    if (verdict != "") return verdict;
+    if (true_fit(ev, end_line.run(ev), layer) == "") return "the line through the end layers keeps the true stubs too";
+    return "";
+  endfunction
+
+  task run();
+    bht_model_engine engine;
+    bht_end_line_engine ends;
+    if (!env.estimator_en) begin
+      $display("%s: skipped, this build has no track estimator (EstimatorEnable = 0)", name);
+      $display("TEST SKIPPED");
+      $finish;
+    end
+    engine = new(env.estimator_en, env.vertex_en);
+    ends = new(env.estimator_en, env.vertex_en);
+    c = env.detector.cfg.copy();
+    trial = new(env.detector, c, engine);
+    end_line = new(env.detector, c, ends);
+    send_layouts();
+    foreach (events[i]) begin
+      bht_out_event out = output_of(events[i].id);
+      check_model(i);
+      check_truth(i, '{1});
+      if (out != null && out.tracks.size() == 1 &&
+          out.tracks[0].mask != ('h7F & ~(1 << end_layer(i))))
+        env.fail($sformatf("%s, event %0d: mask %07b", notes[i], events[i].id, out.tracks[0].mask));
+    end
+    $display("%s: %0d events", name, events.size());
+  endtask
+endclass
 // verilator lint_on WIDTHEXPAND
 // verilator lint_on WIDTHTRUNC
