@@ -832,8 +832,8 @@ virtual class bht_layout_test extends bht_physics_test;
     end
   endtask
 
-  // output tracks against the truth, each counted for its nearest generated track; expected
-  // holds how many times each generated track must leave
+  // output tracks against the truth, each counted for its nearest generated track within the
+  // window of the efficiency test; expected holds how many times each generated track must leave
   function void check_truth(int index, int expected[$]);
     bht_event ev = events[index];
     bht_out_event out = output_of(ev.id);
@@ -848,7 +848,8 @@ virtual class bht_layout_test extends bht_physics_test;
       foreach (ev.tracks[t]) begin
         real dq = (real'(out.tracks[n].qpt) - 8.0 * ev.tracks[t].qpt_value) / 24.0;
         real dphi = (real'(out.tracks[n].phi0) - ev.tracks[t].phi0) / 384.0;
-        real distance = dq * dq + dphi * dphi;
+        real dtanl = (real'(out.tracks[n].tanl) - 512.0 * ev.tracks[t].tanl) / 64.0;
+        real distance = dq * dq + dphi * dphi + dtanl * dtanl;
         if (dq > 1.0 || dq < -1.0 || dphi > 1.0 || dphi < -1.0) continue;
         if (nearest < 0 || distance < best) begin
           nearest = t;
