@@ -709,13 +709,13 @@ class bht_model_trial;
   bht_model_cfg cfg;
   bht_model_engine engine;
 
-  function new(bht_detector detector, bht_config c, bht_model_engine engine);
+  function new(bht_detector detector, bht_config c, bht_model_engine model_engine);
     bit [31:0] words[NumStageWords];
     foreach (words[i]) words[i] = c.word(i);
     cfg = new(words);
     lut = new();
     foreach (lut.entry[p, e]) lut.entry[p][e] = detector.table_entry(p, e);
-    this.engine = engine;
+    engine = model_engine;
   endfunction
 
   function bht_model_event run(bht_event ev);
@@ -908,7 +908,7 @@ class bht_dup_quality_first_test extends bht_layout_test;
     bht_track_truth tracks[2];
     int cross_layer = urange(0, NumLayers - 2);
     int own[2];
-    real step = uniform(1.5, 6.0) * (urange(0, 1) ? 1.0 : -1.0);
+    real step = uniform(1.5, 6.0) * (urange(0, 1) == 1 ? 1.0 : -1.0);
     real cross_radius = uniform(real'(LayerRadius[cross_layer]), real'(LayerRadius[cross_layer+1]));
     real tanl = uniform(1.03, 1.2);
     real z0 = uniform((-0.25 - tanl) * 400.0 + 20.0, (0.75 - tanl) * 1120.0 - 20.0);
@@ -1000,12 +1000,12 @@ class bht_dup_chain_test extends bht_layout_test;
     bht_event ev = new();
     bht_track_truth tracks[2];
     int missing = urange(0, NumLayers - 1);
-    real step = uniform(2.5, 4.0) * (urange(0, 1) ? 1.0 : -1.0);
+    real step = uniform(2.5, 4.0) * (urange(0, 1) == 1 ? 1.0 : -1.0);
     real cross_radius = uniform(real'(LayerRadius[3]), real'(LayerRadius[4]));
-    real tanl = (urange(0, 1) ? 0.5 : -0.5) + uniform(-0.12, 0.12);
+    real tanl = (urange(0, 1) == 1 ? 0.5 : -0.5) + uniform(-0.12, 0.12);
     real z0 = uniform(-40.0, 40.0);
-    real qpt = uniform(14.0, 30.0) * (urange(0, 1) ? 1.0 : -1.0);
-    real phi0 = (urange(0, 1) ? 12288.0 : 4096.0) + uniform(-400.0, 400.0);
+    real qpt = uniform(14.0, 30.0) * (urange(0, 1) == 1 ? 1.0 : -1.0);
+    real phi0 = (urange(0, 1) == 1 ? 12288.0 : 4096.0) + uniform(-400.0, 400.0);
     tracks[0] = env.gen.track_at(phi0, tanl, z0, qpt);
     tracks[1] = env.gen.track_at(phi0 - real'(c.k) * cross_radius * step / 65536.0, tanl, z0,
                                  qpt + step);

@@ -31,9 +31,9 @@ class bht_fit_calc;
                              int cut, ref longint chosen[NumLayers]);
     int kept = 0;
     for (int l = 0; l < NumLayers; l++) begin
-      int best = 0;
+      bit best = 1'b0;
       if (count[l] == 0) continue;
-      if (count[l] == 2 && magnitude(y[l][1] - line[l]) < magnitude(y[l][0] - line[l])) best = 1;
+      if (count[l] == 2 && magnitude(y[l][1] - line[l]) < magnitude(y[l][0] - line[l])) best = 1'b1;
       if (magnitude(y[l][best] - line[l]) > cut) continue;
       kept |= 1 << l;
       chosen[l] = y[l][best];
@@ -912,9 +912,9 @@ class bht_fit_noise_end_test extends bht_layout_test;
     bht_track_truth track;
     bht_stub noise;
     int layer = end_layer(events.size());
-    real offset = uniform(70.0, 240.0) * (urange(0, 1) ? 1.0 : -1.0);
-    track = env.gen.track_at((urange(0, 1) ? 12288.0 : 4096.0) + uniform(-600.0, 600.0),
-                             (urange(0, 1) ? 0.5 : -0.5) + uniform(-0.12, 0.12),
+    real offset = uniform(70.0, 240.0) * (urange(0, 1) == 1 ? 1.0 : -1.0);
+    track = env.gen.track_at((urange(0, 1) == 1 ? 12288.0 : 4096.0) + uniform(-600.0, 600.0),
+                             (urange(0, 1) == 1 ? 0.5 : -0.5) + uniform(-0.12, 0.12),
                              uniform(-40.0, 40.0), uniform(-16.0, 16.0));
     track.index = 0;
     ev.tracks.push_back(track);
