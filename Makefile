@@ -19,11 +19,10 @@ include syn/sram.mk
 RTL := $(shell grep -v '^\s*\(#\|$$\)' rtl/bht.f)
 TOOLS := verilator verilator_coverage slang yosys eqy sby timeout ccache
 
-# the compiler cache lies in the build folder and serves the Verilator run-time
-# objects, which every testbench and mutant build compiles alike; the changed
-# copies of the mutants, built below it, take the cache of the build that
-# started them; in depend mode the cache reads the includes from the compiler's
-# dependency files, so a miss costs no extra preprocessor run
+# the compiler cache lies in the build folder, and the changed copies of the
+# mutants, built below it, take the cache of the build that started them; in
+# depend mode the cache reads the includes from the compiler's dependency files,
+# so a miss costs no extra preprocessor run
 CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 CCACHE_BASEDIR ?= $(CURDIR)
 CCACHE_DEPEND ?= 1
@@ -187,9 +186,13 @@ define run_sim
 	printf '%s\n%s\n' $$kind $$SECONDS >> $(BUILD)/test/$@
 endef
 
+# a unit testbench keeps each module in its own C++ class and leaves out the
+# dfg optimization, whose temporaries are numbered across the whole design;
+# the C++ of a mutant's copy then differs only in its changed module, and the
+# compiler cache supplies the rest
 define unit_rules
 $(BUILD)/unit/$(1)/sim: FORCE
-	$$(call sim_build,$$(@D),tb_$(1),$(UNIT_BUILD_JOBS),-f dv/unit/$(1)/files.f)
+	$$(call sim_build,$$(@D),tb_$(1),$(UNIT_BUILD_JOBS),-fno-inline -fno-dfg -f dv/unit/$(1)/files.f)
 
 $(foreach seed,$(SEEDS),unit.$(1).$(seed)): unit.$(1).%: $(BUILD)/unit/$(1)/sim
 	@$$(call run_sim,$(1) seed $$*,$(1),$$<,+verilator+seed+$$* $(SIM_ARGS))

@@ -169,9 +169,11 @@ one() {
     finish proved "$proof"
   done
 
-  # the changed copy is built without coverage counters, which only cost time here
+  # the changed copy is built with the flags of the unit testbench, counters
+  # included, so that the compiler cache holds every object but those of the
+  # changed module
   mutate_copy "rtl dv syn Makefile" "$dir" "$file" "$line" "$new"
-  MAKEFLAGS= make -C "$dir" BUILD=build UNIT_BUILD_JOBS=1 COVERAGE_FLAGS= "build/unit/$test/sim" > "$dir/build.log" 2>&1 || true
+  MAKEFLAGS= make -C "$dir" BUILD=build UNIT_BUILD_JOBS=1 "build/unit/$test/sim" > "$dir/build.log" 2>&1 || true
   [[ -x "$dir/build/unit/$test/sim" ]] || finish build "the changed copy does not build, see $dir/build/unit/$test/build.log"
 
   # stop at the first failing seed; the wall-clock limit is a multiple of the unchanged run
