@@ -47,7 +47,8 @@ module tb_associator;
   always @(posedge clk) begin
     for (int lane = 0; lane < 2; lane++) begin
       if (assoc_store_rd_en) begin
-        if (assoc_store_rd_addr >= 8'(StoreDepth))
+        // a run that starts in reset has random flops until the first edge
+        if (rst_ni && assoc_store_rd_addr >= 8'(StoreDepth))
           $fatal(1, "store address %0d", assoc_store_rd_addr);
         store_assoc_rd_data[lane] <= store_mem[lane][assoc_store_rd_addr];
       end else begin
