@@ -195,3 +195,45 @@ followed by an overflow, an overflow across rows, the thresholds 0, 5 and 7,
 and a peak in row 0 right after an event with a high bin in row 31 (the window
 must not carry rows from one event to the next). Random events of tracks and noise follow back to back, and a flush during
 a scan and a reset during a fill window are followed by fresh events.
+
+Area and timing
+---------------
+
+One sector was mapped on its own to the IHP SG13G2 cells and timed at 80 MHz
+at the slow corner, before placement, with ``make synth-unit UNIT=bht_sector``
+(build 1-1). The figures are those of one copy, and the stub store's SRAM
+macros are not counted.
+
+.. list-table:: Area of one sector
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Flops
+     - Area (um2)
+   * - ``bht_sector``
+     - 229,181
+     - 46,123
+     - 4,408,523
+   * - ``bht_accumulator``
+     - 116,727
+     - 22,854
+     - 2,060,855
+   * - ``bht_associator``
+     - 98,228
+     - 20,763
+     - 2,092,722
+   * - ``bht_peak_finder``
+     - 14,203
+     - 2,506
+     - 254,756
+   * - ``bht_stub_store``
+     - 23
+     - 0
+     - 189
+
+The worst setup slack is 1.667 ns, on the path from the pop port through the
+product of stage 1 of the accumulator's bin function. The worst slack between
+two flops is 5.254 ns and the worst to an output is 2.448 ns. Hold is -0.889 ns
+before placement, where the stub store's macro inputs meet the macros' hold
+time, and is left to the layout flow.
