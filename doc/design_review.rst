@@ -6,7 +6,15 @@ They worked concrete cases through it and reported only faults they could show.
 A second reading of the plan added cases S1 to S5, and writing the schedule
 added S6. A code review of the back end and the synthesis scripts added C1
 to C5, and a review of the changed plan (the duplicate rule, the first
-estimate, the size parameters and the intake FIFO) added V1 to V7. Each row
+estimate, the size parameters and the intake FIFO) added V1 to V7. A review
+of the next changes added W1 to W4. It covered the dominant-duplicate rule
+with quality compared first, the three-line first estimate, the single-bank
+vertex histogram with its search in two halves, the schedule that tracks
+events by slot and phase and carries each configuration field to its last
+user, and the bin function with four column bases. It read the requirements,
+the architecture and interface documents and the unit documents, but not the
+RTL or the testbench, and it recomputed the estimator cases with the
+arithmetic of the interface specification. Each row
 gives the failing case, its severity, the fix now in the
 specification or the reason for none, and the test or run that covers it.
 Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
@@ -280,3 +288,85 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
        asserted.
      - assertion ``summary_held_to_trailer`` in ``bht_egress_chk``, unit
        ``backend``, ``smoke``, ``merger_full_event``
+   * - W1
+     - A track without its layer-0 stub has true stubs at residual 0 in
+       layers 1 to 6, and a noise stub alone in layer 0 of the same bin has
+       residual 1200 (``residual_cut`` 1024). Line A through layers 0 and 6
+       gives the estimates 1200, 1063, 899, 708, 490, 245 and -1, so it
+       keeps the noise stub, drops layer 1 and leaves six layers. Line B
+       through layers 1 and 6 is the track and also leaves six, and so does
+       line C. The tie goes to A, and the fit over the noise stub and layers
+       2 to 6 gives chi2 2513 and quality 4, where line B gives chi2 0 and
+       quality 6. With a ``chi2_cut`` of 2047 the candidate is rejected. A
+       line through the noise stub counts it as a kept layer, so it wins or
+       ties whenever it loses at most one true layer. For a track at the bin
+       centre that holds for a noise stub 1,025 to 1,366 from it in layer 0
+       and 1,025 to 1,902 in layer 6. ``fit_noise_end`` draws only events
+       where the true line wins.
+     - lesser, data loss with a ``chi2_cut`` below the fit's chi2
+     - Choose the line with the smallest sum over the layers of
+       ``min(|y - m_l|, residual_cut + 1)``, taken with the nearer stub of
+       each layer, A before B before C on a tie. A dropped layer then costs
+       the same on every line. In the case above the sums are 3368 for A,
+       1025 for B and 3047 for C. The sum needs one more stage, which makes
+       ``LatEstimator`` 25 and the latency 314. The reduced-size check
+       ``2 NumCands + LatEstimator - 2`` gives 31, still below two periods.
+     - none yet
+   * - W2
+     - Sector 0 gives two peaks of one track as candidates 4 and 5. Both
+       fits keep the same stubs and have the same z0, so they are duplicates
+       and one of them is dropped. In cycle 2 of the ranking, lanes 0 and 1
+       carry entries 4 and 5 in one z0 bin, one of them with its valid bit
+       low. The merge as the vertex document states it looks at no valid
+       bit, so lane 0, the lowest lane of the bin, carries the sum of both
+       weights and lane 1 is dropped. The bin then takes the dropped copy's
+       weight as well, or takes neither weight when lane 0 is the invalid
+       lane and its write is suppressed. The vertex bin and the vertex flags
+       can then differ from the Vertex section of the interface
+       specification.
+     - data corruption
+     - Only valid lanes take part in the merge. The carrier of a bin is its
+       lowest valid lane, and an invalid lane has weight 0 and hits no bin.
+       The unit testbench adds a dropped entry in a lower lane than a kept
+       track of the same bin.
+     - none yet
+   * - W3
+     - At the reduced size (period 16, 32 tracks) the merger presents tracks
+       in cycles 1 to 8 of the ranking, but the vertex document keeps
+       ``FillCycles`` at 32 outside the unit testbench. The histogrammer
+       takes lanes until cycle 32 and searches in cycles 34 to 38, while the
+       next start pulse in cycle 16 clears the single bank in the middle of
+       the fill and the egress takes the result in cycle 19. The header of
+       event N then carries the result of event N - 2, or none. ``bht_top``
+       checks no vertex condition, so the elaboration does not stop.
+     - data corruption (reduced size only)
+     - ``bht_top`` sets ``FillCycles`` to ``OutSlots``, and the elaboration
+       stops when ``FillCycles + 3`` exceeds ``Period``, because the search
+       must read the bank before the next start pulse clears it, or when
+       ``FillCycles + 6`` exceeds ``Period + LatVertex``, because the result
+       must be written before the egress takes it.
+     - none yet
+   * - W4
+     - The architecture document disagrees with the unit documents after
+       these changes. Its hand-off table gives the stub store writes as 53
+       to 88 and the next write as 197, and its text gives 161, where the
+       sector document gives 160 and 196 (V7). It gives the output buffer as
+       written from 224 to 263, after the egress start at 262, where the
+       back-end document ends the last write 34 cycles after the rank start,
+       at 258. It gives the candidate-stub buffer as written from 144 to 179
+       and next at 216, where the association document gives S + 7 to
+       S + 42 (143 to 178) and 215. Its area table lists ``bht_estimator``
+       at 62,335 cells and 8,536 flops and ``bht_estimator_select`` at 8,844
+       cells and 1,986 flops, where the estimator document measures 104,955
+       and 11,060, and 51,572 and 4,628, with the three lines. It lists
+       ``bht_dup_remover`` at 10,229 flops without the 10,112 flops of the
+       beaten-by matrix, and it gives each bin function 704 flops of column
+       offsets, which the four bases removed. The timing rows of the sector,
+       the estimator and the merger and the totals predate the same
+       changes.
+     - lesser
+     - The hand-off table and its text follow the unit documents, and
+       ``make synth`` is run again for the sector, the estimator and the
+       merger, whose rows, the totals and the bin function text are
+       replaced.
+     - none yet
