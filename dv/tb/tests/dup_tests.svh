@@ -703,6 +703,7 @@ class bht_dup_shared_test extends bht_physics_test;
     $display("dup_shared_stubs: %0d events, %0d failures", events.size(), failures);
   endtask
 endclass
+
 // the model's arithmetic on one event alone, every link good
 class bht_model_trial;
   bht_model_lut lut;
@@ -751,10 +752,12 @@ virtual class bht_layout_test extends bht_physics_test;
   // an empty string when the model's outcome is the wanted case
   pure virtual function string judge(bht_event ev, bht_model_event result);
 
-  // fitted track whose stubs come mostly from one generated track, -1 for a mix or noise
+  // generated track that holds the most stubs of a fitted track, -1 for noise or a tie
   static function int origin_of(bht_event ev, bht_model_track_t track);
     int counts[int];
     int best = -1;
+    int most = 0;
+    bit tie = 1'b0;
     for (int l = 0; l < NumLayers; l++) begin
       bht_stub stub;
       int origin;
@@ -764,10 +767,15 @@ virtual class bht_layout_test extends bht_physics_test;
       counts[origin] = counts.exists(origin) ? counts[origin] + 1 : 1;
     end
     foreach (counts[origin]) begin
-      if (best == -1 || counts[origin] > counts[best]) best = origin;
-      else if (counts[origin] == counts[best]) best = -2;
+      if (counts[origin] > most) begin
+        most = counts[origin];
+        best = origin;
+        tie  = 1'b0;
+      end else if (counts[origin] == most) begin
+        tie = 1'b1;
+      end
     end
-    return best < 0 ? -1 : best;
+    return tie ? -1 : best;
   endfunction
 
   // layers of a fitted track that hold a stub of the generated track
