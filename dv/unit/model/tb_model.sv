@@ -878,7 +878,7 @@ module tb_model;
       engine.fitted[2].stub_id[0] = 9'(500);
       engine.fitted[2].stub_id[1] = 9'(501);
       expect_fates(engine, cfg,
-                   '{BhtModelKept, BhtModelDuplicateRemoval, BhtModelDuplicateRemoval}, "chain");
+                   '{BhtModelKept, BhtModelDuplicateRemoval, BhtModelKept}, "chain");
       engine.fitted = '{dup_track(0, 0, 5000, -700, 7'h7F, ids_a),
                         dup_track(4, 0, 5000, 100, 7'h7F, ids_a),
                         dup_track(6, 0, 5000, 600, 7'h7F, ids_a)};
@@ -926,7 +926,7 @@ module tb_model;
       engine.fitted = '{dup_track(2, 0, 8100, -100, 7'h7F, ids_a),
                         dup_track(3, 0, 8100, -100, 7'h7F, ids_four)};
       engine.fitted[1].quality = 7;
-      expect_fates(engine, cfg, '{BhtModelKept, BhtModelDuplicateRemoval}, "owned over quality");
+      expect_fates(engine, cfg, '{BhtModelDuplicateRemoval, BhtModelKept}, "quality over owned");
 
       // guard band edges at the boundary plus or minus the margin
       expect_guard(engine, cfg, 0, 8703, -600, 1, "phi guard p0 inside");
