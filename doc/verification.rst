@@ -163,7 +163,8 @@ runs every test of ``dv/tb/tests.list`` with the seed given there. The other
 builds run the main path (``smoke``, ``random``, ``full_occupancy``,
 ``latency``, ``efficiency``) and the tests whose tracks, qualities, counters,
 flags or vertex tags the omission changes (``counters``, ``config_traffic``,
-``dup_sweep``, ``merger_fit_reject``, ``merger_full_event``,
+``dup_sweep``, ``dup_quality_first``, ``dup_chain``, ``merger_fit_reject``,
+``merger_full_event``,
 ``fit_residual_cut``, ``fit_chi2``, ``vertex``, ``vertex_cases``,
 ``vertex_config``), listed as ``OMISSION_TESTS`` in the ``Makefile``. A test that
 needs a unit the build does not contain prints the reason and ``TEST
