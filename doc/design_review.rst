@@ -311,6 +311,7 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
        1025 for B and 3047 for C. The sum needs one more stage, which makes
        ``LatEstimator`` 25 and the latency 314. The reduced-size check
        ``2 NumCands + LatEstimator - 2`` gives 31, still below two periods.
+       Not applied yet, and listed as a known issue.
      - none yet
    * - W2
      - Sector 0 gives two peaks of one track as candidates 4 and 5. Both
@@ -328,8 +329,10 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
      - Only valid lanes take part in the merge. The carrier of a bin is its
        lowest valid lane, and an invalid lane has weight 0 and hits no bin.
        The unit testbench adds a dropped entry in a lower lane than a kept
-       track of the same bin.
-     - none yet
+       track of the same bin. The RTL already merged valid lanes only, and
+       the vertex document now says so.
+     - ``vertex_hist`` unit testbench, case "empty entries in a kept bin"
+       (fails on a copy whose merge ignores the valid bit)
    * - W3
      - At the reduced size (period 16, 32 tracks) the merger presents tracks
        in cycles 1 to 8 of the ranking, but the vertex document keeps
@@ -344,8 +347,12 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
        stops when ``FillCycles + 3`` exceeds ``Period``, because the search
        must read the bank before the next start pulse clears it, or when
        ``FillCycles + 6`` exceeds ``Period + LatVertex``, because the result
-       must be written before the egress takes it.
-     - none yet
+       must be written before the egress takes it. The RTL already took
+       ``FillCycles`` from the output slots (8 at the reduced size), which
+       the vertex document now states. ``bht_top`` stops the elaboration
+       when ``OutSlots + 4`` exceeds the period, the condition of the
+       vertex document.
+     - ``make lint`` and ``make elab`` of the reduced size
    * - W4
      - The architecture document disagrees with the unit documents after
        these changes. Its hand-off table gives the stub store writes as 53

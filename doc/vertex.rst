@@ -51,8 +51,12 @@ Ports
      - ``vertex_result_t`` x 2
      - result by parity: found, vertex bin and window
 
-The parameter ``FillCycles`` (32 by default) sets the number of cycles in which
-tracks are taken. Only the unit testbench builds it with another value.
+The parameter ``FillCycles`` sets the number of cycles in which tracks are
+taken. It defaults to the output slots per link (``MaxTracks / NumOutLinks``),
+32 at the full size and 8 at the reduced size. Only the unit testbench builds
+it with another value. The elaboration stops when ``FillCycles + 4`` exceeds
+the period, because the next start pulse would then clear the bank during the
+search.
 
 Operation
 ---------
@@ -100,9 +104,11 @@ Histogram
 
 The histogram is a single bank of 256 bins of 16 bits. Up to four tracks
 arrive per cycle and several of them can share a bin, so the fill stage
-merges them first. Each lane compares its bin with the other three, and the
-lowest lane of a bin carries the summed weight of every lane in that bin
-(at most 1,020) while the others are dropped. After the merge each bin is hit
+merges them first. Only lanes with their valid bit set take part. Each valid
+lane compares its bin with the other valid lanes, and the lowest valid lane of
+a bin carries the summed weight of every valid lane in that bin (at most 1,020)
+while the others are dropped. A dropped or empty entry in a lower lane
+therefore neither carries nor adds a weight. After the merge each bin is hit
 by at most one lane, so the bin selects that lane's weight with an AND-OR and
 adds it with one 16-bit adder, saturating at 65535. No bin is read through a
 multiplexer, and two tracks of one bin in consecutive cycles need no
@@ -267,6 +273,10 @@ bin can reach the saturation.
        in one bin in consecutive cycles, sums equal or one apart, and 128
        tracks of weight 255 in one bin
      - exact sums up to 32,640
+   * - empty entries
+     - every other lane, or more, empty with its z0 in the bin of the kept
+       tracks, below and above them in the lanes
+     - empty entries add no weight
    * - configuration change
      - the same tracks under weights and windows that alternate between
        events, back to back and with gaps, random configuration between events

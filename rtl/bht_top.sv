@@ -54,6 +54,10 @@ module bht_top
   if (OutFrameWords > Period) begin : g_frame_check
     $error("bht_top: the output frame does not fit in a period");
   end
+  // the next rank start clears the vertex bank four cycles after the last fill
+  if (VertexEnable && OutSlots + 4 > Period) begin : g_vertex_check
+    $error("bht_top: the vertex search does not end before the next fill");
+  end
 
   // ingress
   lane_slot_t [NumPairs-1:0] align_geom_lane;

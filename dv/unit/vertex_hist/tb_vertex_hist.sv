@@ -699,6 +699,22 @@ module tb_vertex_hist;
       end
       schedule_next(Short, ev);
     end
+
+    // empty entries in the bin of kept tracks, below and above them in the lanes
+    for (int n = 0; n < 8; n++) begin
+      cfg_t cfg = window_cfg(small_window());
+      vertex_event ev;
+      int bin = $urandom_range(1, Bins - 2);
+      ev = new_event(Short, cfg, "empty entries in a kept bin");
+      for (int address = 0; address < MaxTracks; address++) begin
+        if (address % 2 == n % 2 || $urandom_range(2) == 0) begin
+          ev.put(address, $urandom_range(QptMax - QptMin) + QptMin, z0_of_bin(bin));
+        end else begin
+          ev.entries[address].track.z0 = Z0Width'(z0_of_bin(bin));
+        end
+      end
+      schedule_next(Short, ev);
+    end
     run_until_idle();
   endtask
 
