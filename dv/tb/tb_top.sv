@@ -68,6 +68,7 @@ module tb_top #(
     tb_if.psel = 1'b0;
     tb_if.penable = 1'b0;
     #1 tb_if.rst_ni = 1'b0;
+    if (!FullSize && !ReducedSize) $fatal(1, "the testbench runs at the full and reduced size only");
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
     env  = new(tb_if, EstimatorEnable, VertexEnable);
     test = create_test(name, env);

@@ -501,21 +501,22 @@ class bht_coverage;
       int size;
       int peaks_in;
       if (seen.exists(scan.peaks[p])) continue;
-      level = scan.layer_count(scan.peaks[p] / 32, scan.peaks[p] % 32);
+      level = scan.layer_count(scan.peaks[p] / NumCols, scan.peaks[p] % NumCols);
       todo.push_back(scan.peaks[p]);
       seen[scan.peaks[p]] = 1'b1;
       size = 0;
       peaks_in = 0;
       while (todo.size() > 0) begin
         int index = todo.pop_front();
-        int row = index / 32;
-        int col = index % 32;
+        int row = index / NumCols;
+        int col = index % NumCols;
         size++;
         foreach (scan.peaks[q]) if (scan.peaks[q] == index) peaks_in++;
         for (int dr = -1; dr <= 1; dr++) begin
           for (int dc = -1; dc <= 1; dc++) begin
-            int next = 32 * (row + dr) + col + dc;
-            if (row + dr < 0 || row + dr > 31 || col + dc < 0 || col + dc > 31) continue;
+            int next = NumCols * (row + dr) + col + dc;
+            if (row + dr < 0 || row + dr >= NumRows || col + dc < 0 || col + dc >= NumCols)
+              continue;
             if (seen.exists(next) || scan.layer_count(row + dr, col + dc) != level) continue;
             seen[next] = 1'b1;
             todo.push_back(next);

@@ -5,12 +5,20 @@ class bht_event_gen;
   real qpt_fraction = 1.0;
   real bend_noise = 0.25;
   int phi0_guard = 0;
+  real phi0_window = 0.0;
   real boundary_fraction = 0.0;
   int track_count;
   bit [15:0] next_id;
 
   function new(bht_detector detector);
     this.detector = detector;
+
+    // the reduced array covers a quarter of the q/pt range and a band of rows around each phi
+    // origin, so tracks are drawn there to reach it
+    if (ReducedSize) begin
+      qpt_fraction = real'(NumCols - 1) / 31.0;
+      phi0_window  = 256.0 * (NumRows / 2 - 1);
+    end
   endfunction
 
   function bht_event new_event();
@@ -27,7 +35,9 @@ class bht_event_gen;
     track.qpt_value = uniform(-31.0, 31.0) * qpt_fraction;
     track.charge = (track.qpt_value >= 0.0) ? 1 : -1;
     track.pt = 31.0 / (detector.qpt_max * ((track.qpt_value < 0.0) ? -track.qpt_value : track.qpt_value) + 1e-9);
-    track.phi0 = uniform(phi0_guard, 16384 - phi0_guard);
+    if (phi0_window > 0.0)
+      track.phi0 = detector.cfg.phi_origin[$urandom%2] + uniform(-phi0_window, phi0_window);
+    else track.phi0 = uniform(phi0_guard, 16384 - phi0_guard);
     track.eta = uniform(-eta_max, eta_max);
     track.tanl = ($exp(track.eta) - $exp(-track.eta)) / 2.0;
     track.z0 = z0;
@@ -138,7 +148,7 @@ class bht_event_gen;
     int p = sector % 2;
     int e_index = sector / 2;
     real tanl_center[4] = '{-1.6, -0.5, 0.5, 1.6};
-    int qv = 2 * column - 31;
+    int qv = 2 * column - (NumCols - 1);
     for (int attempt = 0; attempt < 400; attempt++) begin
       bht_module m;
       bht_stub   stub;
@@ -149,7 +159,7 @@ class bht_event_gen;
       bit hit;
       fraction = urange(1024, 3071);
       pk = (longint'(c.k) * detector.nominal_radius(layer)) >>> 12;
-      offset = floor_div((row - 16) * 4096 + fraction + int'(pk * qv), 16);
+      offset = floor_div((row - NumRows / 2) * 4096 + fraction + int'(pk * qv), 16);
       phi = c.phi_origin[p] + offset;
       tanl = tanl_center[e_index] + uniform(-0.1, 0.1);
       z = tanl * detector.nominal_radius(layer);
@@ -162,7 +172,7 @@ class bht_event_gen;
       stub.module_id = m.local_id;
       stub.layer = layer;
       pk = (longint'(c.k) * m.radius) >>> 12;
-      offset = floor_div((row - 16) * 4096 + fraction + int'(pk * qv), 16);
+      offset = floor_div((row - NumRows / 2) * 4096 + fraction + int'(pk * qv), 16);
       phi = c.phi_origin[p] + offset;
       if (phi < m.phi_origin || phi >= m.phi_origin + m.phi_width) continue;
       stub.strip = int'($floor((phi - m.phi_origin) * 16.0 / m.phi_pitch));

@@ -1,10 +1,7 @@
-// latency of each build
-localparam int unsigned LatencyEstimator = 313;
-localparam int unsigned LatencyLine = 297;
 localparam int unsigned MaxLatency = 320;
 
-localparam int unsigned PeriodCycles = 36;
-localparam int unsigned Skew = 8;
+localparam int unsigned PeriodCycles = Period;
+localparam int unsigned Skew = SkewBudget;
 
 typedef bit [63:0] word_t;
 

@@ -4,11 +4,22 @@
 // verilator lint_off UNUSEDSIGNAL
 // verilator lint_off UNDRIVEN
 // verilator lint_off DECLFILENAME
+// the model runs at the full size and at the reduced size of rtl/bht_reduced.f
+localparam bit ReducedSize = bht_pkg::StubsPerFrame == 6 && bht_pkg::SkewBudget == 4 &&
+    bht_pkg::NumCols == 8 && bht_pkg::NumRows == 8 && bht_pkg::NumCands == 4;
+localparam bit FullSize = bht_pkg::StubsPerFrame == 16 && bht_pkg::SkewBudget == 8 &&
+    bht_pkg::NumCols == 32 && bht_pkg::NumRows == 32 && bht_pkg::NumCands == 16;
+
+// latency of each build, from the specification at the full size and from the architecture
+// document at the reduced size
+localparam int unsigned LatencyEstimator = ReducedSize ? 165 : 313;
+localparam int unsigned LatencyLine = ReducedSize ? 149 : 297;
+
 class bht_out_frame;
   int link;
   longint start_cycle;
   int words;
-  bit [63:0] data[34];
+  bit [63:0] data[bht_pkg::OutFrameWords];
   longint t0;
   bit [15:0] event_id;
 endclass
@@ -47,6 +58,8 @@ typedef enum int {
 class bht_model;
   localparam int Skew = int'(bht_pkg::SkewBudget);
   localparam int Period = int'(bht_pkg::Period);
+  localparam int StubSlots = int'(bht_pkg::StubsPerFrame);
+  localparam int OutWords = int'(bht_pkg::OutFrameWords);
   localparam int NumCounters = BhtModelCounters;
   localparam int CounterMax = 65535;
 
@@ -124,7 +137,7 @@ class bht_model;
   endfunction
 
   function int latency();
-    return estimator_en ? 313 : 297;
+    return estimator_en ? LatencyEstimator : LatencyLine;
   endfunction
 
   static function bit [31:0] stage_reset(int index);
@@ -342,7 +355,7 @@ class bht_model;
   function void finalize(bht_model_event ev);
     bht_out_frame frame;
     for (int link = 0; link < 18; link++) begin
-      if (in_frame[link] && frame_event[link] == ev) catch_up(link, ev.t0 + Skew + 35);
+      if (in_frame[link] && frame_event[link] == ev) catch_up(link, ev.t0 + Skew + Period - 1);
     end
     while (lut_queue.size() > 0 && lut_queue[0].cycle <= ev.t0 + Skew + 8)
     apply_lut(lut_queue.pop_front());
@@ -358,8 +371,8 @@ class bht_model;
     for (int out = 0; out < 4; out++) begin
       frame = new();
       frame.link = out;
-      frame.start_cycle = ev.t0 + latency() - 33;
-      frame.words = 34;
+      frame.start_cycle = ev.t0 + latency() - (OutWords - 1);
+      frame.words = OutWords;
       frame.data = ev.out_data[out];
       frame.t0 = ev.t0;
       frame.event_id = ev.event_id;
@@ -424,12 +437,13 @@ class bht_model;
     bht_out_frame kept[$];
     foreach (frames[i]) begin
       if (frames[i].start_cycle >= cycle) continue;
-      if (frames[i].start_cycle + 34 > cycle) frames[i].words = int'(cycle - frames[i].start_cycle);
+      if (frames[i].start_cycle + OutWords > cycle)
+        frames[i].words = int'(cycle - frames[i].start_cycle);
       kept.push_back(frames[i]);
     end
     frames = kept;
     foreach (on_air[i]) begin
-      if (on_air[i].start_cycle + 34 > cycle)
+      if (on_air[i].start_cycle + OutWords > cycle)
         on_air[i].words = on_air[i].start_cycle >= cycle ? 0 : int'(cycle - on_air[i].start_cycle);
     end
   endfunction
@@ -499,7 +513,7 @@ class bht_model;
 
     ev = frame_event[link];
     k  = next_word[link];
-    if (k <= 16) begin
+    if (k <= StubSlots) begin
       if (ctrl) begin
         ev.fault[link]   = BhtModelFramingFault;
         ev.fault_k[link] = k;
@@ -514,7 +528,7 @@ class bht_model;
         ev.trailer_crc[link]  = data[31:0];
       end else begin
         ev.fault[link]   = BhtModelFramingFault;
-        ev.fault_k[link] = 17;
+        ev.fault_k[link] = StubSlots + 1;
       end
       in_frame[link] = 1'b0;
     end
@@ -649,11 +663,12 @@ class bht_model;
       if (!locked && missed >= reset_end) check_lock(missed);
     end
     last_end = cycle;
-    while (open_events.size() > 0 && open_events[0].t0 + Skew + 34 <= cycle)
+    while (open_events.size() > 0 && open_events[0].t0 + Skew + Period - 2 <= cycle)
     finalize(open_events.pop_front());
     while (sent_events.size() > 0 && sent_events[0].done_cycle <= cycle)
     add_counts(sent_events.pop_front(), 1'b1);
-    while (on_air.size() > 0 && on_air[0].start_cycle + 34 <= cycle) void'(on_air.pop_front());
+    while (on_air.size() > 0 && on_air[0].start_cycle + OutWords <= cycle)
+    void'(on_air.pop_front());
     if (!locked) flush_lut();
   endfunction
 

@@ -4,6 +4,14 @@
 // verilator lint_off UNUSEDSIGNAL
 // verilator lint_off UNDRIVEN
 class bht_model_engine;
+  localparam int Cols = int'(bht_pkg::NumCols);
+  localparam int Rows = int'(bht_pkg::NumRows);
+  localparam int Cands = int'(bht_pkg::NumCands);
+  localparam int Cap = int'(bht_pkg::SectorCap);
+  localparam int StubSlots = int'(bht_pkg::StubsPerFrame);
+  localparam int Slots = int'(bht_pkg::OutSlots);
+  localparam int OutWords = int'(bht_pkg::OutFrameWords);
+
   bit estimator_en;
   bit vertex_en;
 
@@ -12,17 +20,17 @@ class bht_model_engine;
   longint det_recip[128];
 
   // hough bins of the sector in work
-  int bin_mask[1024];
-  int bin_count[1024];
+  int bin_mask[Rows*Cols];
+  int bin_count[Rows*Cols];
   int touched[$];
   int peaks[$];
   bit overflow;
 
   // kept stubs per candidate and layer
-  int kept_n[16][7];
-  int kept_y[16][7][2];
-  int kept_z[16][7][2];
-  bit [8:0] kept_id[16][7][2];
+  int kept_n[Cands][7];
+  int kept_y[Cands][7][2];
+  int kept_z[Cands][7][2];
+  bit [8:0] kept_id[Cands][7][2];
 
   // fitted tracks of the event, and those that leave, in address order
   bht_model_track_t fitted[$];
@@ -63,7 +71,7 @@ class bht_model_engine;
           0;
     end
 
-    for (int i = 0; i < 1024; i++) begin
+    for (int i = 0; i < Rows * Cols; i++) begin
       bin_mask[i]  = 0;
       bin_count[i] = 0;
     end
@@ -103,10 +111,10 @@ class bht_model_engine;
     int product;
     int phi0;
     product = (k_field * stub_radius) >>> 12;
-    phi0 = 16 * phi - product * (2 * col - 31);
-    row = (phi0 >>> 12) + 16;
+    phi0 = 16 * phi - product * (2 * col - (Cols - 1));
+    row = (phi0 >>> 12) + Rows / 2;
     residual = (phi0 & 4095) - 2048;
-    return row >= 0 && row < 32;
+    return row >= 0 && row < Rows;
   endfunction
 
   // geometry lookup and bend filter, returns 0 for a dropped stub
@@ -128,12 +136,12 @@ class bht_model_engine;
     z = bht_model_cfg::sext(
         longint'(bht_model_cfg::sext(longint'(entry[25:12]), 14) + column * int'(entry[11:6])), 14);
     estimate = bend * bht_model_cfg::sext(longint'(entry[5:0]), 6);
-    low = estimate - bend_tol + 496;
-    high = estimate + bend_tol + 496;
+    low = estimate - bend_tol + 16 * (Cols - 1);
+    high = estimate + bend_tol + 16 * (Cols - 1);
     col_lo = (low + 31) >>> 5;
     if (col_lo < 0) col_lo = 0;
     col_hi = high >>> 5;
-    if (col_hi > 31) col_hi = 31;
+    if (col_hi > Cols - 1) col_hi = Cols - 1;
     return entry[63] && layer != 7 && col_lo <= col_hi;
   endfunction
 
@@ -151,7 +159,7 @@ class bht_model_engine;
     int index;
     for (int col = copy.col_lo; col <= copy.col_hi; col++) begin
       if (bin_at(copy.phi, copy.radius, k_field, col, row, residual)) begin
-        index = 32 * row + col;
+        index = Cols * row + col;
         if (bin_count[index] == 0) touched.push_back(index);
         bin_mask[index] |= 1 << copy.layer;
         if (bin_count[index] < 7) bin_count[index]++;
@@ -160,11 +168,11 @@ class bht_model_engine;
   endfunction
 
   function int layer_count(int row, int col);
-    if (row < 0 || row > 31 || col < 0 || col > 31) return 0;
-    return popcount(bin_mask[32*row+col]);
+    if (row < 0 || row >= Rows || col < 0 || col >= Cols) return 0;
+    return popcount(bin_mask[Cols*row+col]);
   endfunction
 
-  // peaks in comparator order, at most 16 kept
+  // peaks in comparator order, at most Cands kept
   function void find_peaks(int peak_threshold);
     int threshold;
     int row;
@@ -173,8 +181,8 @@ class bht_model_engine;
     int order[$];
     threshold = peak_threshold > 1 ? peak_threshold : 1;
     foreach (touched[i]) begin
-      row   = touched[i] / 32;
-      col   = touched[i] % 32;
+      row   = touched[i] / Cols;
+      col   = touched[i] % Cols;
       count = layer_count(row, col);
       if (count >= threshold && count > layer_count(
               row - 1, col - 1
@@ -193,13 +201,14 @@ class bht_model_engine;
           ) && count >= layer_count(
               row + 1, col + 1
           ))
-        order.push_back(32 * row + 31 - col);
+        order.push_back(Cols * row + Cols - 1 - col);
     end
     order.sort();
-    overflow = order.size() > 16;
+    overflow = order.size() > Cands;
     peaks.delete();
     foreach (order[i]) begin
-      if (i < 16) peaks.push_back(32 * (order[i] / 32) + 31 - order[i] % 32);
+      if (i < Cands)
+        peaks.push_back(Cols * (order[i] / Cols) + Cols - 1 - order[i] % Cols);
     end
   endfunction
 
@@ -209,15 +218,15 @@ class bht_model_engine;
     int bin_row;
     int residual;
     int layer;
-    for (int cand = 0; cand < 16; cand++) begin
+    for (int cand = 0; cand < Cands; cand++) begin
       for (int l = 0; l < 7; l++) kept_n[cand][l] = 0;
     end
     foreach (copies[i]) begin
       if (ev.status[copies[i].link] != BhtModelGood) continue;
       layer = copies[i].layer;
       foreach (peaks[cand]) begin
-        row = peaks[cand] / 32;
-        col = peaks[cand] % 32;
+        row = peaks[cand] / Cols;
+        col = peaks[cand] % Cols;
         if (col < copies[i].col_lo || col > copies[i].col_hi) continue;
         if (!bin_at(copies[i].phi, copies[i].radius, ev.cfg.k_field, col, bin_row, residual))
           continue;
@@ -263,8 +272,8 @@ class bht_model_engine;
       track.z0 = int'(sat(z_inner - ((radius[inner] * tanl) >>> 9), 11));
     end
     track.tanl = int'(tanl);
-    track.qpt = 8 * (2 * (peaks[cand] % 32) - 31);
-    track.phi0 = cfg.phi_origin[sector%2] + 256 * (peaks[cand] / 32 - 16) + 128;
+    track.qpt = 8 * (2 * (peaks[cand] % Cols) - (Cols - 1));
+    track.phi0 = cfg.phi_origin[sector%2] + 256 * (peaks[cand] / Cols - Rows / 2) + 128;
     track.mask = mask;
     track.quality = popcount(mask);
     track.stub_id = '0;
@@ -363,8 +372,10 @@ class bht_model_engine;
     if (chi2 > 4095) chi2 = 4095;
     if (chi2 > cfg.chi2_cut) return 1'b0;
 
-    track.qpt = int'(sat(8 * (2 * (peaks[cand] % 32) - 31) + ((b * cfg.qpt_gain) >>> 19), 9));
-    track.phi0 = cfg.phi_origin[sector%2] + 256 * (peaks[cand] / 32 - 16) + int'((2048 + a) >>> 4);
+    track.qpt = int'(sat(
+        8 * (2 * (peaks[cand] % Cols) - (Cols - 1)) + ((b * cfg.qpt_gain) >>> 19), 9));
+    track.phi0 = cfg.phi_origin[sector%2] + 256 * (peaks[cand] / Cols - Rows / 2) +
+        int'((2048 + a) >>> 4);
     quality = count;
     if (chi2 > (cfg.chi2_cut >> 2)) quality--;
     if (chi2 > (cfg.chi2_cut >> 1)) quality--;
@@ -531,7 +542,7 @@ class bht_model_engine;
     };
     for (int out = 0; out < 4; out++) begin
       ev.out_data[out][0] = header;
-      for (int slot = 0; slot < 32; slot++) ev.out_data[out][slot+1] = '0;
+      for (int slot = 0; slot < Slots; slot++) ev.out_data[out][slot+1] = '0;
       on_link = 0;
       foreach (kept[i]) begin
         if (rank_of[i] % 4 == out) begin
@@ -540,8 +551,9 @@ class bht_model_engine;
         end
       end
       crc = 32'hFFFF_FFFF;
-      for (int w = 0; w < 33; w++) crc = bht_model_crc::add_word(crc, ev.out_data[out][w]);
-      ev.out_data[out][33] = {4'hC, 12'h000, 8'(kept.size()), 2'b00, 6'(on_link), crc};
+      for (int w = 0; w < OutWords - 1; w++)
+        crc = bht_model_crc::add_word(crc, ev.out_data[out][w]);
+      ev.out_data[out][OutWords-1] = {4'hC, 12'h000, 8'(kept.size()), 2'b00, 6'(on_link), crc};
     end
   endfunction
 
@@ -576,7 +588,7 @@ class bht_model_engine;
     for (int s = 0; s < 8; s++) ev.truncated[s] = 0;
 
     // intake by stub cycle, then pair
-    for (int k = 1; k <= 16; k++) begin
+    for (int k = 1; k <= StubSlots; k++) begin
       for (int member = 0; member < 2; member++) begin
         for (int pair = 0; pair < 9; pair++) begin
           link = 2 * pair + member;
@@ -611,7 +623,7 @@ class bht_model_engine;
             for (int phi_sector = 0; phi_sector < 2; phi_sector++) begin
               if (!in_phi[phi_sector]) continue;
               sector = 2 * eta + phi_sector;
-              if (copies[sector].size() < 72) begin
+              if (copies[sector].size() < Cap) begin
                 copy.phi = phi - cfg.phi_origin[phi_sector];
                 copy.radius = radius_value;
                 copy.z = z;

@@ -55,6 +55,9 @@ typedef enum int {
 } bht_model_fate_e;
 
 class bht_model_event;
+  localparam int StubSlots = int'(bht_pkg::StubsPerFrame);
+  localparam int OutWords = int'(bht_pkg::OutFrameWords);
+
   longint t0;
   bht_model_cfg cfg;
   bit first;
@@ -71,7 +74,7 @@ class bht_model_event;
   int fault_k[18];
   bit trailer_seen[18];
   bit [31:0] trailer_crc[18];
-  bit [63:0] slot[18][16];
+  bit [63:0] slot[18][StubSlots];
 
   // results
   bht_model_status_e status[18];
@@ -80,7 +83,7 @@ class bht_model_event;
   bit [7:0] truncated_flag;
   bit [7:0] overflow_flag;
   int track_count;
-  bit [63:0] out_data[4][34];
+  bit [63:0] out_data[4][OutWords];
 
   // every fitted track in address order and what became of it
   bht_model_track_t fitted[$];
@@ -99,7 +102,7 @@ class bht_model_event;
     fault[link] = BhtModelNoFault;
     fault_k[link] = 0;
     trailer_seen[link] = 1'b0;
-    for (int k = 0; k < 16; k++) slot[link][k] = '0;
+    for (int k = 0; k < StubSlots; k++) slot[link][k] = '0;
   endfunction
 
   function bit header_matches(int link);
@@ -109,7 +112,7 @@ class bht_model_event;
   function bit [31:0] frame_crc(int link);
     bit [31:0] crc;
     crc = bht_model_crc::add_word(32'hFFFF_FFFF, hdr[link]);
-    for (int k = 0; k < 16; k++) crc = bht_model_crc::add_word(crc, slot[link][k]);
+    for (int k = 0; k < StubSlots; k++) crc = bht_model_crc::add_word(crc, slot[link][k]);
     return crc;
   endfunction
 
@@ -126,7 +129,7 @@ class bht_model_event;
     end
   endfunction
 
-  // stub slots 1 to 16 whose words take part in the event
+  // stub slots 1 to StubSlots whose words take part in the event
   function bit slot_used(int link, int k);
     case (status[link])
       BhtModelGood, BhtModelCrcError: return 1'b1;
