@@ -293,4 +293,5 @@ mutants: tools
 	@$(MAKE) mutant-summary
 
 include syn/synth.mk
+include dv/gate/gate.mk
 include syn/pnr/pnr.mk
