@@ -28,7 +28,8 @@ reduced: tools
 GATE_DIR := $(BUILD)/gate
 GATE_LIB_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref
 GATE_STDCELL_LIB := $(GATE_LIB_DIR)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
-GATE_CELL_MODELS := $(GATE_LIB_DIR)/sg13g2_stdcell/verilog/sg13g2_stdcell.v
+GATE_CELL_MODELS := $(GATE_LIB_DIR)/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
+  $(GATE_LIB_DIR)/sg13g2_stdcell/verilog/sg13g2_udp.v
 GATE_SRAM_MODELS := $(SRAM_VERILOG) \
   $(SRAM_DIR)/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
   $(SRAM_DIR)/verilog/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v
