@@ -514,9 +514,9 @@ class bht_coverage;
         foreach (scan.peaks[q]) if (scan.peaks[q] == index) peaks_in++;
         for (int dr = -1; dr <= 1; dr++) begin
           for (int dc = -1; dc <= 1; dc++) begin
-            int next = NumCols * (row + dr) + col + dc;
-            if (row + dr < 0 || row + dr >= NumRows || col + dc < 0 || col + dc >= NumCols)
-              continue;
+            int next = int'(NumCols) * (row + dr) + col + dc;
+            if (row + dr < 0 || row + dr >= int'(NumRows)) continue;
+            if (col + dc < 0 || col + dc >= int'(NumCols)) continue;
             if (seen.exists(next) || scan.layer_count(row + dr, col + dc) != level) continue;
             seen[next] = 1'b1;
             todo.push_back(next);

@@ -211,12 +211,12 @@ class bht_detector;
     phi = (m.phi_origin + ((stub.strip * m.phi_pitch) >> 4)) % 16384;
     z = sign_extend(32'(m.z_origin + stub.column * m.z_pitch), 14);
     e = stub.bend * m.bend_scale;
-    lo = e - c.bend_tol + 16 * (NumCols - 1);
-    hi = e + c.bend_tol + 16 * (NumCols - 1);
+    lo = e - c.bend_tol + 16 * (int'(NumCols) - 1);
+    hi = e + c.bend_tol + 16 * (int'(NumCols) - 1);
     col_lo = floor_div(lo + 31, 32);
     if (col_lo < 0) col_lo = 0;
     col_hi = floor_div(hi, 32);
-    if (col_hi > NumCols - 1) col_hi = NumCols - 1;
+    if (col_hi > int'(NumCols) - 1) col_hi = int'(NumCols) - 1;
     if (col_lo > col_hi) return;
     phi_in[0] = phi < c.phi_boundary + c.phi_margin;
     phi_in[1] = phi >= c.phi_boundary - c.phi_margin;
@@ -245,9 +245,9 @@ class bht_detector;
   // row of a copy at a column, -1 when outside the array
   static function int bin_row(bht_copy copy, int k, int column);
     longint p = (longint'(k) * copy.radius) >>> 12;
-    longint phi0 = 16 * longint'(copy.local_phi) - p * (2 * column - (NumCols - 1));
-    longint row = (phi0 >>> 12) + NumRows / 2;
-    if (row < 0 || row >= NumRows) return -1;
+    longint phi0 = 16 * longint'(copy.local_phi) - p * (2 * column - (int'(NumCols) - 1));
+    longint row = (phi0 >>> 12) + int'(NumRows) / 2;
+    if (row < 0 || row >= int'(NumRows)) return -1;
     return int'(row);
   endfunction
 endclass
