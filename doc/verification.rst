@@ -205,15 +205,15 @@ tracks within the q/pt range of the 8 columns and within three rows of a phi
 origin, so that they reach the array.
 
 ``make reduced`` builds the testbench of build 1-1 from that file list into
-``build/tb/reduced/sim`` and runs ``smoke``, ``random`` and ``latency`` with
-their seeds of ``dv/tb/tests.list``. The checker ``bht_schedule_chk`` is left
+``build/tb/reduced/sim`` and runs ``smoke``, ``random``, ``full_occupancy`` and
+``latency`` with their seeds of ``dv/tb/tests.list``. The checker ``bht_schedule_chk`` is left
 out of that build, because its age line is sized for the eight events in
 flight at the full size and the reduced size holds up to sixteen. It runs
 outside ``make ci``.
 
 The runs below were made with the targets of ``make reduced`` on build 1-1.
 Every run stops near cycle 1,865 on ``a_hold_lifetime`` of
-``bht_associator_chk`` in sector 0, so all three fail. That property asks that
+``bht_associator_chk`` in sector 0, so all four fail. That property asks that
 the bins and flags of a parity be held for ``Period + LatEstimator`` cycles,
 as the association unit document states, and at a 16-cycle period they are
 held for 32 cycles rather than 41. ``bht_top`` accepts the reduced size,
@@ -221,7 +221,7 @@ because its own check asks only that the estimator's reads end within two
 periods, so the two disagree. The figures in the table come from the same runs
 with Verilator's error limit raised (``+verilator+error+limit+100000000``),
 which lets them continue past the assertion. In those runs every output word
-matched the model and the property failed 120, 520 and 1,640 times.
+matched the model and the property failed 120 to 16,040 times.
 
 .. list-table::
    :header-rows: 1
@@ -236,6 +236,11 @@ matched the model and the property failed 120, 520 and 1,640 times.
      - 52 frames, 520 words, no difference
      - 165 cycles for each of 10 events
      - 30 of 30 tracks with 5 or more layers found
+   * - ``full_occupancy``
+     - 4
+     - 8,012 frames, 80,120 words, no difference
+     - 165 cycles for each of 2,000 events of 108 stubs
+     - 142 events with truncation
    * - ``latency``
      - 4
      - 252 frames, 2,520 words, no difference

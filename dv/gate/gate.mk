@@ -4,7 +4,7 @@
 REDUCED_DEFINES := $(shell grep '^+define+' rtl/bht_reduced.f)
 
 # main-path tests of dv/tb/tests.list that the reduced size runs, on their own seeds
-REDUCED_TESTS := smoke random latency
+REDUCED_TESTS := smoke random full_occupancy latency
 REDUCED_RUNS := $(foreach test,$(TOP_TESTS),\
   $(if $(filter $(lastword $(subst @, ,$(test))),$(REDUCED_TESTS)),top.reduced.$(firstword $(subst @, ,$(test)))))
 
