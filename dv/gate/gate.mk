@@ -103,12 +103,12 @@ gate-reset: $(GATE_DIR)/netlist.v | gate-tools
 
 # cells and run times; every figure must be found
 gate-report:
-	@awk '/Number of cells/ && !cells { cells = $$NF } /Chip area/ && !area { area = $$NF } \
+	@awk '/^ +[0-9]+ +[0-9.E+]+ +cells$$/ && !cells { cells = $$1 } /Chip area/ && !area { area = $$NF } \
 	  END { if (!cells) { print "error: gate: no cell count in $(GATE_DIR)/stat.txt"; exit 1 } \
 	    printf "gate netlist: %s cells, %s um2 of cells\n", cells, area }' $(GATE_DIR)/stat.txt
 	@for step in synth cells reset_build reset; do \
 	  [[ -s $(GATE_DIR)/$$step.time ]] || { echo "error: gate: no run time for $$step"; exit 1; }; \
-	  awk -v step=$$step '{ printf "gate %s: %d s, %.1f GB\n", step, $$1, $$2 / 1048576 }' $(GATE_DIR)/$$step.time; \
+	  tail -n 1 $(GATE_DIR)/$$step.time | awk -v step=$$step '{ printf "gate %s: %d s, %.1f GB\n", step, $$1, $$2 / 1048576 }'; \
 	done
 
 gate: gate-tools
