@@ -297,4 +297,5 @@ mutants: tools
 	@$(MAKE) mutant-summary
 
 include syn/synth.mk
+include dv/gate/gate.mk
 include syn/pnr/pnr.mk
