@@ -8,12 +8,9 @@ REDUCED_TESTS := smoke random full_occupancy latency
 REDUCED_RUNS := $(foreach test,$(TOP_TESTS),\
   $(if $(filter $(lastword $(subst @, ,$(test))),$(REDUCED_TESTS)),top.reduced.$(firstword $(subst @, ,$(test)))))
 
-# bht_schedule_chk sizes its age line for the eight events in flight of the full size, and
-# the reduced size has sixteen, so the reduced build leaves it out
-REDUCED_TB_FILES := $(shell grep -v 'bht_schedule_chk' dv/tb/files.f)
 
 $(BUILD)/tb/reduced/sim: FORCE
-	$(call sim_build,$(@D),tb_top,$(TOP_BUILD_JOBS),-fno-inline $(REDUCED_DEFINES) $(REDUCED_TB_FILES))
+	$(call sim_build,$(@D),tb_top,$(TOP_BUILD_JOBS),-fno-inline $(REDUCED_DEFINES) -f dv/tb/files.f)
 
 $(foreach run,$(REDUCED_RUNS),$(eval $(call top_run_rule,reduced,$(lastword $(subst ., ,$(run))))))
 

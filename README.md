@@ -41,18 +41,19 @@ four output links, with no dead time and a fixed latency.
 - 32 x 32 Hough array per sector, two stubs voted per cycle, 3 x 3 peak finder
   with a fixed tie-break, up to 16 candidates per sector.
 - Linear regression fit in r-phi and r-z over the best stub of each layer,
-  measured from a first estimate along the line through the innermost and
-  outermost single-stub layers, with a residual cut, chi2 grading and constant
+  measured from a first estimate along the best of up to three lines through
+  the single-stub layers, with a residual cut, chi2 grading and constant
   reciprocal tables, in four pipelines shared by two sectors each.
 - Duplicate removal across sectors and within a sector: tracks that share at
   least two stubs and at least half the layers of the shorter one are
-  duplicates, and the owned one, then the one of higher quality, then the
-  lower address is kept.
+  duplicates. A track beats its duplicate on higher quality, then on
+  ownership, then on the lower address, and a track is dropped only when a
+  duplicate that nothing beats beats it.
 - Primary vertex from a pt-weighted z0 histogram of the kept tracks, with an
   event tag and a primary flag on every track.
 - Configuration committed at event boundaries and carried with each event.
 - Size parameters in `bht_pkg` with a reduced build (`rtl/bht_reduced.f`)
-  for proofs, elaboration checks and layout at reduced size.
+  for proofs, elaboration checks, simulation and layout at reduced size.
 
 ## Layout of the repository
 
