@@ -181,7 +181,9 @@ Hand-offs
 ---------
 
 Each buffer between two units is checked against its last writer and its
-last reader.
+last reader. A write is given in the cycle at whose end it takes effect, and
+a read in the cycle in which its address is presented. The figures are for
+the build without the estimator.
 
 .. list-table::
    :header-rows: 1
@@ -191,7 +193,7 @@ last reader.
      - Read for event N
      - Next write of the same copy
    * - intake FIFO
-     - 28 to 59
+     - 27 to 58
      - 52 to 87
      - holds N's tail and N + 1's head, at most 106 entries
    * - accumulator bank N mod 2
@@ -199,21 +201,21 @@ last reader.
      - 94 to 125
      - 130 (event N + 2)
    * - stub store slot N mod 4
-     - 53 to 88
+     - 52 to 87
      - 136 to 171
-     - 197 (event N + 4)
+     - 196 (event N + 4)
    * - peak list N mod 2
-     - 94 to 134
+     - 99 to 131
      - 136 (copied)
-     - 166 (event N + 2)
+     - 171 (event N + 2)
    * - candidate-stub buffer N mod 2
-     - 144 to 179
+     - 143 to 178
      - 180 to 211
-     - 216 (event N + 2)
+     - 215 (event N + 2)
    * - merger track buffer N mod 2
-     - 188 to 219
-     - 224 to 259
-     - 260 (event N + 2)
+     - 189 to 220
+     - 224 to 255
+     - 261 (event N + 2)
    * - duplicate remover bank
      - 188 to 221
      - 222 (decision)
@@ -223,13 +225,21 @@ last reader.
      - 258 to 259 (search)
      - 260 (event N + 1, cleared at 260)
    * - output buffer N mod 2
-     - 224 to 263
-     - 262 to 296
-     - 298 (event N + 2)
+     - 226 to 257
+     - 263 to 296
+     - 296 summary, 298 slots (event N + 2)
 
-A three-slot stub store ring is not enough, because association reads an event
-from 136, after event N + 3 has started writing the same slot at 161. The
-store therefore has four slots.
+With the estimator, every row from the merger track buffer on is 16 cycles
+later. The estimator also reads the flags of the candidate-stub buffer until
+240, and event N + 2 replaces them at 251.
+
+A three-slot stub store ring is not enough, because association reads an
+event until 171 and event N + 3 would write the same slot from 160. The store
+therefore has four slots. The output buffer is complete at 258, four cycles
+before the egress start. Its summary is rewritten for event N + 2 at 296, in
+the cycle in which the egress reads it for the trailer of event N. The read
+still sees event N because the write takes effect at the end of the cycle,
+but that hand-off has no margin.
 
 Configuration and events in flight
 ----------------------------------
