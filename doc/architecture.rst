@@ -452,7 +452,13 @@ still had the shift-register intake FIFO and kept every level of hierarchy.
 The last full-top run, with parallel-prefix adders everywhere and ABC
 buffering against an assumed load, gave 4,066,528 cells and 574,229 flops.
 
-.. list-table:: Area per copy at the slow corner, build 1-1, ``make synth``
+The after columns and the timing table come from ``make synth-unit`` runs of
+each unit, made at different times on this tree, and every one of them read
+the present RTL. The totals of all copies are the sums of the per-copy rows
+of the units times their copies, not the result of one run of the whole
+block.
+
+.. list-table:: Area per copy at the slow corner, build 1-1, ``make synth-unit``
    :header-rows: 1
 
    * - Module
@@ -538,27 +544,27 @@ buffering against an assumed load, gave 4,066,528 cells and 574,229 flops.
    * - ``bht_sector``
      - 8
      - 242,956
-     - 237,312
+     - 229,181
      - 47,723
-     - 47,175
+     - 46,123
      - 37,892
-     - 4,531,185
+     - 4,408,523
    * - \ \ ``bht_accumulator``
      - 8
      - 123,592
-     - 120,766
+     - 116,727
      - 23,906
-     - 23,388
+     - 22,854
      - 20,480
-     - 2,121,477
+     - 2,060,855
    * - \ \ ``bht_associator``
      - 8
      - 105,137
-     - 102,320
+     - 98,228
      - 21,311
-     - 21,281
+     - 20,763
      - 16,740
-     - 2,154,763
+     - 2,092,722
    * - \ \ ``bht_peak_finder``
      - 8
      - 14,202
@@ -578,43 +584,59 @@ buffering against an assumed load, gave 4,066,528 cells and 574,229 flops.
    * - ``bht_estimator``
      - 4
      - 65,572
-     - 62,335
+     - 104,955
      - 8,636
-     - 8,536
+     - 11,060
      -
-     - 1,021,768
+     - 1,571,909
    * - \ \ ``bht_estimator_regress``
      - 4
      - 39,665
-     - 36,356
+     - 36,462
      - 2,824
      - 2,722
      -
-     - 493,014
+     - 493,405
    * - \ \ ``bht_estimator_select``
      - 4
      - 8,776
-     - 8,844
+     - 51,572
      - 1,986
-     - 1,986
+     - 4,628
      -
-     - 175,811
+     - 733,362
+   * - \ \ ``bht_event_seq``
+     - 4
+     -
+     - 35
+     -
+     - 7
+     -
+     - 626
    * - ``bht_merger``
      - 1
      - 218,767
-     - 218,767
+     - 267,251
      - 45,642
-     - 45,642
-     - 44,022
-     - 4,359,059
+     - 56,558
+     - 54,272
+     - 5,324,505
    * - \ \ ``bht_dup_remover``
      - 1
      - 74,388
-     - 74,388
+     - 126,614
      - 10,229
-     - 10,229
-     - 10,230
-     - 1,138,570
+     - 21,145
+     - 20,480
+     - 2,096,931
+   * - \ \ ``bht_event_seq``
+     - 2
+     -
+     - 35
+     -
+     - 7
+     -
+     - 626
    * - ``bht_vertex``
      - 1
      - 181,383
@@ -623,6 +645,14 @@ buffering against an assumed load, gave 4,066,528 cells and 574,229 flops.
      - 5,123
      - 5,350
      - 922,434
+   * - \ \ ``bht_event_seq``
+     - 1
+     -
+     - 42
+     -
+     - 8
+     -
+     - 753
    * - ``bht_egress``
      - 1
      - 6,528
@@ -642,23 +672,30 @@ buffering against an assumed load, gave 4,066,528 cells and 574,229 flops.
    * - all copies
      -
      - 3,471,871
-     - 2,975,905
+     - 2,997,009
      - 570,867
-     - 566,211
+     - 559,843
      -
-     - 56,001,992
+     - 55,889,462
 
 Storage counts the elastic buffers of the link receivers (six words of 68
 bits), the configuration slots (2,728 bits) and descriptor slots (497 bits)
 of the schedule, 108 entries of 64 bits per intake FIFO, the two accumulator
 banks, the candidate-stub buffer with its stub identities and the candidate
 bins of both parities, the two peak lists, the merger and register file
-storage of the back-end document and the vertex storage of the vertex
-document. The flops above storage are pipeline registers. The largest of them
-are the four bin functions of a sector (about 1,080 flops each, 704 of them
-column offsets), the three row copies of the peak finder, the per-unit
-configuration copies of the schedule, and the estimator
-pipeline.
+storage of the back-end document, with the duplicate remover's beaten-by
+matrix of 10,112 flops, and the vertex storage of the vertex document. The
+flops above storage are pipeline registers. The largest of them are in the
+sectors and the estimators. A sector holds 8,231 flops above storage, in its
+four bin functions, the associator pipeline and the three row copies of the
+peak finder. A bin function registers four column bases and P, 3P, 5P and 7P
+after its third stage, and every column forms its own offset from them by
+wiring, so no bin function holds a register of 32 column offsets. An
+estimator pipeline holds 11,060 flops, 4,628 of them in the select stage,
+which carries the three lines of the first estimate. The schedule keeps one
+configuration and one descriptor per slot and a single phase counter, and
+most of its other flops are the copies of the fields that each unit reads at its
+start pulse.
 
 The intake FIFO was a shift register in which every entry selected among nine
 write ports and three shift positions, and every pop enabled all of its
@@ -668,7 +705,7 @@ select a row and a bank. This takes 438,000 cells out of the distributor. The
 bin function's residuals, which the accumulator does not use, are removed by
 flattening it into its parent.
 
-.. list-table:: Worst slack at the slow corner, build 1-1, ``make synth``
+.. list-table:: Worst slack at the slow corner, build 1-1, ``make synth-unit``
    :header-rows: 1
 
    * - Unit
@@ -726,32 +763,32 @@ flattening it into its parent.
      - 7.1 min, 0.7 GB
      - 16.3 min, 1.5 GB
    * - ``bht_sector``
-     - 1.780
+     - 1.667
      - -0.889
-     - 5.296
-     - 1.780
+     - 5.254
+     - 1.667
      - 2.448
      - 530 of 530
-     - 10.4 min, 1.2 GB
-     - 17.6 min, 1.3 GB
+     - 19.5 min, 1.2 GB
+     - 6.0 min, 1.3 GB
    * - ``bht_estimator``
-     - 1.907
+     - 1.999
      - 0.190
-     - 4.007
-     - 3.506
-     - 1.907
+     - 3.854
+     - 6.233
+     - 1.999
      - 131 of 143
-     - 3.3 min, 0.3 GB
-     - 4.0 min, 0.4 GB
+     - 20.3 min, 0.5 GB
+     - 3.7 min, 0.5 GB
    * - ``bht_merger``
      - 2.391
      - 0.190
-     - 6.496
-     - 4.766
+     - 6.180
+     - 5.025
      - 2.391
      - 462 of 714
-     - 11.1 min, 1.1 GB
-     - 19.2 min, 1.2 GB
+     - 10.6 min, 1.5 GB
+     - 4.6 min, 1.5 GB
    * - ``bht_vertex``
      - 2.447
      - 0.195
@@ -815,19 +852,19 @@ boundary, because its unit meets setup.
        ``align_reg_locked_i`` (1.002 ns), to the schedule and the ingress, and
        the table request through logic, to the geometry units
    * - ``bht_estimator``, ten bits of the sector read select
-     - from ``sched_track_i`` (0.570 ns), to the sectors
+     - from ``sched_track_i`` (0.437 ns), to the sectors
 
 A path from a unit input to a unit output is added up across its units. The
 lock flag leaves the ingress within 1.785 ns, the worst arrival of any
 ingress output, and reaches the schedule 1.002 ns later, inside the 3.0 ns
 that the schedule's inputs are timed with. The estimator's read select and
 the distributor's window depend on schedule outputs that arrive within
-0.302 ns, so they reach the sectors by 0.872 ns and 1.690 ns.
+0.302 ns, so they reach the sectors by 0.739 ns and 1.690 ns.
 
 The Yosys and OpenROAD columns give the run time and peak memory of each
 unit, measured while other jobs shared the machine. The Yosys runs add up to
-45 minutes and the OpenROAD runs to 86 minutes, and no run needed more than
-1.6 GB.
+69 minutes and the OpenROAD runs to 43 minutes, and no run needed more than
+1.5 GB.
 
 Not covered
 ~~~~~~~~~~~
