@@ -88,7 +88,7 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
      - Stages loading the committed set at their own boundaries mixed old and
        new settings within one event.
      - data corruption
-     - The configuration travels with the event in the schedule's ring, and
+     - The configuration travels with the event in the schedule's slots, and
        every unit gets the copy of the event it works on.
      - ``config`` (eight commits in consecutive periods under full traffic), ``config_traffic``,
        ``merger_config_per_event``, ``vertex_config``
@@ -189,8 +189,8 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
        so the flat first estimate with a cut of 1024 kept 3 layers and both
        sectors rejected the fit of a boundary track.
      - data loss
-     - The first estimate is the line through the innermost and outermost
-       single-stub layers.
+     - The first estimate uses line A, through the innermost and outermost
+       single-stub layers, and V3 adds two more lines to it.
      - ``dup_sweep`` on the builds with the estimator, ``efficiency``, unit
        ``estimator`` (sloped lines, zero to seven single layers,
        extrapolation, ties)
@@ -365,8 +365,15 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
        the estimator and the merger and the totals predate the same
        changes.
      - lesser
-     - The hand-off table and its text follow the unit documents, and
-       ``make synth`` is run again for the sector, the estimator and the
-       merger, whose rows, the totals and the bin function text are
-       replaced.
-     - none yet
+     - The hand-off table gives the stub store as written from 52 to 87 and
+       next at 196, the candidate-stub buffer from 143 to 178 and next at
+       215, and the output buffer from 226 to 257, complete four cycles
+       before the egress start. Its text gives 160. The rows of the intake
+       FIFO, the peak list and the merger track buffer changed as well when
+       every row was recomputed from the schedule offsets. The sector,
+       estimator and merger rows of the area and timing tables, with the
+       duplicate remover's beaten-by matrix and the select stage's three
+       lines, and the totals of all copies were replaced, and the text on
+       the pipeline registers describes the four column bases.
+     - ``make synth-unit`` of each changed unit; the document read against
+       the unit documents
