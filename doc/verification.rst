@@ -1024,9 +1024,11 @@ starts come at least a period apart (``period_spacing``, ``due_spacing``),
 which the event timer ensures, and that consecutive events carry consecutive
 numbers (``newest_number``, ``due_numbers_consecutive``), so two events less
 than two periods apart use different banks. The harness ``bank_top`` adds
-lemmas that tie the fill window, every stage of the vote pipeline, the scan
-row and the timer's last period start to the period starts held by the
-schedule checker. The event timer's ``lock_on_header`` is left to the latency
+lemmas that tie the fill window, every stage of the vote pipeline and the scan
+row to the period starts held by the schedule checker. The lemma on the
+timer's last period start (``timer_start_lemma``) is in the shared harness
+``dv/formal/timer_schedule.sv``, which also holds ``schedule_phase_lemma``.
+The event timer's ``lock_on_header`` is left to the latency
 proof, because it needs a deeper induction.
 
 A flush clears both banks at once. Votes still in flight in that cycle are
