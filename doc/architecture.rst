@@ -225,7 +225,7 @@ the build without the estimator.
      - 258 to 259 (search)
      - 260 (event N + 1, cleared at 260)
    * - output buffer N mod 2
-     - 226 to 257
+     - 224 summary, 226 to 257 slots
      - 263 to 296
      - 296 summary, 298 slots (event N + 2)
 
