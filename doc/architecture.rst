@@ -42,7 +42,8 @@ Units
    * - ``bht_stub_store``
      - 8
      - four event slots of 72 stubs
-     - two 144 x 60 SRAMs per sector
+     - two 144 x 60 memories per sector, each built from two 256 x 32
+       macros
    * - ``bht_accumulator``
      - 8
      - two banks of 32 x 32 bins, two stubs voted per cycle
