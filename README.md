@@ -113,8 +113,10 @@ The six size parameters of `bht_pkg` (stubs per frame, skew budget, intake
 FIFO depth, columns, rows and candidates) default to the full size. The
 reduced build of `rtl/bht_reduced.f` has a 16-cycle period, an 8 x 8 Hough
 array and 4 candidates per sector, and a latency of 165 cycles (149 without
-the estimator) as computed by the package. No testbench runs at the reduced
-size; it is linted, elaborated and used by proofs.
+the estimator) as computed by the package. It is linted and elaborated in
+`make ci` and used by the proofs. `make reduced` runs `smoke`, `random`,
+`full_occupancy` and `latency` at that size, outside `make ci` (see Known
+issues).
 
 ## Results
 
@@ -156,9 +158,12 @@ simulation's latency checker measures.
 
 Every unit of build 1-1 is mapped on its own to the IHP SG13G2 cells and
 timed at 80 MHz at the slow corner after OpenROAD's `repair_design`, before
-placement. In total the units hold 2,975,905 cells, 566,211 flops and
-56.0 mm2 of standard cells (SRAM macros and resizer buffers not counted),
-down from 4,066,528 cells in the last whole-block run. Every unit meets setup;
+placement. In total the units hold 2,997,009 cells, 559,843 flops and
+55.9 mm2 of standard cells (SRAM macros and resizer buffers not counted),
+against 4,066,528 cells in the last whole-block run. The total adds up runs of
+`make synth-unit` for the units changed since the last `make synth` (sector,
+estimator, merger, schedule and vertex histogrammer) to the earlier figures of
+the others, all of the present RTL. Every unit meets setup;
 the worst slack is 0.340 ns in the register file (table read data to
 `PRDATA`). The per-unit table is in the Synthesis and timing section of
 `doc/architecture.rst`. Hold is negative before placement in the geometry
@@ -181,45 +186,49 @@ every port), before the unit boundary budgets of `syn/bht.sdc` were added.
 
 ## Known issues
 
-- Data loss found by a review of the changed plan, not yet fixed (rows V1 to
-  V3 of `doc/design_review.rst`). A ghost track where two tracks cross can
-  beat one of them on the duplicate chain rule, so that track leaves nowhere
-  (V1). An owned 4-layer track that shares two stubs with an unowned 7-layer
-  track inside its guard band beats it, because ownership is compared before
-  quality (V2). A lone noise stub in the innermost or outermost single-stub
-  layer becomes an end of the first estimate's line and can get a real track
-  rejected by the residual cut (V3). No test reproduces these cases yet.
+Release 1.0 is not reached: the class testbench has not run on the
+synthesized netlist, and not every unit has been laid out (see Layout).
+
+- The first estimate can still pick a line through a lone noise stub at the
+  innermost or outermost layer when that line keeps as many layers as the
+  true one (row W1 of `doc/design_review.rst`). The fit then carries the
+  noise stub, with a lower quality, and a tight `chi2_cut` rejects it. The
+  proposed fix, choosing the line by its sum of clipped distances, costs one
+  estimator stage and is not applied.
+- In a chain of four tracks W, X, Y and Z in which each beats the next and
+  only neighbours are duplicates, W, Y and Z are kept, so Y and Z leave as
+  two copies of one track. The specification states this limit. The model
+  showed it once in 2,000 events of build 0-1.
 - At 4 layers the shared-stub rule needs only 2 shared stubs, so a 4-layer fit
   that takes two stubs of another track is removed as its duplicate (seen in
   the model on `efficiency` seed 5, event 79; efficiency is unaffected).
-- Some margins stated in `doc/backend.rst` and `doc/sector.rst` disagree with
-  the schedule by one to two cycles (V7), and the egress reads the event
-  summary in the cycle the next ranking rewrites it, which works because the
-  write lands at the end of that cycle.
-- Without the estimator the vertex target is missed (`vertex@0-1`, 91%),
-  because z0 then comes from the line through two stubs. It is listed in
+- Without the estimator the vertex target is missed (`vertex@0-1`), because
+  z0 then comes from the line through two stubs. It is listed in
   `dv/known_issues.list`.
 - `dup_sweep` runs on one seed. On other seeds a boundary track whose votes
   split across two rows can fail to reach the peak threshold in either sector
   (seen in the model on seed 11), which the test does not expect.
-- `make ci` has not been timed on a 2-core machine, where its 189 CPU-minutes
-  would take at least 95 minutes, close to the CI limit of two hours.
+- At the reduced size, `make reduced` fails its four tests on the
+  associator checker's hold assertion (`a_hold_lifetime`): the candidate bins
+  and flags are held for two periods (32 cycles), where the association
+  document asks for a period plus the estimator latency plus one (41). Every
+  output word still matched the model. Whether the document or the reduced
+  period is wrong is not settled. These runs are outside `make ci`.
+- While the reduced-size generator still drew tracks outside the q/pt range of
+  the 8-column array, the design sent fitted q/pt values that look wrapped
+  where the model saturates (not reproduced at full size, not investigated).
 - The distributor proof is bounded at 16 cycles from reset, and the latency
   proof covers the event timer and the schedule only. The merger's exclusive
-  ownership of output slots has no proof.
-- Layout: only `bht_link_rx` and `bht_event_timer` have been laid out, with
-  earlier port constraints. The units with SRAM macros, the units past 40,000
-  cells at the reduced size, and the gate-level checks (a top-level test on
-  the synthesized netlist, and reset from X in Icarus) have not been run.
-  Release 1.0 is therefore not reached.
-- Area: `bht_schedule` carries a full configuration copy to each unit and an
-  age line of about 290 stages, `bht_bin_rows` registers 32 column offsets per
-  copy, `bht_vertex` forms all 256 window sums in one cycle, and the
-  estimator keeps 14 copies of its side select flop. Each is larger than it
-  needs to be and is not reduced yet.
-- The start, busy and parity sequencer is one module (`bht_event_seq`) in the
-  merger only; the estimator, track line, vertex histogrammer, associator and
-  distributor still write it out.
-- The reduced build with the estimator needs a 16-cycle period, because the
-  estimator works from the parity copy of its event (V5, V6); `bht_top` stops
-  the elaboration on smaller periods.
+  ownership of output slots has no proof. The bin function's four column
+  bases were compared with the former offsets by random simulation only; the
+  equivalence proof did not finish.
+- Area: the three-line first estimate made each estimator pipe 104,955 cells
+  (62,335 before), and the duplicate remover holds a beaten-by matrix of
+  10,112 flops. Neither has been reduced.
+- The distributor still writes out its own start, busy and parity sequencers.
+  Its fill window differs from `bht_event_seq` (it clears its step on a flush,
+  which shows at the pop address), and its intake sequencer has not been
+  moved over.
+- The egress reads the event summary in the cycle in which the next ranking
+  rewrites it. This works because the write takes effect at the end of that
+  cycle, and an assertion in the egress checker guards it.
