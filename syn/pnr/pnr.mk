@@ -3,6 +3,7 @@ PNR_UNITS ?= bht_link_rx bht_event_timer bht_link_align bht_egress bht_regfile
 # units past about 40,000 cells are laid out at the reduced size of rtl/bht_reduced.f
 PNR_REDUCED ?=
 PNR_DIR := $(BUILD)/pnr
+PNR_CORES ?= $(NPROC)
 PNR_LIB_DIR := $(FLOW_HOME)/platforms/ihp-sg13g2/lib
 PNR_ENV = PNR_RTL="$(abspath $(RTL))" PNR_SDC=$(abspath syn/bht.sdc) \
   PNR_DEFINES="$(if $(filter $*,$(PNR_REDUCED)),$(shell sed -n 's/^+define+/-D/p' rtl/bht_reduced.f))"
@@ -17,20 +18,22 @@ $(PNR_UNITS:%=pnr-%): pnr-%:
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
 	@echo "pnr $*: log in $(PNR_DIR)/$*/flow.log"
 	@UNIT=$* $(PNR_ENV) MAKEFLAGS= make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
-	  WORK_HOME=$(abspath $(PNR_DIR)/$*) NUM_CORES=$(NPROC) > $(PNR_DIR)/$*/flow.log 2>&1 \
+	  WORK_HOME=$(abspath $(PNR_DIR)/$*) NUM_CORES=$(PNR_CORES) > $(PNR_DIR)/$*/flow.log 2>&1 \
 	  || { tail -n 20 $(PNR_DIR)/$*/flow.log; echo "error: pnr $* failed"; exit 1; }
 
 # cells, area, utilization, worst setup and hold slack at each corner, DRC count, unrouted nets
 pnr-report:
-	@printf '%-18s %8s %12s %6s %8s %8s %8s %8s %6s %6s\n' unit cells "area um2" "util%" \
-	  "slow su" "slow hd" "fast su" "fast hd" drc open
+	@printf '%-18s %8s %12s %6s %8s %8s %8s %8s %6s %6s %6s %-7s\n' unit cells "area um2" "util%" \
+	  "slow su" "slow hd" "fast su" "fast hd" drc open macros size
 	@status=0; for unit in $(PNR_UNITS); do \
-	  UNIT=$$unit PNR_UNIT_DIR=$(abspath $(PNR_DIR)/$$unit) \
-	    SLOW_LIBS=$(PNR_LIB_DIR)/sg13g2_stdcell_slow_1p08V_125C.lib \
-	    FAST_LIBS=$(PNR_LIB_DIR)/sg13g2_stdcell_fast_1p32V_m40C.lib \
-	    openroad -no_splash -exit syn/pnr/report.tcl 2> $(PNR_DIR)/$$unit.report.log | tail -n 1 \
-	    > $(PNR_DIR)/$$unit.row || true; \
-	  if grep -qE "^$$unit " $(PNR_DIR)/$$unit.row; then \
+	  size=full; [[ " $(PNR_REDUCED) " == *" $$unit "* ]] && size=reduced; \
+	  UNIT=$$unit PNR_UNIT_DIR=$(abspath $(PNR_DIR)/$$unit) PNR_SIZE=$$size \
+	    SLOW_LIBS="$(PNR_LIB_DIR)/sg13g2_stdcell_slow_1p08V_125C.lib $(SRAM_LIB_SLOW)" \
+	    FAST_LIBS="$(PNR_LIB_DIR)/sg13g2_stdcell_fast_1p32V_m40C.lib $(SRAM_LIB_FAST)" \
+	    openroad -no_splash -exit syn/pnr/report.tcl > $(PNR_DIR)/$$unit.report.log 2>&1 || true; \
+	  tail -n 1 $(PNR_DIR)/$$unit.report.log > $(PNR_DIR)/$$unit.row; \
+	  if awk -v unit=$$unit 'NF != 12 || $$1 != unit { exit 1 } \
+	      { for (i = 2; i <= 11; i++) if ($$i !~ /^-?[0-9.]+$$/) exit 1 }' $(PNR_DIR)/$$unit.row; then \
 	    cat $(PNR_DIR)/$$unit.row; \
 	    awk '$$5 < 0 || $$6 < 0 || $$7 < 0 || $$8 < 0 || $$9 > 0 || $$10 > 0 { exit 1 }' $(PNR_DIR)/$$unit.row \
 	      || { echo "error: pnr $$unit: negative slack, DRC violation or unrouted net"; status=1; }; \

@@ -66,5 +66,25 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 
-puts [format "%-18s %8d %12.0f %6.1f %s %6d %6d" $unit $cells $area [expr {$utilization * 100}] \
-  [join [lmap slack $slacks {format %8s $slack}] " "] $drc $unrouted]
+# every supply pin of a macro on the grid, and the grid connected
+set macros 0
+foreach inst [[ord::get_db_block] getInsts] {
+  if {![[$inst getMaster] isBlock]} {
+    continue
+  }
+  incr macros
+  foreach iterm [$inst getITerms] {
+    if {[[$iterm getMTerm] getSigType] in {POWER GROUND} && [$iterm getNet] eq "NULL"} {
+      error "pnr $unit: [$inst getName] [[$iterm getMTerm] getName] is not connected"
+    }
+  }
+}
+foreach net {VDD VSS} {
+  if {[catch {check_power_grid -net $net} message]} {
+    error "pnr $unit: power grid of $net: $message"
+  }
+}
+
+puts [format "%-18s %8d %12.0f %6.1f %s %6d %6d %6d %-7s" $unit $cells $area \
+  [expr {$utilization * 100}] [join [lmap slack $slacks {format %8s $slack}] " "] $drc $unrouted \
+  $macros $::env(PNR_SIZE)]
