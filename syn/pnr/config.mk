@@ -1,19 +1,47 @@
 # stock flow settings shared by every unit; pnr.mk sets UNIT and the file lists
+pnr_config_dir := $(dir $(lastword $(MAKEFILE_LIST)))
+
 export PLATFORM = ihp-sg13g2
 export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)
 export VERILOG_FILES = $(PNR_RTL)
-export VERILOG_DEFINES = $(PNR_DEFINES)
+export VERILOG_DEFINES = -DBHT_SRAM_MACROS $(PNR_DEFINES)
 export SDC_FILE = $(PNR_SDC)
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export CORNERS = slow fast
 
-export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.6
 export HOLD_SLACK_MARGIN = 0.2
 export USE_FILL = 1
 
 # decap cells break rule M1.b of the kit's DRC deck
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
+
+# SRAM macros
+include $(pnr_config_dir)../sram.mk
+
+PNR_MACROS_bht_geom = RM_IHPSG13_1P_256x64_c2_bm_bist
+PNR_MACROS = $(PNR_MACROS_$(UNIT))
+
+ifneq ($(strip $(PNR_MACROS)),)
+macro_files = $(foreach macro,$(PNR_MACROS),$(filter %/$(macro)$(1),$(2)))
+export ADDITIONAL_LEFS = $(call macro_files,.lef,$(SRAM_LEF))
+export ADDITIONAL_GDS = $(call macro_files,.gds,$(SRAM_GDS))
+export ADDITIONAL_SLOW_LIBS = $(call macro_files,_slow_1p08V_125C.lib,$(SRAM_LIB_SLOW))
+export ADDITIONAL_TYP_LIBS = $(call macro_files,_typ_1p20V_25C.lib,$(SRAM_LIB_TYP))
+export ADDITIONAL_FAST_LIBS = $(call macro_files,_fast_1p32V_m55C.lib,$(SRAM_LIB_FAST))
+# the slang reader takes the macros as black boxes only when they are listed here
+export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
+export PDN_TCL = $(pnr_config_dir)pdn.tcl
+export MACRO_PLACE_HALO = 10 10
+endif
+
+# the 784 um wide table macro sets the floorplan of a geometry unit
+ifeq ($(UNIT),bht_geom)
+export DIE_AREA = 0 0 920 330
+export CORE_AREA = 20 20 900 310
+else
+export CORE_UTILIZATION ?= 40
+endif
