@@ -14,6 +14,8 @@ export CORNERS = slow fast
 
 export PLACE_DENSITY ?= 0.6
 export HOLD_SLACK_MARGIN = 0.2
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(pnr_config_dir)cts_repair.tcl
 export USE_FILL = 1
 
 # decap cells break rule M1.b of the kit's DRC deck
