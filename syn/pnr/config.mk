@@ -7,6 +7,8 @@ export DESIGN_NICKNAME = $(UNIT)
 export VERILOG_FILES = $(PNR_RTL)
 export VERILOG_DEFINES = -DBHT_SRAM_MACROS $(PNR_DEFINES)
 export SDC_FILE = $(PNR_SDC)
+# the flow looks for a numeric period in the sdc, which takes it from a variable
+export ABC_CLOCK_PERIOD_IN_PS = $(shell awk '/^set clock_period/ { print $$3 * 1000 }' $(PNR_BLOCK_SDC))
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

@@ -5,7 +5,8 @@ PNR_REDUCED ?=
 PNR_DIR := $(BUILD)/pnr
 PNR_CORES ?= $(NPROC)
 PNR_LIB_DIR := $(FLOW_HOME)/platforms/ihp-sg13g2/lib
-PNR_ENV = PNR_RTL="$(abspath $(RTL))" PNR_SDC=$(abspath syn/bht.sdc) \
+PNR_ENV = PNR_RTL="$(abspath $(RTL))" PNR_SDC=$(abspath syn/pnr/unit.sdc) \
+  PNR_BLOCK_SDC=$(abspath syn/bht.sdc) \
   PNR_DEFINES="$(if $(filter $*,$(PNR_REDUCED)),$(shell sed -n 's/^+define+/-D/p' rtl/bht_reduced.f))"
 
 .PHONY: pnr pnr-report $(PNR_UNITS:%=pnr-%)

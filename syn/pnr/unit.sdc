@@ -1,0 +1,23 @@
+# the block's constraints, split at the unit ports as in the synthesis timing
+source $::env(PNR_BLOCK_SDC)
+
+# A path from a unit input straight to a unit output continues in the units
+# on either side, so the synthesis timing adds it up across them. It cannot
+# meet both boundaries of one unit and is not timed here.
+if {[llength $unit_outputs]} {
+  set_false_path -from [all_inputs -no_clocks] -to $unit_outputs
+}
+
+# The ports between the link receivers and the aligner lie inside the
+# ingress, which the synthesis times as one unit. The aligner's drop
+# decision passes the event-ID compare, and a receiver only gates its write
+# pointer and pop with it, so its boundary lies at 5.0 ns.
+set drop_boundary 5.0
+set drop_outputs [get_ports -quiet align_rx_drop_o*]
+if {[llength $drop_outputs]} {
+  set_output_delay -clock clk -max [expr {$clock_period - $drop_boundary}] $drop_outputs
+}
+set drop_inputs [get_ports -quiet align_rx_drop_i*]
+if {[llength $drop_inputs]} {
+  set_input_delay -clock clk -max $drop_boundary $drop_inputs
+}
