@@ -1,4 +1,9 @@
 # the block's constraints, split at the unit ports as in the synthesis timing
+
+# The units on either side of a port sit on one balanced clock tree, so the
+# ports are timed against a virtual clock that stands for the flops beyond
+# them. Its latency is set after clock tree synthesis.
+set port_clock clk_port
 source $::env(PNR_BLOCK_SDC)
 
 # A path from a unit input straight to a unit output continues in the units
@@ -15,9 +20,9 @@ if {[llength $unit_outputs]} {
 set drop_boundary 5.0
 set drop_outputs [get_ports -quiet align_rx_drop_o*]
 if {[llength $drop_outputs]} {
-  set_output_delay -clock clk -max [expr {$clock_period - $drop_boundary}] $drop_outputs
+  set_output_delay -clock $port_clock -max [expr {$clock_period - $drop_boundary}] $drop_outputs
 }
 set drop_inputs [get_ports -quiet align_rx_drop_i*]
 if {[llength $drop_inputs]} {
-  set_input_delay -clock clk -max $drop_boundary $drop_inputs
+  set_input_delay -clock $port_clock -max $drop_boundary $drop_inputs
 }
