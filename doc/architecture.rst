@@ -825,20 +825,214 @@ Layout
 ------
 
 ``make pnr`` takes single units through the stock OpenROAD flow on the IHP
-SG13G2 platform, from one flow configuration (``syn/pnr/config.mk``) and the
-constraints of ``syn/bht.sdc``, with the slow and fast corners and a hold
-margin of 0.2 ns. ``PNR_UNITS`` names the units and ``PNR_REDUCED`` those
-that are read at the reduced size of ``rtl/bht_reduced.f``, which is meant
-for units past about 40,000 cells. Each unit runs in
-``$(BUILD)/pnr/<unit>``. The report, ``syn/pnr/report.tcl`` in OpenROAD,
-reads the flow's metrics and the final database of each unit and prints its
-cells, area, utilization, worst setup and hold slack at each corner, router
-DRC count and unrouted nets. The target fails when a figure is missing, a
-slack is negative, or a DRC violation or unrouted net is left. The link receiver took
-28 minutes on two cores of a busy machine, so the flow runs outside
-``make ci``. Units with SRAM macros need the macros' LEF, Liberty
-and GDS views and a power grid that joins the macro rings, which the
-configuration does not yet give.
+SG13G2 platform. Every run reads the same flow configuration
+(``syn/pnr/config.mk``) and the same constraints (``syn/pnr/unit.sdc``, which
+applies ``syn/bht.sdc``), and is timed at the slow and fast corners with a
+hold repair margin of 0.2 ns. ``PNR_UNITS`` names the units and
+``PNR_REDUCED`` those that are read at the reduced size of
+``rtl/bht_reduced.f``. Each unit runs in ``$(BUILD)/pnr/<unit>`` with
+``PNR_CORES`` threads. The flow takes from a quarter of an hour to over an
+hour per unit, so it runs outside ``make ci``.
+
+Units
+~~~~~
+
+The block is far past 40,000 cells, so it is laid out unit by unit. A unit
+of up to about 40,000 cells runs at full size. A larger unit runs at the
+reduced size, where its size parameters make it smaller. The link receiver,
+the link aligner and the event timer are the parts of the ingress, and the
+peak finder is a part of the sector. They are laid out on their own because
+the ingress and the sector are past 40,000 cells.
+
+.. list-table:: Units laid out by ``make pnr``
+   :header-rows: 1
+
+   * - Unit
+     - Size
+     - Reason
+   * - ``bht_link_rx``
+     - full
+     - 2,980 cells, one of 18 receivers of the ingress
+   * - ``bht_event_timer``
+     - full
+     - 986 cells, part of the ingress
+   * - ``bht_link_align``
+     - full
+     - 16,035 cells, part of the ingress
+   * - ``bht_egress``
+     - full
+     - 6,528 cells
+   * - ``bht_regfile``
+     - full
+     - 15,162 cells
+   * - ``bht_geom``
+     - full
+     - 2,088 cells and one SRAM macro
+   * - ``bht_peak_finder``
+     - full
+     - 14,203 cells, part of the sector
+
+Flow configuration
+~~~~~~~~~~~~~~~~~~
+
+The core is sized for 40 percent utilization and placed at a density of
+0.6. The fill cells are ``sg13g2_fill_1`` and ``sg13g2_fill_2`` only, because
+the decap cells break rule M1.b of the kit's DRC deck. The flow finds no
+numeric clock period in the constraints, so the configuration gives the
+mapping period (12.5 ns) from ``syn/bht.sdc``.
+
+After clock tree synthesis the flow repairs setup and hold without the stock
+limit of new buffers (a fifth of the instances), because a small unit with
+wide inputs needs more hold buffers than that. The repair is
+``syn/pnr/cts_repair.tcl``.
+
+A unit with SRAM macros reads the macros' LEF, GDS and Liberty views at the
+slow, typical and fast corners, which ``syn/sram.mk`` names in the PDK. The
+geometry unit has one 256 x 64 single-port macro of 784 x 119 um, which sets
+a fixed floorplan of 920 x 330 um with the core 20 um inside the die. The
+stock macro placer places the macro with a 10 um halo. The power grid
+(``syn/pnr/pdn.tcl``) adds to the platform grid a grid over each macro.
+Metal5 stripes, 2.0 um wide at an 8.0 um pitch, cross the Metal4 supply pins
+of the macro and meet the TopMetal1 stripes of the core grid. ``VDD!`` and
+``VDDARRAY!`` are joined to ``VDD`` and ``VSS!`` to ``VSS``. At the reduced
+size a stub store lane holds 64 x 59 bits, under the 4,096-bit limit, so the
+sector has no macro there.
+
+Constraints
+~~~~~~~~~~~
+
+A layout run applies the constraints of ``syn/bht.sdc`` with three changes
+for a unit on its own, all in ``syn/pnr/unit.sdc``:
+
+* The port delays refer to a virtual clock, ``clk_port``. After clock tree
+  synthesis its latency is set to the earliest clock arrival at the unit's
+  registers and macros (0.44 to 0.51 ns at the slow corner and 0.20 to
+  0.26 ns at the fast corner in the runs below). The flops beyond a
+  port sit on the same balanced clock tree at the top, so a port timed
+  against an ideal clock would lose the insertion delay on outputs and gain
+  it as hold on inputs. The tool applies one latency pair to both corners.
+  The slow-corner arrival serves as the late latency and the fast-corner
+  arrival as the early one, so setup capture at the ports uses the fast
+  figure and hold capture the slow one, and both checks are pessimistic
+  rather than optimistic.
+* A path from a unit input straight to a unit output is not timed, as in the
+  synthesis timing, because it continues in the units on either side and is
+  added up across them there.
+* The aligner's drop outputs to the link receivers lie inside the ingress,
+  which the synthesis times as one unit. They pass the event-ID compare, and
+  a receiver only gates its write pointer and pop with them, so their
+  boundary lies at 5.0 ns instead of 3.0 ns.
+
+Report
+~~~~~~
+
+``make pnr-report``, which ``make pnr`` calls at its end, runs
+``syn/pnr/report.tcl`` in OpenROAD on each unit of ``PNR_UNITS``. It reads
+the flow's metrics, the final database, its constraints and parasitics, and
+prints one row per unit: cells, area, utilization, the worst setup and hold
+slack at each corner, the router's DRC count, the unrouted nets, the number
+of macros and the size. A signal net with two or more pins and no wire
+counts as unrouted. Every supply pin of a macro must be connected, and the
+power grid of ``VDD`` and ``VSS`` must reach every instance. The target fails
+when a file, metric or figure is missing or not a number, a slack is
+negative, or a DRC violation or an unrouted net is left.
+
+Results
+~~~~~~~
+
+.. list-table:: Layout results, ``make pnr``
+   :header-rows: 1
+
+   * - Unit
+     - Size
+     - Cells
+     - Area (um2)
+     - Utilization
+     - Setup slow / fast (ns)
+     - Hold slow / fast (ns)
+     - DRC
+     - Unrouted
+   * - ``bht_link_rx``
+     - full
+     - 3,843
+     - 69,600
+     - 50.4%
+     - 0.299 / 1.889
+     - 0.263 / 0.014
+     - 0
+     - 0
+   * - ``bht_event_timer``
+     - full
+     - 1,664
+     - 28,698
+     - 51.4%
+     - 0.188 / 1.801
+     - 0.223 / 0.163
+     - 0
+     - 0
+
+The link receiver took 21 minutes and the event timer 17 minutes on three
+threads of a shared machine, and neither needed more than 0.9 GB. The runs of
+``bht_link_align``, ``bht_egress``, ``bht_regfile``, ``bht_geom`` and
+``bht_peak_finder`` with these constraints have no recorded result yet. An
+earlier run of the geometry unit with its macro, before the port clock and
+the feedthrough exception, routed with no DRC violation. After clock tree
+synthesis it missed setup by 0.236 ns at the slow corner on
+``geom_reg_lut_rdata_o``, where the macro's access time of 5.21 ns and a clock
+arrival of 0.53 ns met the 6.0 ns boundary against an ideal clock.
+
+Cells and area count the standard cells of the final layout without fill,
+so they include the clock tree and the buffers of the timing repair. The
+flow's mapping buffers nets that ``make synth`` leaves to the resizer, and the
+hold repair adds buffers on ports against the pessimistic port clock, so a
+unit has more cells here than in the synthesis table. Every run above has
+every net routed, no DRC violation left by the router, and no negative slack.
+
+Not laid out
+~~~~~~~~~~~~
+
+The other units are past 40,000 cells even at the reduced size, or have no
+size parameter, and have no layout. The figures below are the flow's own
+synthesis at the reduced size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Reason
+   * - ``bht_distributor``
+     - 422,534 (205,961 single buffers of the mapping, 25,294 flops)
+     - past 40,000 cells at the reduced size, which shortens the intake
+       FIFOs to 44 entries but keeps the nine lanes and eight sectors
+   * - ``bht_sector``
+     - 199,908 (105,190 buffers, 16,417 flops), area-oriented mapping
+     - past 40,000 cells at the reduced size
+   * - ``bht_merger``
+     - 179,516 (58,136 buffers, 12,496 flops), area-oriented mapping
+     - past 40,000 cells at the reduced size
+   * - ``bht_estimator``
+     - none
+     - the flow's synthesis stops at an array of 8 x 1,225 bits (9,800 bits)
+       in ``bht_estimator``, past its 4,096-bit limit for flop memories
+   * - ``bht_vertex``
+     - 181,383 at full size (``make synth``)
+     - the 256 bins are fixed by the header's vertex bin field, so there is
+       no reduced size
+   * - ``bht_schedule``
+     - 29,525 at full size (``make synth``)
+     - not run
+   * - ``bht_reset_sync``
+     - 3
+     - two flops, not run
+
+A layout of these units needs either a smaller reduced size or a split into
+parts of up to 40,000 cells that are laid out on their own, as the ingress
+and the sector are here. The vertex histogrammer would need a bin count
+parameter, with the vertex bin field derived from it, or a layout of its
+four lane histograms one at a time. At the rate seen here (a unit of
+16,000 cells in about an hour on three threads of a shared machine), a unit
+of 200,000 cells would take most of a day.
 
 Memories
 --------
