@@ -1,0 +1,28 @@
+# the block's constraints, split at the unit ports as in the synthesis timing
+
+# The units on either side of a port sit on one balanced clock tree, so the
+# ports are timed against a virtual clock that stands for the flops beyond
+# them. Its latency is set after clock tree synthesis.
+set port_clock clk_port
+source $::env(PNR_BLOCK_SDC)
+
+# A path from a unit input straight to a unit output continues in the units
+# on either side, so the synthesis timing adds it up across them. It cannot
+# meet both boundaries of one unit and is not timed here.
+if {[llength $unit_outputs]} {
+  set_false_path -from [all_inputs -no_clocks] -to $unit_outputs
+}
+
+# The ports between the link receivers and the aligner lie inside the
+# ingress, which the synthesis times as one unit. The aligner's drop
+# decision passes the event-ID compare, and a receiver only gates its write
+# pointer and pop with it, so its boundary lies at 5.0 ns.
+set drop_boundary 5.0
+set drop_outputs [get_ports -quiet align_rx_drop_o*]
+if {[llength $drop_outputs]} {
+  set_output_delay -clock $port_clock -max [expr {$clock_period - $drop_boundary}] $drop_outputs
+}
+set drop_inputs [get_ports -quiet align_rx_drop_i*]
+if {[llength $drop_inputs]} {
+  set_input_delay -clock $port_clock -max $drop_boundary $drop_inputs
+}
