@@ -968,7 +968,7 @@ involved. A test that misses its target fails.
    * - Track efficiency with 200 noise stubs
      - ``efficiency``
      - 95%
-     - 98.8% (563 of 570 tracks), 7 lost and none duplicated, 6 of the 365
+     - 98.9% (564 of 570 tracks), 6 lost and none duplicated, 5 of the 365
        tracks near a boundary among them
      - 98.8% (563 of 570 tracks), 7 lost and none duplicated, 6 of the 365
        tracks near a boundary among them
@@ -976,21 +976,22 @@ involved. A test that misses its target fails.
      - ``vertex``
      - 95% of events
      - 98% (98 of 100 events)
-     - 91% (91 of 100 events), target missed
+     - 92% (92 of 100 events), target missed
 
 The misses of ``efficiency`` and ``vertex`` are printed as a list in the test
 log, each with its event and its truth.
 
-In build 1-1 the nine lost tracks are those of events 5, 16, 20, 22, 24, 32,
-39, 63 and 79 of the ``efficiency`` seed, seven of them within three rows of
-the phi boundary or 0.1 of an eta boundary. The three vertex misses are events
-30, 47 and 85, whose vertex bins lie 9, 3 and 3 bins from the truth.
+In build 1-1 the six lost tracks are those of events 5, 16, 22, 24, 39 and 63
+of the ``efficiency`` seed, five of them near a boundary. The two vertex
+misses are events 47 and 85, whose vertex bins lie 3 bins from the truth.
 
-In build 0-1 the eight lost tracks are those of events 5, 16, 22, 24, 39, 59,
-63 and 79, seven of them near a boundary. Eight events miss the vertex, seven
-of them by 3 bins and one by 4, because z0 then comes from the line through
-two stubs. The ``vertex`` test therefore fails in that build and is listed in
-``dv/known_issues.list``.
+In build 0-1 the seven lost tracks are those of events 5, 16, 22, 24, 39, 63
+and 79, six of them near a boundary. Eight events miss the vertex, each by
+3 bins, because z0 then comes from the line through two stubs. The ``vertex``
+test therefore fails in that build and is listed in ``dv/known_issues.list``.
+
+These figures are from the ``make ci`` run of the landing that brought the
+quality-first duplicate order and the three-line first estimate.
 
 Formal proofs
 -------------

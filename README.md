@@ -89,15 +89,19 @@ Tests named in `dv/known_issues.list`, by test name or as `test@build`, run
 but do not fail the target. Every testbench is built with Verilator's line,
 branch and user coverage counters, so the coverage report reads the runs of
 `make test`. `make synth` and `make pnr` run outside `make ci`. The tools
-used are Verilator 5.052, slang, Yosys with `read_slang`, eqy, SymbiYosys,
+used are Verilator 5.052, ccache, slang, Yosys with `read_slang`, eqy, SymbiYosys, Icarus Verilog (`make gate`),
 OpenROAD with OpenSTA, and the OpenROAD flow scripts with the IHP SG13G2
 kit.
 
-The `make ci` run made for this landing took 26 minutes on the 8-core
-machine of this workplace (189 CPU-minutes), with 118 runs passed, none
-failed and 11 skipped or listed. It has not been timed on a 2-core machine.
-At 189 CPU-minutes it would need at least 95 minutes there, close to the CI
-limit of two hours.
+Testbench builds go through ccache, with its cache in `build/ccache`, so
+that a mutant recompiles only the module it changes. The `make ci` run made
+for this landing took 55 minutes on six of the eight cores of this
+workplace's machine, which layout runs shared at the time (153 CPU-minutes),
+with 127 runs passed, none failed and 11 skipped or listed. A run on two
+cores of the same machine (`taskset -c 0,1`, `nproc` 2), on a commit of this
+landing before the mutant builds went through the cache, took 90 minutes
+(174 CPU-minutes). That is inside CI's two-hour limit but misses the aim of
+half an hour, and the margin on a 2-core machine is small.
 
 ## Builds
 
@@ -127,18 +131,19 @@ fixed seeds of `dv/tb/tests.list`, measured by `make test` in `make ci`.
 |---|---|---|---|
 | Consecutive full-occupancy events with no lost word and no skipped event (`full_occupancy`) | 2,000 | 2,000 events of 288 stubs, 8,008 frames and 272,336 words compared with the model, none lost or skipped | 2,000 events of 288 stubs, 8,008 frames and 272,336 words compared with the model, none lost or skipped |
 | Latency from the first input header to the last output word (`latency`, `full_occupancy`) | constant, at most 320 cycles | 313 cycles for every event | 297 cycles for every event |
-| Efficiency for tracks with 5 or more of 7 layers, 200 noise stubs, drawn over the whole phi and eta range (`efficiency`) | at least 95% | 98.8% (563 of 570, 7 lost, none duplicated) | 98.8% (563 of 570, 7 lost, none duplicated) |
-| Primary-vertex bin within 2 bins of truth, 20-track vertex (`vertex`) | 95% of events | 98% (98 of 100) | 91% (91 of 100), missed |
+| Efficiency for tracks with 5 or more of 7 layers, 200 noise stubs, drawn over the whole phi and eta range (`efficiency`) | at least 95% | 98.9% (564 of 570, 6 lost, none duplicated) | 98.8% (563 of 570, 7 lost, none duplicated) |
+| Primary-vertex bin within 2 bins of truth, 20-track vertex (`vertex`) | 95% of events | 98% (98 of 100) | 92% (92 of 100), missed |
 
 Builds 1-0 and 0-0 give 313 and 297 cycles. Every output word of every
 top-level test is also compared with the reference model in `dv/tb/model`.
 The figures above are from the `make ci` run made for this landing.
 
-`make coverage` over the same runs gave 97.5% of the lines (2,261 of 2,320)
-and 96.5% of the branches (583 of 604) of `rtl/`, with no exclusion, and hit
+`make coverage` over the same runs gave 97.2% of the lines (2,287 of 2,353)
+and 96.5% of the branches (587 of 608) of `rtl/`, with no exclusion, and hit
 all 96 cover points of the testbench, with no waiver. The mutant table has
-32 mutants killed, 11 proved equivalent, 2 waived and 1 whose line is gone,
-with none surviving.
+30 mutants killed, 10 proved equivalent, 2 waived and 1 whose line is gone,
+with none surviving. Three rows left the table this time because their lines
+are gone.
 
 ### Formal proofs (`make formal`)
 
