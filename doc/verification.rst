@@ -1350,18 +1350,18 @@ every word of every run.
      - Skipped
      - Failed
    * - 1-1
-     - 41
+     - 44
      - none
      - none
    * - 0-1
-     - 12
+     - 14
      - ``fit_residual_cut``, ``fit_chi2``
-     - ``vertex`` (listed, 91 of 100 events)
+     - ``vertex`` (listed, 92 of 100 events)
    * - 1-0
-     - 12
+     - 14
      - ``vertex``, ``vertex_cases``, ``vertex_config``
      - none
    * - 0-0
-     - 10
+     - 12
      - the three vertex tests and the two fit tests
      - none
