@@ -1070,12 +1070,12 @@ synthesis at the reduced size.
      - the flow's synthesis stops at an array of 8 x 1,225 bits (9,800 bits)
        in ``bht_estimator``, past its 4,096-bit limit for flop memories
    * - ``bht_vertex``
-     - 181,383 at full size (``make synth``)
+     - 70,140 at full size (``make synth-unit``)
      - the 256 bins are fixed by the header's vertex bin field, so there is
        no reduced size
    * - ``bht_schedule``
-     - 29,525 at full size (``make synth``)
-     - not run
+     - 7,956 at full size (``make synth-unit``)
+     - below 40,000 cells at full size, not run yet
    * - ``bht_reset_sync``
      - 3
      - two flops, not run
@@ -1083,8 +1083,7 @@ synthesis at the reduced size.
 A layout of these units needs either a smaller reduced size or a split into
 parts of up to 40,000 cells that are laid out on their own, as the ingress
 and the sector are here. The vertex histogrammer would need a bin count
-parameter, with the vertex bin field derived from it, or a layout of its
-four lane histograms one at a time. At the rate seen here (a unit of
+parameter, with the vertex bin field derived from it. At the rate seen here (a unit of
 16,000 cells in about an hour on three threads of a shared machine), a unit
 of 200,000 cells would take most of a day.
 
