@@ -178,16 +178,37 @@ macros' 1.0 ns hold time at the slow corner; hold is left to the layout flow.
 ### Layout (`make pnr`)
 
 `make pnr` runs the stock OpenROAD flow on single units from
-`syn/pnr/config.mk` and `syn/bht.sdc` and prints, per unit, cells, area,
-utilization, the worst setup and hold slack at the slow and fast corners,
-the DRC count and the unrouted nets. Two small units have been laid out, with
-the block's earlier port constraints (4.0 ns maximum and 1.0 ns minimum on
-every port), before the unit boundary budgets of `syn/bht.sdc` were added.
+`syn/pnr/config.mk`, with `syn/pnr/unit.sdc` reading the block's constraints
+of `syn/bht.sdc`, and prints, per unit, cells, area, utilization, the worst
+setup and hold slack at the slow and fast corners, the DRC count and the
+unrouted nets. Two units have been laid out at full size with these
+constraints, each with every net routed, no DRC violation and no negative
+slack at either corner at 80 MHz:
 
 | Unit | Cells | Area (um2) | Utilization | Setup slow / fast (ns) | Hold slow / fast (ns) | DRC | Unrouted |
 |---|---|---|---|---|---|---|---|
-| `bht_link_rx` | 3,844 | 69,595 | 50.4% | 2.374 / 3.522 | 0.589 / 0.174 | 0 | 0 |
-| `bht_event_timer` | 1,633 | 28,247 | 50.6% | 3.084 / 6.219 | 0.610 / 0.194 | 0 | 0 |
+| `bht_link_rx` | 3,843 | 69,600 | 50.4% | 0.299 / 1.889 | 0.263 / 0.014 | 0 | 0 |
+| `bht_event_timer` | 1,664 | 28,698 | 51.4% | 0.188 / 1.801 | 0.223 / 0.163 | 0 | 0 |
+
+The link aligner, egress, register file, geometry unit (with its table macro
+and power grid) and peak finder were started with these constraints and have
+no result yet. An earlier run of the geometry unit routed cleanly but missed
+setup by 0.236 ns at the slow corner on the table read data. The
+distributor, sector and merger stay past 40,000 cells at the reduced size,
+the estimator's reduced size stops the flow's synthesis on a 9,800-bit flop
+array, and the vertex histogrammer has no size parameter; none of them has a
+layout. The Layout section of `doc/architecture.rst` gives the figures.
+
+### Gate level (`make gate`)
+
+`make gate` synthesizes the reduced block of build 1-1 flat to SG13G2 cells
+(1,341,373 cells with 9 SRAM macros) and checks the netlist. Started from X in
+Icarus with the PDK's cell models, it left reset with every output link's
+valid and ctrl, `PREADY` and `PSLVERR` known in all 437 cycles after reset.
+The class testbench has not run on the netlist: the step that gives Verilator
+the cells' functions had used 9.7 GB after five minutes and was stopped to
+leave memory to other jobs. The Gate level section of `doc/verification.rst`
+has the details.
 
 ## Known issues
 
