@@ -207,10 +207,11 @@ origin, so that they reach the array.
 
 ``make reduced`` builds the testbench of build 1-1 from that file list into
 ``build/tb/reduced/sim`` and runs ``smoke``, ``random``, ``full_occupancy`` and
-``latency`` with their seeds of ``dv/tb/tests.list``. The checker ``bht_schedule_chk`` is left
-out of that build, because its age line is sized for the eight events in
-flight at the full size and the reduced size holds up to sixteen. It runs
-outside ``make ci``.
+``latency`` with their seeds of ``dv/tb/tests.list``. It runs outside
+``make ci``. The runs below were made while the checker ``bht_schedule_chk``
+was left out of that build, because it then sized an age line for the full
+size. The checker now takes its widths from the package and is part of the
+build, but the reduced runs have not been repeated with it.
 
 The runs below were made with the targets of ``make reduced`` on build 1-1.
 Every run stops near cycle 1,865 on ``a_hold_lifetime`` of
