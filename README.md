@@ -255,6 +255,8 @@ synthesized netlist, and not every unit has been laid out (see Layout).
   Its fill window differs from `bht_event_seq` (it clears its step on a flush,
   which shows at the pop address), and its intake sequencer has not been
   moved over.
+- `make ci` misses the half-hour aim on a 2-core machine: it took 90 minutes
+  on two cores (see Running), inside CI's two-hour limit with a small margin.
 - The egress reads the event summary in the cycle in which the next ranking
   rewrites it. This works because the write takes effect at the end of that
   cycle, and an assertion in the egress checker guards it.
