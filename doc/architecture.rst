@@ -1024,10 +1024,19 @@ Results
      - 0.223 / 0.163
      - 0
      - 0
+   * - ``bht_egress``
+     - full
+     - 6,755
+     - 92,689
+     - 43.2%
+     - 0.243 / 1.865
+     - 0.296 / 0.150
+     - 0
+     - 0
 
 The link receiver took 21 minutes and the event timer 17 minutes on three
 threads of a shared machine, and neither needed more than 0.9 GB. The runs of
-``bht_link_align``, ``bht_egress``, ``bht_regfile``, ``bht_geom`` and
+``bht_link_align``, ``bht_regfile``, ``bht_geom`` and
 ``bht_peak_finder`` with these constraints have no recorded result yet. An
 earlier run of the geometry unit with its macro, before the port clock and
 the feedthrough exception, routed with no DRC violation. After clock tree

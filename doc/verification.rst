@@ -211,7 +211,8 @@ origin, so that they reach the array.
 ``make ci``. The runs below were made while the checker ``bht_schedule_chk``
 was left out of that build, because it then sized an age line for the full
 size. The checker now takes its widths from the package and is part of the
-build, but the reduced runs have not been repeated with it.
+build. A repeat of the four runs with it stopped on the same associator
+assertion at the same cycles, and the schedule checker had not fired before.
 
 The runs below were made with the targets of ``make reduced`` on build 1-1.
 Every run stops near cycle 1,865 on ``a_hold_lifetime`` of

@@ -181,7 +181,7 @@ macros' 1.0 ns hold time at the slow corner; hold is left to the layout flow.
 `syn/pnr/config.mk`, with `syn/pnr/unit.sdc` reading the block's constraints
 of `syn/bht.sdc`, and prints, per unit, cells, area, utilization, the worst
 setup and hold slack at the slow and fast corners, the DRC count and the
-unrouted nets. Two units have been laid out at full size with these
+unrouted nets. Three units have been laid out at full size with these
 constraints, each with every net routed, no DRC violation and no negative
 slack at either corner at 80 MHz:
 
@@ -189,8 +189,9 @@ slack at either corner at 80 MHz:
 |---|---|---|---|---|---|---|---|
 | `bht_link_rx` | 3,843 | 69,600 | 50.4% | 0.299 / 1.889 | 0.263 / 0.014 | 0 | 0 |
 | `bht_event_timer` | 1,664 | 28,698 | 51.4% | 0.188 / 1.801 | 0.223 / 0.163 | 0 | 0 |
+| `bht_egress` | 6,755 | 92,689 | 43.2% | 0.243 / 1.865 | 0.296 / 0.150 | 0 | 0 |
 
-The link aligner, egress, register file, geometry unit (with its table macro
+The link aligner, register file, geometry unit (with its table macro
 and power grid) and peak finder were started with these constraints and have
 no result yet. An earlier run of the geometry unit routed cleanly but missed
 setup by 0.236 ns at the slow corner on the table read data. The
