@@ -123,8 +123,10 @@ stays readable for as long as possible.
 Timing margins
 ~~~~~~~~~~~~~~
 
-Events of one parity start 72 cycles apart. The table gives the margins for
-event N, which uses parity p, against event N + 2, the next user of p.
+Events of one parity start two periods apart. The table gives the margins for
+event N, which uses parity p, against event N + 2, the next user of p. A read
+is given in the cycle in which its address or sample is presented, and the
+figures in parentheses are those of the full size.
 
 .. list-table::
    :header-rows: 1
@@ -132,25 +134,32 @@ event N, which uses parity p, against event N + 2, the next user of p.
    * - Item
      - Event N readable
      - Event N + 2 overwrites from
-     - Last use by event N
+     - Last read of event N
    * - stub slots
      - T - 1 (S + 43)
-     - T + 36 (S + 80)
-     - track line read at T + 31
+     - T + Period (T + 36)
+     - candidate read at T + 2 ``NumCands`` - 1 (T + 31)
    * - candidate bins
      - T - 1
-     - T + 71 (S + 115)
-     - track line read at T + 31
+     - T + 2 Period - 1 (T + 71)
+     - candidate read at T + 2 ``NumCands`` - 1 (T + 31)
    * - flags
      - T - 1
-     - T + 71
-     - T + Period + ``LatEstimator`` (T + 60)
+     - T + 2 Period - 1 (T + 71)
+     - merger sample at T + ``LatEstimator`` (T + 24), or T + ``LatLine``
+       (T + 8) without the estimator
 
-The stub writes of event N + 2 take effect from S + 72 + ``LatAssoc``, which is
-T + 36. That is four cycles after the last scheduled read of event N at T + 31,
-but earlier than T + Period + ``LatEstimator``. A reader must therefore take
-each candidate with one read in its slot at T + 2i + j and must not read the
-stub slots again after T + 35. The bins and the flags are held until T + 70.
+The estimator and the track line take each candidate with one read in its
+slot at T + 2i + j and carry its bin down their own pipelines, so a reader
+must not read the stub slots or the bins again after T + 2 ``NumCands`` - 1.
+The merger copies the flags of the event's parity at its intake start and
+ranks from that copy. The bins and flags written at T - 2 must therefore stay
+for at least the larger of 2 ``NumCands`` + 1 and ``LatEstimator`` + 2 cycles,
+and they stay for 2 Period. That is 33 of 72 cycles at the full size and
+``LatEstimator`` + 2 of 32 at the reduced size of ``rtl/bht_reduced.f``, where
+the flag sample is the last read. ``bht_top`` stops the elaboration when
+``LatEstimator`` + 2 reaches 2 Period, and its scan check keeps
+2 ``NumCands`` + 4 within one period.
 
 Track line
 ----------
@@ -238,11 +247,12 @@ Verification
 Both units have testbenches of their own (``dv/unit/associator`` and
 ``dv/unit/track_line``). Expected values come from small models written from
 the interface specification. The associator testbench reads every candidate
-of every event through the read port and checks the flags over the whole
-window in which they must hold. Directed cases cover a noise stub on the layer
-and bin of a true stub, a third member of one layer, both lanes on one layer
-in one cycle, every link status, one stub on all 16 candidates, back-to-back
-events of both parities, the overflow flag and a flush during association.
+of every event through the read port and checks the flags in every cycle from
+T - 1 until the next event of the parity replaces them. Directed cases cover
+a noise stub on the layer and bin of a true stub, a third member of one layer,
+both lanes on one layer in one cycle, every link status, one stub on all 16
+candidates, back-to-back events of both parities, the overflow flag and a
+flush during association.
 The track line testbench covers the single-layer case, the ``min_layers``
 reject, saturation of ``tanl`` and ``z0`` at both ends, phi0 at the array edges
 and an empty mask.
@@ -250,6 +260,6 @@ and an empty mask.
 The bound checkers assert that the store reads follow the schedule, that a
 parity's stub slots are not written while its candidates are read, that the
 next event of a parity writes no earlier than S + ``LatAssoc`` - 1, that bins
-and flags are held for ``Period + LatEstimator`` cycles after they are
-complete, that the read port is registered, and that the track line reads and
+and flags are held through the last candidate read and the merger's flag
+sample, that the read port is registered, and that the track line reads and
 emits at its fixed offsets.

@@ -326,7 +326,7 @@ module bht_associator
       end
     end
 
-    // lane_bins and flags change only at the end of association to keep the previous event readable
+    // bins and flags change only at the end of association to keep the previous event readable
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         cand_buf_q[parity]  <= '0;

@@ -24,6 +24,11 @@ module bht_associator_chk
   localparam int unsigned AgeMax = 2 ** AgeWidth - 1;
   localparam int unsigned ReadSpan = 2 * NumCands;
   localparam int unsigned HoldWrite = SlotDepth + LatAssoc - 2;
+  // The last readers are the candidate reads up to T + 2 NumCands - 1 and the merger's flag
+  // sample at T + LatEstimator (LatLine without the estimator), with T two cycles after hold_we.
+  localparam int unsigned ReadHold = ReadSpan + 1;
+  localparam int unsigned SampleHold = ((LatEstimator > LatLine) ? LatEstimator : LatLine) + 2;
+  localparam int unsigned HoldNeeded = (ReadHold > SampleHold) ? ReadHold : SampleHold;
 
   logic                                    live_q;
   logic       [AgeWidth-1:0]               age_q;
@@ -103,11 +108,10 @@ module bht_associator_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni || !run_q)
       hold_we[parity] |-> parity_seen_q[parity] && parity_age_q[parity] == AgeWidth'(HoldWrite));
 
-    // bins and flags held until the estimator has finished with them
+    // bins and flags held through the last candidate read and the merger's flag sample
     a_hold_lifetime :
     assert property (@(posedge clk_i) disable iff (!rst_ni || !run_q)
-      hold_we[parity] |-> !hold_seen_q[parity]
-          || hold_age_q[parity] >= AgeWidth'(Period + LatEstimator + 1));
+      hold_we[parity] |-> !hold_seen_q[parity] || hold_age_q[parity] >= AgeWidth'(HoldNeeded));
   end
 
   // store reads

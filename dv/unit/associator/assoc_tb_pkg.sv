@@ -3,7 +3,6 @@ package assoc_tb_pkg;
 
   localparam int unsigned Reads = SectorCap / 2;
   localparam int unsigned BufferReady = Period + LatAssoc;
-  localparam int unsigned FlagsHeld = BufferReady + Period + LatEstimator;
 
   // one event as the associator sees it
   class assoc_event;
@@ -187,13 +186,11 @@ package assoc_tb_pkg;
       return stop < 0 || cycle < stop;
     endfunction
 
+    // flags from T - 1 until the next event of the parity completes its own,
+    // BufferReady - 1 cycles after that event's start (stop - LatAssoc)
     function bit flags_cover(int cycle);
-      int limit;
-      if (flushed || cycle < start + BufferReady) return 0;
-      if (stop < 0) return 1;
-      limit = start + FlagsHeld;
-      if (stop > limit) limit = stop;
-      return cycle < limit;
+      if (flushed || cycle < start + BufferReady - 1) return 0;
+      return stop < 0 || cycle < stop - LatAssoc + BufferReady - 1;
     endfunction
   endclass
 
