@@ -16,7 +16,7 @@ $(foreach run,$(REDUCED_RUNS),$(eval $(call top_run_rule,reduced,$(lastword $(su
 
 .PHONY: reduced $(REDUCED_RUNS)
 reduced: tools
-	@mkdir -p $(BUILD)/test
+	@mkdir -p $(BUILD)/test $(BUILD)/coverage
 	@$(MAKE) -j$(words $(REDUCED_RUNS)) $(REDUCED_RUNS) || true
 	@$(MAKE) test-summary SUMMARY_RUNS="$(REDUCED_RUNS)"
 
