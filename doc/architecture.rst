@@ -231,8 +231,9 @@ the build without the estimator.
      - 296 summary, 298 slots (event N + 2)
 
 With the estimator, every row from the merger track buffer on is 16 cycles
-later. The estimator also reads the flags of the candidate-stub buffer until
-240, and event N + 2 replaces them at 251.
+later. The merger copies the flags of the candidate-stub buffer at its intake
+start, ``LatEstimator`` cycles after the track start at 180, and event N + 2
+replaces them from 250.
 
 A three-slot stub store ring is not enough, because association reads an
 event until 171 and event N + 3 would write the same slot from 160. The store
