@@ -37,7 +37,11 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
      - The fill window opens a fixed time after the first stub, the intake
        FIFO holds one event's tail and the next event's head, and truncation
        happens only beyond 72 copies.
-     - ``hough_fill`` (72 copies in the last 8 stub cycles, then 72 in the first 8 of the next event, and 73 copies), unit ``distributor`` (R1 burst), conservation assertion in ``bht_distributor_chk``. The proof ``formal.dist_conservation`` of ``make formal``.
+     - ``hough_fill`` (72 copies in the last 8 stub cycles, then 72 in the
+       first 8 of the next event, and 73 copies), unit ``distributor`` (the
+       same tail and head, also with every copy going to four sectors),
+       assertion ``conservation`` in ``bht_distributor_chk``, and the proof
+       ``formal.dist_conservation`` of ``make formal``.
    * - R2
      - A stub popped in the window's last cycle reached the bins after the
        scan had read its row, so its vote leaked into a later event and the
@@ -45,7 +49,10 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
      - data corruption
      - The scan starts the cycle after the event's last vote update. The
        bank-exclusion assertion sits at the read-modify-write stage.
-     - ``hough_fill`` (a row-0 track completed by the window's last copy), unit ``accumulator`` (last stub into row 0), assertion ``no_vote_during_scan`` in ``bht_accumulator_chk``, and the proof ``formal.bank_exclusive`` of ``make formal``.
+     - ``hough_fill`` (a row-0 track completed by the window's last copy),
+       unit ``accumulator`` (last stub into row 0), assertion
+       ``no_vote_during_scan`` in ``bht_accumulator_chk``, and the proof
+       ``formal.bank_exclusive`` of ``make formal``.
    * - R3
      - A single peak list was rewritten by event N + 1 while the associator
        still read event N.
@@ -76,7 +83,9 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
      - The timer locks to the largest header window that holds a majority,
        never to a header in the first D cycles, and compares with the headers
        seen before that (see also S2).
-     - ``lock`` (reset released at every phase of a skewed cluster, one link 12 cycles early), unit ``ingress`` (the same cases and reset just before a cluster)
+     - ``lock`` (reset released at every phase of a skewed cluster, one link
+       12 cycles early), unit ``ingress`` (reset released at every phase of a
+       header cluster, an early link, equal and overriding lock windows)
    * - R7
      - The expected event ID came from one header, so one slipped link, or all
        links jumping together, misaligned every other link for good.
@@ -258,7 +267,8 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
        stub, so a ``residual_cut`` of 0 or 1 drops an end of the line.
      - lesser
      - None. A ``residual_cut`` below 3 is outside normal use.
-     - none
+     - No test, because no fix was made and the case lies outside normal
+       use.
    * - V5
      - At the reduced size the estimator reads candidates of event N up to 29
        cycles after their track start, after event N + 2 has reloaded the
@@ -343,16 +353,18 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
        event N then carries the result of event N - 2, or none. ``bht_top``
        checks no vertex condition, so the elaboration does not stop.
      - data corruption (reduced size only)
-     - ``bht_top`` sets ``FillCycles`` to ``OutSlots``, and the elaboration
-       stops when ``FillCycles + 3`` exceeds ``Period``, because the search
-       must read the bank before the next start pulse clears it, or when
-       ``FillCycles + 6`` exceeds ``Period + LatVertex``, because the result
-       must be written before the egress takes it. The RTL already took
-       ``FillCycles`` from the output slots (8 at the reduced size), which
-       the vertex document now states. ``bht_top`` stops the elaboration
-       when ``OutSlots + 4`` exceeds the period, the condition of the
-       vertex document.
-     - ``make lint`` and ``make elab`` of the reduced size
+     - The search must read the bank before the next start pulse clears it,
+       and the result must be written before the egress takes it.
+       ``FillCycles`` already defaulted to the output slots per link (8 at
+       the reduced size), which the vertex document now states. ``bht_top``
+       stops the elaboration when ``OutSlots + 4`` exceeds the period, the
+       condition of the vertex document. Because ``LatVertex`` is 2, this
+       also keeps ``FillCycles + 6`` within ``Period + LatVertex``.
+     - The elaboration check in ``make lint`` and ``make elab`` of the
+       reduced size, where it holds (8 + 4 against 16). ``make reduced``
+       runs outside ``make ci`` and fails on the associator's
+       ``a_hold_lifetime``. Past that assertion its output words matched the
+       model (Reduced size section of the verification plan).
    * - W4
      - The architecture document disagrees with the unit documents after
        these changes. Its hand-off table gives the stub store writes as 53
