@@ -656,6 +656,209 @@ specification. The mutants of a unit run against its testbench.
      - none, the reference model alone
      - CRC check value and word update, bins and bend ranges worked by hand
 
+Bound checkers
+--------------
+
+Each file of ``dv/sva`` holds one checker module and the ``bind`` that places
+it in every instance of its unit. The top-level testbench reads all nineteen
+through ``dv/tb/files.f``. The unit testbenches read the checkers of the units
+they drive, and the proofs read those of the units they cover, as the second
+column lists. A failing assertion ends the run with an error. The assertions
+are disabled while their unit is in reset. The RAM wrappers have no reset, so
+their checkers start after the first three clock edges.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 18 62
+
+   * - Checker
+     - Also read by
+     - Assertions
+   * - ``bht_link_rx_chk``
+     - unit ``ingress``
+     - The elastic buffer neither overflows nor underflows and its fill
+       stays within its depth (``assert_no_overflow``,
+       ``assert_no_underflow``, ``assert_fill_range``). A header opens a
+       frame only inside a header window (``assert_header_in_window``).
+   * - ``bht_event_timer_chk``
+     - unit ``ingress``, ``bank_exclusive``, ``latency_bound``,
+       ``latency_bound_line``
+     - A re-lock request flushes in the next cycle and leaves the timer
+       unlocked (``flush_follows_relock``, ``unlocked_after_flush``). The
+       lock pulse marks the first locked cycle, ``LockDelay`` cycles after
+       the locking cluster's first header reached the timer (``lock_pulse``,
+       ``lock_on_header``). Period starts come only while locked, the first
+       one period after that header and then exactly one period apart
+       (``start_locked``, ``first_start_phase``, ``start_spacing``), and the
+       period phase follows them (``phase_before_first_start``,
+       ``phase_after_start``).
+   * - ``bht_link_align_chk``
+     - unit ``ingress``
+     - Headers, trailers and event descriptors are read at fixed offsets
+       from the period start (``assert_header_read_time``,
+       ``assert_trailer_read_time``, ``assert_desc_time``). A header read
+       finds either no word or a header, and a pop never meets an empty
+       buffer (``assert_header_at_head``, ``assert_pop_present``). Each lane
+       follows the slot pattern of the period, is valid only in a slot and
+       carries the link of that slot (``assert_lane_slot``,
+       ``assert_lane_valid_in_slot``, ``assert_lane_link``). The lanes are
+       idle after a flush (``assert_lanes_idle_after_flush``).
+   * - ``bht_schedule_chk``
+     - ``bank_exclusive``, ``latency_bound``, ``latency_bound_line``
+     - Every unit starts exactly its offset after the period start, with
+       that event's index (``unit_start_at_offset``,
+       ``unit_index_of_event``). Period starts come at least a period apart,
+       events carry consecutive numbers and the slots hold exactly the live
+       period starts (``period_spacing``, ``due_spacing``,
+       ``newest_number``, ``due_numbers_consecutive``, ``event_numbers``,
+       ``slot_matches_starts``). The next period start comes one period
+       after the newest live one (``start_at_period_end``,
+       ``no_live_slot_past_period``).
+   * - ``bht_geom_chk``
+     - unit ``geom``
+     - Every looked-up stub leaves as a stub or as a bend-filter drop, never
+       both, exactly ``Latency`` cycles later (``fixed_latency``,
+       ``kept_or_dropped``). A table access takes a free cycle, never one
+       with a lookup, and is acknowledged once, one cycle later
+       (``config_in_free_cycle``, ``one_table_access``, ``ack_after_access``,
+       ``single_ack``).
+   * - ``bht_distributor_chk``
+     - unit ``distributor``, ``dist_conservation``, ``bank_exclusive``
+       (``window_count_in_range`` only)
+     - Pops come only in the fill window, in port order, from the window's
+       event and never beyond the accepted copies
+       (``window_count_in_range``, ``pop_in_window``, ``pop_in_order``,
+       ``pop_own_event_0``, ``pop_own_event_1``,
+       ``pop_not_beyond_accepted``). Per event and sector, at most 72 copies
+       are accepted, accepted plus truncated equals the copies offered,
+       truncation happens only at the cap, the flag matches, and every
+       accepted copy has left by the end of the window
+       (``accepted_within_cap``, ``conservation``,
+       ``truncation_only_beyond_cap``, ``truncation_flag``,
+       ``window_drained``, ``nothing_left_behind``). Copies go to the sectors
+       of the membership rule (``membership_rule``), the truncation counter
+       reports exactly the refused copies (``truncation_counted``), and a
+       watched stub leaves each of its sectors once, unchanged and in order
+       (``watched_copy_in_place``, ``watched_copy_left``).
+   * - ``bht_sector_fifo_chk``
+     - unit ``distributor``
+     - At most two pops per cycle and none beyond the fill, no overflow, the
+       writes of a cycle in consecutive positions in port order, and the
+       fill within the depth (``pop_within_ports``, ``no_underflow``,
+       ``no_overflow``, ``writes_packed``, ``fill_in_range``).
+   * - ``bht_stub_store_chk``
+     - none
+     - No slot is written while the associator reads it, and writes and
+       reads stay inside the store (``no_write_to_slot_being_read``,
+       ``write_slot_in_range``, ``read_in_range``).
+   * - ``bht_accumulator_chk``
+     - unit ``accumulator``, ``bank_exclusive`` (``no_vote_during_scan``
+       only)
+     - No bank takes a vote in a cycle in which the scan reads one of its
+       rows, checked at the read-modify-write stage
+       (``no_vote_during_scan``). Every bin's mask is the OR of the layers
+       voted into it, and its count is the number of votes saturated at 7
+       (``mask_is_or_of_votes``, ``count_saturates``).
+   * - ``bht_peak_finder_chk``
+     - unit ``accumulator``
+     - No two peaks of a row are adjacent, and a row holds at most
+       ``(Cols + 1) / 2`` (``no_adjacent_peaks``, ``row_peaks_fit``). Each
+       candidate list is packed and holds at most 16 candidates, and the
+       overflow flag comes only with a full list and pulses only after the
+       last row (``fill_within_list``, ``at_most_cands``,
+       ``list_is_packed``, ``overflow_means_full``,
+       ``overflow_at_event_end``).
+   * - ``bht_associator_chk``
+     - unit ``associator``
+     - The store is read only in the association window, at the addresses
+       of the event's slot, starts come at least a slot apart, and a
+       candidate read returns the held bin one cycle later
+       (``a_read_window``, ``a_read_addr``, ``a_start_spacing``,
+       ``a_read_latency``). The candidate-stub buffer of a parity is not
+       rewritten while the estimator reads it or earlier than ``LatAssoc``
+       after the start, and its bins and flags are complete one cycle before
+       the track start and are held for ``Period + LatEstimator`` cycles
+       (``a_no_write_while_read``, ``a_write_not_early``,
+       ``a_hold_timing``, ``a_hold_lifetime``). The last fails at the
+       reduced size (see Reduced size).
+   * - ``bht_estimator_chk``
+     - unit ``estimator``
+     - Candidates are read in schedule order, and a track or a reject, never
+       both, leaves only in the slot of its candidate, ``LatEstimator``
+       cycles later, with its sector and candidate number
+       (``a_read_order``, ``a_fixed_latency``, ``a_reject_timing``). The
+       control outputs are never unknown out of reset
+       (``a_known_control``). A track has at least two and at least
+       ``min_layers`` layers, a quality between its layer count less two and
+       its layer count, and no stub identity outside its mask
+       (``a_fit_layers``, ``a_fit_quality``, ``a_stub_id_mask``).
+   * - ``bht_track_line_chk``
+     - unit ``track_line``
+     - The read order, slot timing and reject timing of the estimator
+       checker, for the track line of the builds without the estimator
+       (``a_read_order``, ``a_fixed_latency``, ``a_reject_timing``).
+   * - ``bht_merger_chk``
+     - unit ``backend``
+     - No two kept tracks share a rank, and every rank lies below the
+       event's track count (``no_shared_rank``, ``rank_below_count``).
+       Tracks arrive only in the intake window, at the address of their
+       sector and candidate, and intake and ranking end before their next
+       start (``track_in_window``, ``track_at_its_address``,
+       ``intake_done_before_start``, ``rank_done_before_start``). Drops are
+       counted only by the ranking read, at most four per cycle
+       (``drops_per_cycle``, ``drops_only_in_rank_pass``). The duplicate
+       remover decides three cycles after the last intake step and gives
+       every written entry exactly one outcome
+       (``decision_after_last_step``, ``one_outcome_per_written_entry``).
+       Its decisions equal the dominance rule applied again to the recorded
+       pairs, a track with duplicates that none of them beats is kept, a
+       track is beaten only by a duplicate, and a dominant track and its
+       duplicate are never both kept (``kept_by_rule``, ``dominant_kept``,
+       ``beaten_only_with_duplicate``, ``dominant_duplicate_alone``). Pairs
+       join only tracks at most one eta sector apart, never an entry with
+       itself (``pair_only_adjacent_eta``, ``pair_not_own_entry``).
+   * - ``bht_vertex_chk``
+     - unit ``vertex_hist``
+     - The properties listed in the Checks section of the vertex document
+       (``track_in_fill_window``, ``one_lane_per_bin``,
+       ``no_fill_at_clear``, ``snapshot_after_last_fill``,
+       ``histogram_is_sum_of_weights``, ``histogram_held_for_search``,
+       ``tagged_when_track_kept``, ``quad_winner_exact``,
+       ``vertex_is_lowest_maximum``, ``untagged_bin_zero``).
+   * - ``bht_egress_chk``
+     - units ``backend`` and ``vertex_hist``
+     - Words are valid exactly in the 34 frame cycles, control words are
+       the header and the trailer, idle links carry zeros and a frame starts
+       only after the previous trailer (``frame_timing``,
+       ``control_timing``, ``idle_is_zero``, ``start_after_frame``). The
+       header and trailer carry their kinds and empty slots are null words
+       (``header_kind``, ``trailer_kind``, ``empty_slot_is_zero``). The
+       trailer reads the summary that the header read
+       (``summary_held_to_trailer``). The header carries the event's vertex
+       tag and bin, and every track's vertex flag follows the distance of
+       its z0 bin to the vertex bin (``header_vertex``,
+       ``track_vertex_flag``).
+   * - ``bht_regfile_chk``
+     - unit ``backend``
+     - ``PSLVERR`` comes only with ``PREADY``, ``PREADY`` only in an access
+       phase, read data only with a successful read, and every access
+       completes within one period (``error_with_ready``,
+       ``ready_in_access``, ``read_data_only_on_read``,
+       ``response_within_period``). The master keeps the APB rules
+       (``setup_then_access``, ``access_held``). A table request is held
+       unchanged until its acknowledge (``request_held``), the re-lock pulse
+       lasts one cycle (``relock_single_cycle``), and the active set changes
+       only at a period start or while unlocked (``commit_at_boundary``).
+   * - ``bht_ram_1p_chk``
+     - none
+     - Every access lies inside the array (``address_in_range``).
+   * - ``bht_ram_1r1w_chk``
+     - none
+     - No read meets a write to the same address, where the macro returns
+       undefined data, and both addresses lie inside the array
+       (``no_read_during_write``, ``write_address_in_range``,
+       ``read_address_in_range``).
+
 Cover points
 ------------
 
@@ -811,6 +1014,25 @@ fails writes no coverage file and adds nothing to the figure. No bin is
 waived on build 1-1. The builds without the estimator cannot reach
 ``cg_reject.cp_reason.residual`` and ``chi2``, and the builds without the
 vertex histogrammer sample no ``cg_vertex`` point.
+
+Line and branch coverage
+------------------------
+
+Every testbench is built with Verilator's line and branch counters, so the
+coverage report reads the runs of ``make test`` and adds no run of its own.
+``dv/coverage/report.sh`` merges the coverage files of every unit and
+top-level run. A line of ``rtl/`` counts when a line or branch point spans it,
+and it is covered when any instance in any build reached it. A branch is one
+direction of an ``if`` or a ``?:`` at one place in the source. The report
+fails below 90% of the lines or of the branches, when a run has left no
+coverage file (unless it is a listed known issue that failed) and when a line
+of the merged file cannot be parsed. An excluded line is named in
+``dv/coverage/lines.waive`` by file and line, with its text and the reason,
+and the report fails when the text on that line has changed. Uncovered lines
+and branches are listed in ``build/coverage/uncovered.txt``.
+
+The ``make ci`` run of this landing covered 97.2% of the lines (2,287 of
+2,353) and 96.5% of the branches (587 of 608), with no exclusion.
 
 Shared stubs between fitted tracks
 ----------------------------------
@@ -998,7 +1220,7 @@ quality-first duplicate order and the three-line first estimate.
 Formal proofs
 -------------
 
-SymbiYosys proves four properties at small sizes. Each property is a set of
+SymbiYosys runs four proofs of three properties at small sizes. Each property is a set of
 assertions of the bound checkers in ``dv/sva``, so the same assertions also
 run in every simulation. A proof reads the units, their checkers and a small
 harness in ``dv/formal``, which drives every input of the units freely, resets
@@ -1263,6 +1485,37 @@ counts a failed step as a failed proof, for the proofs and for the bugs
 alike. The merger's exclusive ownership (each kept track in exactly one
 output slot) has no proof yet. It is checked in simulation by
 ``no_shared_rank`` of ``bht_merger_chk``.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds one-line faults of the RTL, one per row: the
+file, the line, the old and the new text, the unit testbench that must catch
+the fault, whether the line is control or data logic, and the reason where a
+row is waived. ``dv/mutants/draw.sh`` draws the lines with ``shuf`` from a
+fixed seed, half of them in control logic, and picks each fault from a fixed
+list of operators that apply to the line. Later draws only add rows. The line
+number is a hint that ``dv/mutants/run.sh`` carries through later edits of the
+file, and the row is placed by its old text.
+
+``make mutants``, and ``make ci``, apply each row to a copy of the RTL, build
+the row's unit testbench on the copy and run seeds 1 to 3. A seed that fails
+kills the mutant. A row with an equivalence proof in ``dv/mutants/eqy`` (a
+Yosys script, eqy on the cone of the changed flops, or a SymbiYosys miter of
+the whole unit) is proved instead of simulated. A row whose unit testbench
+does not pass yet is not run. The summary fails on a survivor, a run stopped
+by its wall-clock limit (ten times the unchanged run plus 60 s), a failed
+proof, a row that cannot be placed, and more than two waivers. A row that does
+not build or whose line is gone fails nothing and is then taken out of the
+table.
+
+The table has 43 rows, 22 in control and 21 in data logic. The ``make ci``
+run of this landing killed 30 of them, proved 10 equivalent and found none
+surviving. Two are waived: M013, which changes only an elaboration check of
+``bht_accumulator`` (its ``$error`` fails lint and the simulation is
+unchanged), and M022 of ``bht_track_line``, whose two branches return
+``Z0Min`` when the value equals ``Z0Min``. The line of M029 in
+``bht_merger.sv`` is gone, and the row is still in the table.
 
 Gate level
 ----------
