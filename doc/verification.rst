@@ -615,8 +615,10 @@ specification. The mutants of a unit run against its testbench.
    * - ``ingress``
      - link receivers, event timer, link aligner
      - Reset released at every phase of a header cluster, equal and
-       overriding lock windows, silent links masked, slipped links and a jump
-       of every event ID, single faults on several links, resets under traffic
+       overriding lock windows, an early and an out-of-phase link, silent
+       links masked, slipped links and a jump of every event ID, single
+       faults on several links, a disabled link, a re-lock and a reset in
+       mid-event, random faults
    * - ``geom``
      - geometry unit with its table
      - Hand-computed entries (phi wrap, z below zero, clipped columns, bend
@@ -654,7 +656,11 @@ specification. The mutants of a unit run against its testbench.
        every cycle
    * - ``model``
      - none, the reference model alone
-     - CRC check value and word update, bins and bend ranges worked by hand
+     - Cases worked by hand: the CRC check value and word update, bins and
+       bend ranges, the peak list, the regression, the first estimate and
+       the vertex histogram, the lock, truncation of the 73rd copy, every
+       link status, commit and table write timing, frames cut by a re-lock
+       and a reset, stub identities, and the duplicate and ownership rules
 
 Bound checkers
 --------------
