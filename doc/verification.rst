@@ -626,18 +626,22 @@ specification. The mutants of a unit run against its testbench.
        mid-event, a table read in the first cycle out of reset
    * - ``distributor``
      - sector distributor and intake FIFOs
-     - Random traffic, every copy to four sectors, bursts to one sector,
+     - 72 copies in the last eight stub cycles, 72 in the first eight of
+       the next event and 73, also with every copy going to four sectors,
+       truncation in mid-event, random traffic, bursts to one sector,
        flushes and resets in mid-traffic
    * - ``accumulator``
      - accumulator and peak finder
      - Directed plateaus in consecutive events, the last pops of a window
        into row 0, saturation by both lanes on one bin, 16 and more peaks in
-       one row, thresholds
+       one row, thresholds, the top row of one event before the bottom row
+       of the next, a flush and resets in mid-event
    * - ``associator``
      - associator
      - A noise stub on the layer and bin of a true stub, both lanes on one
        layer, stubs of links that are not good, one stub on all 16
-       candidates, a flush in mid-association
+       candidates, a full list with its overflow flag, consecutive and
+       back-to-back events, a flush in mid-association
    * - ``estimator``
      - track estimator
      - Every layer pattern with one or two stubs per layer, residual cut
@@ -648,8 +652,11 @@ specification. The mutants of a unit run against its testbench.
        flush and reset in mid-event
    * - ``backend``
      - merger, duplicate remover, egress and register file
-     - The duplicate rule, ranking, vertex result and output frames of random
-       events, and register accesses against a register model
+     - Directed duplicate constellations (chains of three and four, quality
+       against ownership, guard band edges), the duplicate rule, ranking,
+       vertex result and output frames of random events, a flush in
+       mid-frame, and register accesses against a register model, with an
+       access pending when reset ends
    * - ``vertex_hist``
      - vertex histogrammer and egress
      - Fills up to lane saturation, ties, flushes, and the egress words of
