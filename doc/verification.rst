@@ -1431,6 +1431,14 @@ solvers, and they add up to about 12 minutes, which four cores share, with
 ``dist_conservation`` the longest single run. A whole ``make formal`` at that
 load took 8 minutes and reported 13 runs passed and none failed.
 
+These runs predate the change of the schedule controller that tracks events
+by slot and phase. That change replaced the lemma ``age_matches_starts``, on
+which F05 failed, by ``slot_matches_starts``, and it rewrote the harnesses of
+``bank_exclusive`` and ``latency_bound``. The ``make ci`` run of this landing
+ran all thirteen again on the changed RTL, with every proof holding and every
+bug caught, but the assertions on which the bugs failed in that run and its
+times are not recorded here.
+
 .. list-table::
    :header-rows: 1
 
