@@ -694,8 +694,8 @@ their checkers start after the first three clock edges.
        ``assert_no_underflow``, ``assert_fill_range``). A header opens a
        frame only inside a header window (``assert_header_in_window``).
    * - ``bht_event_timer_chk``
-     - unit ``ingress``, ``bank_exclusive``, ``latency_bound``,
-       ``latency_bound_line``
+     - unit ``ingress``, ``latency_bound``, ``latency_bound_line``,
+       ``bank_exclusive`` (without ``lock_on_header``)
      - A re-lock request flushes in the next cycle and leaves the timer
        unlocked (``flush_follows_relock``, ``unlocked_after_flush``). The
        lock pulse marks the first locked cycle, ``LockDelay`` cycles after
@@ -717,7 +717,9 @@ their checkers start after the first three clock edges.
        ``assert_lane_valid_in_slot``, ``assert_lane_link``). The lanes are
        idle after a flush (``assert_lanes_idle_after_flush``).
    * - ``bht_schedule_chk``
-     - ``bank_exclusive``, ``latency_bound``, ``latency_bound_line``
+     - ``bank_exclusive``, ``latency_bound`` and ``latency_bound_line``
+       (without ``period_spacing``, ``due_spacing``, ``newest_number`` and
+       ``due_numbers_consecutive``)
      - Every unit starts exactly its offset after the period start, with
        that event's index (``unit_start_at_offset``,
        ``unit_index_of_event``). Period starts come at least a period apart,
@@ -736,8 +738,9 @@ their checkers start after the first three clock edges.
        (``config_in_free_cycle``, ``one_table_access``, ``ack_after_access``,
        ``single_ack``).
    * - ``bht_distributor_chk``
-     - unit ``distributor``, ``dist_conservation``, ``bank_exclusive``
-       (``window_count_in_range`` only)
+     - unit ``distributor``, ``dist_conservation`` (without
+       ``membership_rule``), ``bank_exclusive`` (``window_count_in_range``
+       only)
      - Pops come only in the fill window, in port order, from the window's
        event and never beyond the accepted copies
        (``window_count_in_range``, ``pop_in_window``, ``pop_in_order``,
