@@ -1047,7 +1047,7 @@ of the merged file cannot be parsed. An excluded line is named in
 and the report fails when the text on that line has changed. Uncovered lines
 and branches are listed in ``build/coverage/uncovered.txt``.
 
-The ``make ci`` run of this landing covered 97.2% of the lines (2,287 of
+The ``make ci`` run of the Runs section covered 97.2% of the lines (2,287 of
 2,353) and 96.5% of the branches (587 of 608), with no exclusion.
 
 Shared stubs between fitted tracks
@@ -1236,10 +1236,10 @@ quality-first duplicate order and the three-line first estimate.
 Formal proofs
 -------------
 
-SymbiYosys runs four proofs of three properties at small sizes. Each property is a set of
-assertions of the bound checkers in ``dv/sva``, so the same assertions also
-run in every simulation. A proof reads the units, their checkers and a small
-harness in ``dv/formal``, which drives every input of the units freely, resets
+SymbiYosys runs four proofs of three properties at small sizes. Each property
+is a set of assertions of the bound checkers in ``dv/sva``, so the same
+assertions also run in every simulation. A proof reads the units, their
+checkers and a small harness in ``dv/formal``, which drives every input of the units freely, resets
 them in the first cycle and may reset them again at any later cycle. The
 checkers state their properties as single expressions over counters and
 shadow registers, because Yosys does not read implications or sequences.
@@ -1437,8 +1437,8 @@ load took 8 minutes and reported 13 runs passed and none failed.
 These runs predate the change of the schedule controller that tracks events
 by slot and phase. That change replaced the lemma ``age_matches_starts``, on
 which F05 failed, by ``slot_matches_starts``, and it rewrote the harnesses of
-``bank_exclusive`` and ``latency_bound``. The ``make ci`` run of this landing
-ran all thirteen again on the changed RTL, with every proof holding and every
+``bank_exclusive`` and ``latency_bound``. The ``make ci`` run of the Runs
+section ran all thirteen again on the changed RTL, with every proof holding and every
 bug caught, but the assertions on which the bugs failed in that run and its
 times are not recorded here.
 
@@ -1534,7 +1534,7 @@ not build or whose line is gone fails nothing and is then taken out of the
 table.
 
 The table has 43 rows, 22 in control and 21 in data logic. The ``make ci``
-run of this landing killed 30 of them, proved 10 equivalent and found none
+run of the Runs section killed 30 of them, proved 10 equivalent and found none
 surviving. Two are waived: M013, which changes only an elaboration check of
 ``bht_accumulator`` (its ``$error`` fails lint and the simulation is
 unchanged), and M022 of ``bht_track_line``, whose two branches return
