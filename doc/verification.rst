@@ -1522,7 +1522,7 @@ list of operators that apply to the line. Later draws only add rows. The line
 number is a hint that ``dv/mutants/run.sh`` carries through later edits of the
 file, and the row is placed by its old text.
 
-``make mutants``, and ``make ci``, apply each row to a copy of the RTL, build
+``make mutants`` and ``make ci`` apply each row to a copy of the RTL, build
 the row's unit testbench on the copy and run seeds 1 to 3. A seed that fails
 kills the mutant. A row with an equivalence proof in ``dv/mutants/eqy`` (a
 Yosys script, eqy on the cone of the changed flops, or a SymbiYosys miter of
