@@ -304,15 +304,17 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
        and 1,025 to 1,902 in layer 6. ``fit_noise_end`` draws only events
        where the true line wins.
      - lesser, data loss with a ``chi2_cut`` below the fit's chi2
-     - Choose the line with the smallest sum over the layers of
+     - The line with the smallest sum over the layers of
        ``min(|y - m_l|, residual_cut + 1)``, taken with the nearer stub of
-       each layer, A before B before C on a tie. A dropped layer then costs
-       the same on every line. In the case above the sums are 3368 for A,
-       1025 for B and 3047 for C. The sum needs one more stage, which makes
+       each layer, is used, A before B before C on a tie. A dropped layer then
+       costs the same on every line. In the case above the sums are 3368 for
+       A, 1025 for B and 3047 for C, so line B is used and the fit gives chi2
+       0 and quality 6. The sum takes one more stage, which makes
        ``LatEstimator`` 25 and the latency 314. The reduced-size check
        ``2 NumCands + LatEstimator - 2`` gives 31, still below two periods.
-       Not applied yet, and listed as a known issue.
-     - none yet
+     - unit ``estimator`` (the case above, its mirror in layer 6, and random
+       tracks and cuts where line A keeps as many layers as the track),
+       ``fit_noise_tie``
    * - W2
      - Sector 0 gives two peaks of one track as candidates 4 and 5. Both
        fits keep the same stubs and have the same z0, so they are duplicates

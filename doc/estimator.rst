@@ -18,9 +18,14 @@ the outer layers beyond the residual cut. A noise stub alone in the innermost
 or the outermost single-stub layer would become an end of that line and tilt
 it away from the track. With three or more single-stub layers the pipe
 therefore tries three lines, line A through the innermost and the outermost
-single-stub layer and lines B and C that each leave out one of them, and keeps
-the selection of the line that leaves the most layers. One noise stub at an end moves A and one of B and
-C, and the third line still runs through the track.
+single-stub layer and lines B and C that each leave out one of them. One noise
+stub at an end moves A and one of B and C, and the third line still runs
+through the track. The pipe keeps the selection of the line with the smallest
+sum of clipped distances ``min(|y - m_l|, residual_cut + 1)``. A dropped layer
+costs the same on every line, so a line through a noise stub that keeps the
+noise stub but drops a true layer still pays for the distances of the true
+stubs it passes at an angle. Counting the layers left would let such a line tie
+with the track and win the tie.
 
 The estimator has the ports and the read protocol of the track line
 (``bht_track_line``, see Stub association and track line) and replaces it when
@@ -78,7 +83,7 @@ Schedule
 --------
 
 Candidate i of sector 2q + j is read at T + 2i + j and its slot leaves at
-T + ``LatEstimator`` + 2i + j, with ``LatEstimator`` = 24, for i = 0 to 15
+T + ``LatEstimator`` + 2i + j, with ``LatEstimator`` = 25, for i = 0 to 15
 and j = 0, 1. Both sectors are given the same candidate number in every cycle,
 and only the sector whose turn it is uses the data. Every slot carries the
 sector and the candidate number. ``track.valid`` is set for a valid candidate
@@ -86,7 +91,7 @@ that passes both fit-reject tests, and ``line_reg_reject_o`` is asserted in
 the slot of a valid candidate that fails one of them. A candidate whose bin
 is not valid gives neither. Both are 0 outside the 32 slots.
 
-The last candidate of an event is graded at T + 53, after the next
+The last candidate of an event is graded at T + 54, after the next
 event has started at T + 36. The fields sampled at T are therefore held in two
 copies, selected by the event parity, and every candidate carries its parity
 down the pipeline. The next event of the same parity starts at T + 72.
@@ -96,7 +101,7 @@ Pipeline
 
 Stage k is the register written k + 1 cycles after the read address, and
 its row names the logic in front of it. Stage 0 registers the read address,
-so the read data is present while stage 0 holds the slot, and stage 23 is the
+so the read data is present while stage 0 holds the slot, and stage 24 is the
 output register.
 
 .. list-table::
@@ -116,40 +121,44 @@ output register.
      - distance ``|y - m_l| = |(y - y_i) - e_l|`` of every stub to each line
    * - 5
      - per line, the best stub per layer (slot 0 on a tie), the residual cut
-       and the count of layers left, then the line used and its pattern F.
-       The residual, z and stub identity of a layer outside F are set to 0.
+       and the clipped distance ``min(|y - m_l|, residual_cut + 1)`` of every
+       layer
    * - 6
+     - the differences B - A, C - A and C - B of the sums of the clipped
+       distances, then the line used and its pattern F. The residual, z and
+       stub identity of a layer outside F are set to 0.
+   * - 7
      - n and the first fit-reject test, ``S1[F]``, ``S2[F]`` and ``DR[F]``
        looked up, products ``R y`` and ``R z`` per layer
-   * - 7
-     - sums over layers 0 to 3 and 4 to 6
    * - 8
+     - sums over layers 0 to 3 and 4 to 6
+   * - 9
      - Sy, Sry, Sz and Srz
-   * - 9 to 11
+   * - 10 to 12
      - products ``S2 Sy``, ``S1 Sry``, ``n Sry``, ``S1 Sy`` and the same four
        in z
-   * - 12
+   * - 13
      - numerators ``S2 Sy - S1 Sry``, ``n Sry - S1 Sy``, ``S2 Sz - S1 Srz``
        and ``n Srz - S1 Sz``
-   * - 13 to 15
+   * - 14 to 16
      - products with ``DR[F]`` and their shifts, giving a, b and the
        unsaturated z0 and tanl
-   * - 16
+   * - 17
      - z0 and tanl saturated, ``(b R) >>> 10`` per layer, ``b * qpt_gain``,
        bin centre of q/pt and phi0
-   * - 17
-     - fit residual ``y - a - ((b R) >>> 10)`` per layer, q/pt sum, phi0
    * - 18
-     - residual magnitude, clamped and masked by F, q/pt saturated
+     - fit residual ``y - a - ((b R) >>> 10)`` per layer, q/pt sum, phi0
    * - 19
-     - squares
+     - residual magnitude, clamped and masked by F, q/pt saturated
    * - 20
-     - sums of the squares over layers 0 to 3 and 4 to 6
+     - squares
    * - 21
-     - chi2
+     - sums of the squares over layers 0 to 3 and 4 to 6
    * - 22
-     - chi2 cut, quality
+     - chi2
    * - 23
+     - chi2 cut, quality
+   * - 24
      - output register
 
 Every multiply is at most 17 by 17 bits, apart from the products with the
@@ -172,7 +181,7 @@ attribute, because synthesis would otherwise merge them back into one flop.
 Before placement abc buffers a net of that fanout as a long chain of small
 buffers, which would take most of the period.
 
-The first estimate and the selection take five stages. ``s (R_l - R_i)`` equals
+The first estimate and the selection take six stages. ``s (R_l - R_i)`` equals
 ``(y_o - y_i) G[i][o][l]`` with the constant ``G[i][o][l] = RECIP[i][o] (R_l -
 R_i)``, so each layer's offset is one product, and ``|y - m_l|`` is taken as
 ``|(y - y_i) - e_l|``, one subtraction. Lines A and C share i1, so the
@@ -185,8 +194,18 @@ line A is used. A layer is kept when either of its stubs lies within the cut,
 which is the same as the nearer one doing so, and that test runs beside the
 comparison of the two distances.
 
+The line is chosen by the signs of the three differences between the cost
+sums, with B used when B - A is negative and C - B is not, and C used when both
+C - A and C - B are negative. Each difference is one sum of the 14 clipped
+distances of two lines, seven added and seven subtracted, which is one
+carry-save tree and one carry-propagate adder, as in a multiply. Forming the
+three sums first and comparing them afterwards would put two carry-propagate
+adders in one stage. A layer without stubs is given the cost
+``residual_cut + 1`` on every line instead of 0, because that leaves every
+difference unchanged and needs no gating.
+
 The pipeline fills ``LatEstimator`` with no delay stage. A ``LatEstimator``
-below 24 stops the elaboration with an error.
+below 25 stops the elaboration with an error.
 
 Tables
 ------
@@ -260,6 +279,12 @@ truncated, to widths that hold their ranges.
    * - ``|y - m_l|``
      - 0 to 36,037
      - 16, unsigned
+   * - ``min(|y - m_l|, residual_cut + 1)``
+     - 0 to 4096
+     - 13, unsigned
+   * - difference of two cost sums
+     - -28,672 to 28,672
+     - 16
    * - Sy, Sz
      - -14,336 to 14,329, -57,344 to 57,337
      - 15, 17
@@ -341,9 +366,9 @@ Timing
 ------
 
 The estimator is synthesized and timed on its own by ``make synth`` (see the
-Synthesis and timing section of the architecture document). Stage 16, the
+Synthesis and timing section of the architecture document). Stage 17, the
 product ``b * qpt_gain`` behind the ``qpt_gain`` select, the offsets of stage
-3 and the partial products of stages 9 and 13 are the deepest stages by
+3 and the partial products of stages 10 and 14 are the deepest stages by
 design. Hold timing and the fast corner are not checked.
 
 .. list-table:: One pipe at the slow corner, ``make synth-unit UNIT=bht_estimator``
@@ -390,7 +415,9 @@ directed cases include stubs on a sloped line (a peak a column off the track)
 where a flat estimate would drop a layer, zero to seven single-stub layers,
 estimates below the innermost and above the outermost single-stub layer, ties
 in layers on both sides of them, a noise stub alone in layer 0 and alone in
-layer 6 where line A would leave too few layers, two single-stub layers where
-a flat line through either stub would keep more layers than line A, three and
-four single-stub layers, and ties between the lines (A, B and C; A and B; A
-and C; B and C) that keep different stubs.
+layer 6 where line A would leave too few layers, the same where line A keeps
+as many layers as the line through the track (the worked case of the design
+review, its mirror in layer 6, and random tracks and cuts), two single-stub
+layers where a flat line through either stub would keep more layers than line
+A, three and four single-stub layers, and equal cost sums of the lines (A, B
+and C; A and B; A and C; B and C) that keep different stubs.

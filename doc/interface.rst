@@ -492,9 +492,13 @@ kept stubs, each with residual y and z.
 2. Selection. For one set of estimates, the stub with the smaller
    ``|y - m_l|`` is kept in each layer l, the first on a tie, and the layer is
    dropped when that value exceeds ``residual_cut``. With n_U >= 3 the
-   selection is made for each of the three lines and counts the layers left by
-   each. The line with the largest count is used, A before B before C on a
-   tie. F is the set of layers left by the selection used, and n its size.
+   selection is made for each of the three lines. The cost of a line is the
+   sum, over the layers that hold at least one kept stub, of
+   ``min(|y - m_l|, residual_cut + 1)``, taken with the nearer stub of the
+   layer (the first on a tie). The line with the smallest cost is used, A
+   before B before C on a tie. With n_U <= 2 the one set of estimates of step
+   1 is used. F is the set of layers left by the selection used, and n its
+   size.
 3. A candidate with n < 2 or n < ``min_layers`` is rejected and counted as a
    fit reject.
 4. Over F, with the nominal radii R: ``S1 = sum R``, ``S2 = sum R^2``,

@@ -26,15 +26,16 @@ module bht_estimator
   localparam int unsigned SlotWidth = $clog2(Slots);
 
   // pipeline stages, counted from the cycle the candidate is on the read port
-  localparam int unsigned StageSelect = 5;
-  localparam int unsigned StageRegress = 15;
-  localparam int unsigned StageSaturate = 16;
-  localparam int unsigned StageResidual = 17;
-  localparam int unsigned StageClamp = 18;
-  localparam int unsigned StageSquare = 19;
-  localparam int unsigned StageSquareSum = 20;
-  localparam int unsigned StageChi2 = 21;
-  localparam int unsigned StageGrade = 22;
+  localparam int unsigned StageCost = 5;
+  localparam int unsigned StageSelect = 6;
+  localparam int unsigned StageRegress = 16;
+  localparam int unsigned StageSaturate = 17;
+  localparam int unsigned StageResidual = 18;
+  localparam int unsigned StageClamp = 19;
+  localparam int unsigned StageSquare = 20;
+  localparam int unsigned StageSquareSum = 21;
+  localparam int unsigned StageChi2 = 22;
+  localparam int unsigned StageGrade = 23;
   localparam int unsigned StageOut = LatEstimator - 1;
 
   localparam int unsigned PhiInterceptWidth = 16;
@@ -152,21 +153,21 @@ module bht_estimator
   // back end
   logic [GainWidth-1:0] qpt_gain;
   logic [PhiWidth-1:0] phi_origin;
-  logic signed [PhiInterceptWidth-1:0] intercept_s16;
-  logic [NumLayers-1:0][TermWidth-1:0] term_s16;
+  logic signed [PhiInterceptWidth-1:0] intercept_s17;
+  logic [NumLayers-1:0][TermWidth-1:0] term_s17;
   logic signed [GainProductWidth-1:0] gain_product;
-  logic signed [QptTermWidth-1:0] qpt_term_s16;
-  logic signed [QptSumWidth-1:0] qpt_base_s16;
-  logic [TrackPhiWidth-1:0] phi_base_s16;
-  logic [NumLayers-1:0][FitResidualWidth-1:0] fit_residual_s17;
-  logic signed [QptSumWidth-1:0] qpt_sum_s17;
+  logic signed [QptTermWidth-1:0] qpt_term_s17;
+  logic signed [QptSumWidth-1:0] qpt_base_s17;
+  logic [TrackPhiWidth-1:0] phi_base_s17;
+  logic [NumLayers-1:0][FitResidualWidth-1:0] fit_residual_s18;
+  logic signed [QptSumWidth-1:0] qpt_sum_s18;
   logic [NumLayers-1:0][MagnitudeWidth-1:0] magnitude;
-  logic [NumLayers-1:0][ClampWidth-1:0] clamp_s18;
-  logic [NumLayers-1:0][SquareWidth-1:0] square_s19;
+  logic [NumLayers-1:0][ClampWidth-1:0] clamp_s19;
+  logic [NumLayers-1:0][SquareWidth-1:0] square_s20;
   logic [1:0][SquareSumWidth-1:0] square_half;
-  logic [1:0][SquareSumWidth-1:0] square_half_s20;
+  logic [1:0][SquareSumWidth-1:0] square_half_s21;
   logic [SquareSumWidth-1:0] square_sum;
-  logic [Chi2Width-1:0] chi2_s21;
+  logic [Chi2Width-1:0] chi2_s22;
   logic [Chi2Width-1:0] chi2_cut;
   logic [QualityWidth-1:0] quality;
 
@@ -242,7 +243,7 @@ module bht_estimator
   assign select_layers = popcount7(select_mask);
   assign reject_count = select_layers < 3'd2
       || select_layers < cfg_q[ctl_q[StageSelect].parity].min_layers;
-  assign reject_chi2 = chi2_s21 > chi2_cut;
+  assign reject_chi2 = chi2_s22 > chi2_cut;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -277,7 +278,7 @@ module bht_estimator
       .clk_i         (clk_i),
       .en_i          (stage_valid[StageSelect-1:0]),
       .stubs_i       (cand_rd.stubs),
-      .residual_cut_i(cfg_q[ctl_q[StageSelect-1].parity].residual_cut),
+      .residual_cut_i(cfg_q[ctl_q[StageCost-1].parity].residual_cut),
       .fit_mask_o    (select_mask),
       .fit_residual_o(select_residual),
       .fit_z_o       (select_z),
@@ -341,15 +342,15 @@ module bht_estimator
           quality: '0,
           count: bin_q[StageRegress].count
       };
-      intercept_s16 <= phi_intercept;
+      intercept_s17 <= phi_intercept;
       for (int layer = 0; layer < NumLayers; layer++) begin
-        term_s16[layer] <=
+        term_s17[layer] <=
             TermWidth'((TermProductWidth'(phi_slope) * radius(layer)) >>> SlopeShift);
       end
-      qpt_term_s16 <= QptTermWidth'(gain_product >>> GainShift);
-      qpt_base_s16 <= (QptSumWidth'(bin_q[StageRegress].col) << (QptShift + 1))
+      qpt_term_s17 <= QptTermWidth'(gain_product >>> GainShift);
+      qpt_base_s17 <= (QptSumWidth'(bin_q[StageRegress].col) << (QptShift + 1))
           - QptSumWidth'(QptOffset);
-      phi_base_s16 <= TrackPhiWidth'(phi_origin) + PhiOffset
+      phi_base_s17 <= TrackPhiWidth'(phi_origin) + PhiOffset
           + (TrackPhiWidth'(bin_q[StageRegress].row) << RowPitchShift);
     end
   end
@@ -358,32 +359,32 @@ module bht_estimator
   always_ff @(posedge clk_i) begin
     if (stage_valid[StageSaturate]) begin
       for (int layer = 0; layer < NumLayers; layer++) begin
-        fit_residual_s17[layer] <= FitResidualWidth'(signed'(residual_q[StageSaturate][layer]))
-            - FitResidualWidth'(intercept_s16) - FitResidualWidth'(signed'(term_s16[layer]));
+        fit_residual_s18[layer] <= FitResidualWidth'(signed'(residual_q[StageSaturate][layer]))
+            - FitResidualWidth'(intercept_s17) - FitResidualWidth'(signed'(term_s17[layer]));
       end
-      qpt_sum_s17 <= qpt_base_s16 + QptSumWidth'(qpt_term_s16);
+      qpt_sum_s18 <= qpt_base_s17 + QptSumWidth'(qpt_term_s17);
       fit_q[StageResidual] <= fit_q[StageSaturate];
-      fit_q[StageResidual].phi0 <= phi_base_s16 + TrackPhiWidth'(intercept_s16 >>> InterceptShift);
+      fit_q[StageResidual].phi0 <= phi_base_s17 + TrackPhiWidth'(intercept_s17 >>> InterceptShift);
     end
   end
 
   // a residual of 1024 or more alone saturates chi2, so the magnitude is clamped there
   always_comb begin
     for (int layer = 0; layer < NumLayers; layer++) begin
-      magnitude[layer] = MagnitudeWidth'(fit_residual_s17[layer][FitResidualWidth-1]
-          ? -signed'(fit_residual_s17[layer]) : signed'(fit_residual_s17[layer]));
+      magnitude[layer] = MagnitudeWidth'(fit_residual_s18[layer][FitResidualWidth-1]
+          ? -signed'(fit_residual_s18[layer]) : signed'(fit_residual_s18[layer]));
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (stage_valid[StageResidual]) begin
       for (int layer = 0; layer < NumLayers; layer++) begin
-        if (!fit_q[StageResidual].mask[layer]) clamp_s18[layer] <= '0;
-        else if (magnitude[layer][MagnitudeWidth-1:ClampShift] != '0) clamp_s18[layer] <= ClampMax;
-        else clamp_s18[layer] <= magnitude[layer][ClampWidth-1:0];
+        if (!fit_q[StageResidual].mask[layer]) clamp_s19[layer] <= '0;
+        else if (magnitude[layer][MagnitudeWidth-1:ClampShift] != '0) clamp_s19[layer] <= ClampMax;
+        else clamp_s19[layer] <= magnitude[layer][ClampWidth-1:0];
       end
       fit_q[StageClamp]     <= fit_q[StageResidual];
-      fit_q[StageClamp].qpt <= sat_qpt(qpt_sum_s17);
+      fit_q[StageClamp].qpt <= sat_qpt(qpt_sum_s18);
     end
   end
 
@@ -391,7 +392,7 @@ module bht_estimator
   always_ff @(posedge clk_i) begin
     if (stage_valid[StageClamp]) begin
       for (int layer = 0; layer < NumLayers; layer++) begin
-        square_s19[layer] <= SquareWidth'(clamp_s18[layer] * clamp_s18[layer]);
+        square_s20[layer] <= SquareWidth'(clamp_s19[layer] * clamp_s19[layer]);
       end
       fit_q[StageSquare] <= fit_q[StageClamp];
     end
@@ -400,22 +401,22 @@ module bht_estimator
   always_comb begin
     square_half = '0;
     for (int layer = 0; layer < NumLayers; layer++) begin
-      square_half[layer/HalfLayers] += SquareSumWidth'(square_s19[layer]);
+      square_half[layer/HalfLayers] += SquareSumWidth'(square_s20[layer]);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (stage_valid[StageSquare]) begin
-      square_half_s20       <= square_half;
+      square_half_s21       <= square_half;
       fit_q[StageSquareSum] <= fit_q[StageSquare];
     end
   end
 
-  assign square_sum = square_half_s20[0] + square_half_s20[1];
+  assign square_sum = square_half_s21[0] + square_half_s21[1];
 
   always_ff @(posedge clk_i) begin
     if (stage_valid[StageSquareSum]) begin
-      chi2_s21 <= (square_sum >> Chi2Shift) > SquareSumWidth'({Chi2Width{1'b1}})
+      chi2_s22 <= (square_sum >> Chi2Shift) > SquareSumWidth'({Chi2Width{1'b1}})
           ? '1 : Chi2Width'(square_sum >> Chi2Shift);
       fit_q[StageChi2] <= fit_q[StageSquareSum];
     end
@@ -426,8 +427,8 @@ module bht_estimator
 
   always_comb begin
     quality = popcount7(fit_q[StageChi2].mask);
-    if (chi2_s21 > (chi2_cut >> 2) && quality != '0) quality -= 1'b1;
-    if (chi2_s21 > (chi2_cut >> 1) && quality != '0) quality -= 1'b1;
+    if (chi2_s22 > (chi2_cut >> 2) && quality != '0) quality -= 1'b1;
+    if (chi2_s22 > (chi2_cut >> 1) && quality != '0) quality -= 1'b1;
   end
 
   always_ff @(posedge clk_i) begin

@@ -2,7 +2,7 @@ module bht_estimator_select
   import bht_pkg::*;
 (
     input logic       clk_i,
-    input logic [4:0] en_i,
+    input logic [5:0] en_i,
 
     input assoc_stub_t [    NumLayers-1:0][StubsPerLayer-1:0] stubs_i,
     input logic        [ResidualWidth-1:0]                    residual_cut_i,
@@ -21,6 +21,8 @@ module bht_estimator_select
   localparam int unsigned OffsetWidth = 17;
   localparam int unsigned DiffWidth = 17;
   localparam int unsigned DistWidth = DiffWidth - 1;
+  localparam int unsigned CostWidth = ResidualWidth + 1;
+  localparam int unsigned CostDiffWidth = CostWidth + $clog2(NumLayers);
 
   // lines A, B and C, each from one of the two lowest and one of the two highest single layers
   localparam int unsigned Lines = 3;
@@ -79,16 +81,25 @@ module bht_estimator_select
 
   logic [Lines-1:0][NumLayers-1:0] second;
   logic [Lines-1:0][NumLayers-1:0] keep;
-  logic [Lines-1:0][LayerCountWidth-1:0] kept;
+  logic [Lines-1:0][NumLayers-1:0][CostWidth-1:0] cost;
+  assoc_stub_t [NumLayers-1:0][StubsPerLayer-1:0] stubs_s5;
+  logic [Lines-1:0][NumLayers-1:0] second_s5;
+  logic [Lines-1:0][NumLayers-1:0] keep_s5;
+  logic [Lines-1:0][NumLayers-1:0][CostWidth-1:0] cost_s5;
+  logic three_lines_s5;
+
+  logic signed [CostDiffWidth-1:0] b_minus_a;
+  logic signed [CostDiffWidth-1:0] c_minus_a;
+  logic signed [CostDiffWidth-1:0] c_minus_b;
   logic use_b;
   logic use_c;
   logic [NumLayers-1:0] chosen_keep;
   logic [NumLayers-1:0] chosen_second;
   assoc_stub_t [NumLayers-1:0] best;
-  logic [NumLayers-1:0] mask_s5;
-  logic [NumLayers-1:0][ResidualWidth-1:0] residual_s5;
-  logic [NumLayers-1:0][ZWidth-1:0] z_s5;
-  stub_id_t [NumLayers-1:0] stub_id_s5;
+  logic [NumLayers-1:0] mask_s6;
+  logic [NumLayers-1:0][ResidualWidth-1:0] residual_s6;
+  logic [NumLayers-1:0][ZWidth-1:0] z_s6;
+  stub_id_t [NumLayers-1:0] stub_id_s6;
 
   // single-stub layers, the two lowest and the two highest of them
   always_comb begin
@@ -197,57 +208,86 @@ module bht_estimator_select
     end
   end
 
-  // Best stub per layer (slot 0 on a tie) and the residual cut, for every line. The cut is
-  // tested on both stubs in parallel with their comparison, because the nearer one passes
-  // whenever either does.
+  // Best stub per layer (slot 0 on a tie), the residual cut and the clipped distance, for
+  // every line. The cut is tested on both stubs in parallel with their comparison, because the
+  // nearer one passes whenever either does. An empty layer costs residual_cut + 1 on every line,
+  // which leaves the differences between the lines unchanged.
   always_comb begin
     for (int line = 0; line < Lines; line++) begin
-      kept[line] = '0;
       for (int layer = 0; layer < NumLayers; layer++) begin
         second[line][layer] = stubs_s4[layer][1].valid && (!stubs_s4[layer][0].valid
             || dist_s4[line][layer][1] < dist_s4[line][layer][0]);
         keep[line][layer] = (stubs_s4[layer][0].valid
             && dist_s4[line][layer][0] <= DistWidth'(residual_cut_i))
             || (stubs_s4[layer][1].valid && dist_s4[line][layer][1] <= DistWidth'(residual_cut_i));
-        kept[line] += LayerCountWidth'(keep[line][layer]);
+        cost[line][layer] = CostWidth'(residual_cut_i) + 1'b1;
+        if (keep[line][layer]) begin
+          cost[line][layer] = CostWidth'(dist_s4[line][layer][second[line][layer]]);
+        end
       end
-    end
-  end
-
-  // the line with the most layers, A before B before C on a tie
-  assign use_b = three_lines_s4 && kept[LineB] > kept[LineA] && kept[LineB] >= kept[LineC];
-  assign use_c = three_lines_s4 && kept[LineC] > kept[LineA] && kept[LineC] > kept[LineB];
-
-  always_comb begin
-    chosen_keep   = keep[LineA];
-    chosen_second = second[LineA];
-    if (use_b) begin
-      chosen_keep   = keep[LineB];
-      chosen_second = second[LineB];
-    end
-    if (use_c) begin
-      chosen_keep   = keep[LineC];
-      chosen_second = second[LineC];
-    end
-    for (int layer = 0; layer < NumLayers; layer++) begin
-      best[layer] = chosen_second[layer] ? stubs_s4[layer][1] : stubs_s4[layer][0];
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (en_i[4]) begin
-      mask_s5 <= chosen_keep;
+      stubs_s5       <= stubs_s4;
+      three_lines_s5 <= three_lines_s4;
+      second_s5      <= second;
+      keep_s5        <= keep;
+      cost_s5        <= cost;
+    end
+  end
+
+  // differences of the cost sums, each one sum over 14 terms
+  function automatic logic signed [CostDiffWidth-1:0] cost_difference(
+      logic [NumLayers-1:0][CostWidth-1:0] minuend,
+      logic [NumLayers-1:0][CostWidth-1:0] subtrahend);
+    logic signed [CostDiffWidth-1:0] sum;
+    sum = '0;
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      sum += CostDiffWidth'(minuend[layer]) - CostDiffWidth'(subtrahend[layer]);
+    end
+    return sum;
+  endfunction
+
+  assign b_minus_a = cost_difference(cost_s5[LineB], cost_s5[LineA]);
+  assign c_minus_a = cost_difference(cost_s5[LineC], cost_s5[LineA]);
+  assign c_minus_b = cost_difference(cost_s5[LineC], cost_s5[LineB]);
+
+  // the line of the smallest sum, A before B before C on a tie
+  assign use_b = three_lines_s5 && b_minus_a < 0 && c_minus_b >= 0;
+  assign use_c = three_lines_s5 && c_minus_a < 0 && c_minus_b < 0;
+
+  always_comb begin
+    chosen_keep   = keep_s5[LineA];
+    chosen_second = second_s5[LineA];
+    if (use_b) begin
+      chosen_keep   = keep_s5[LineB];
+      chosen_second = second_s5[LineB];
+    end
+    if (use_c) begin
+      chosen_keep   = keep_s5[LineC];
+      chosen_second = second_s5[LineC];
+    end
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      best[layer] = chosen_second[layer] ? stubs_s5[layer][1] : stubs_s5[layer][0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (en_i[5]) begin
+      mask_s6 <= chosen_keep;
       for (int layer = 0; layer < NumLayers; layer++) begin
-        residual_s5[layer] <= chosen_keep[layer] ? best[layer].residual : '0;
-        z_s5[layer]        <= chosen_keep[layer] ? best[layer].z : '0;
-        stub_id_s5[layer]  <= chosen_keep[layer] ? best[layer].id : '0;
+        residual_s6[layer] <= chosen_keep[layer] ? best[layer].residual : '0;
+        z_s6[layer]        <= chosen_keep[layer] ? best[layer].z : '0;
+        stub_id_s6[layer]  <= chosen_keep[layer] ? best[layer].id : '0;
       end
     end
   end
 
-  assign fit_mask_o     = mask_s5;
-  assign fit_residual_o = residual_s5;
-  assign fit_z_o        = z_s5;
-  assign fit_stub_id_o  = stub_id_s5;
+  assign fit_mask_o     = mask_s6;
+  assign fit_residual_o = residual_s6;
+  assign fit_z_o        = z_s6;
+  assign fit_stub_id_o  = stub_id_s6;
 
 endmodule

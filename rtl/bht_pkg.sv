@@ -443,7 +443,7 @@ package bht_pkg;
   localparam int unsigned LatAssoc = 8;
   localparam int unsigned OfsTrack = OfsAssoc + Period + LatAssoc;
   localparam int unsigned LatLine = 8;
-  localparam int unsigned LatEstimator = 24;
+  localparam int unsigned LatEstimator = 25;
   localparam int unsigned LatDedup = 0;
   localparam int unsigned LatVertex = 2;
   localparam int unsigned LatEgress = 2;

@@ -34,6 +34,7 @@ package est_tb_pkg;
     int line_inner[MaxLines];
     int line_outer[MaxLines];
     int line_count[MaxLines];
+    int line_cost[MaxLines];
     logic [NumLayers-1:0] line_set[MaxLines];
     int line_best[MaxLines][NumLayers];
   } est_choice_t;
@@ -318,12 +319,18 @@ package est_tb_pkg;
         select(cand, residual_cut, estimate[line], choice.line_set[line], choice.line_best[line],
                distance[line]);
         choice.line_count[line] = $countones(choice.line_set[line]);
+        choice.line_cost[line] = 0;
+        for (int layer = 0; layer < NumLayers; layer++) begin
+          if (distance[line][layer] < 0) continue;
+          choice.line_cost[line] += distance[line][layer] > residual_cut ? residual_cut + 1
+              : distance[line][layer];
+        end
       end
 
-      // the most layers left, the earlier line on a tie
+      // the smallest sum of clipped distances, the earlier line on a tie
       choice.line = 0;
       for (int line = 1; line < choice.lines; line++) begin
-        if (choice.line_count[line] > choice.line_count[choice.line]) choice.line = line;
+        if (choice.line_cost[line] < choice.line_cost[choice.line]) choice.line = line;
       end
       choice.inner = choice.line_inner[choice.line];
       choice.outer = choice.line_outer[choice.line];

@@ -156,7 +156,7 @@ module tb_estimator;
       int winners = 0;
       count($sformatf("line %0d used", choice.line));
       for (int line = 0; line < 3; line++) begin
-        winners += int'(choice.line_count[line] == choice.line_count[choice.line]);
+        winners += int'(choice.line_cost[line] == choice.line_cost[choice.line]);
       end
       if (winners > 1) count("lines tie");
     end
@@ -447,20 +447,27 @@ module tb_estimator;
     run_until_idle();
   endtask
 
-  // ties of |y - m_l| keep the first stub, in layers above and below the single layers
+  // Ties of |y - m_l| keep the first stub, in layers above and below the single layers. Two
+  // single layers give line A alone. Three lie on a flat line, where the three lines agree, because
+  // stubs placed around line A would otherwise favour line B or C.
   task automatic test_ties();
     cfg_t cfg = open_cfg();
     assoc_cand_t cands[$];
     string labels[$];
     cfg.residual_cut = 12'd900;
     for (int n = 0; n < 32; n++) begin
-      logic [NumLayers-1:0] line_layers = (n % 2 == 0) ? 7'b0000111 : 7'b1110000;
-      assoc_cand_t cand = line_cand(line_layers, int'($urandom_range(600)) - 300,
-                                    int'($urandom_range(1000)) - 500, 10,
-                                    int'($urandom_range(400)) - 200, 100);
-      est_choice_t choice = est_model::choose(cand, 900);
-      int m[NumLayers] = choice.estimate;
+      bit flat = n % 4 >= 2;
+      logic [NumLayers-1:0] line_layers = (n % 2 == 0) ? 7'b0000011 : 7'b1100000;
+      assoc_cand_t cand;
+      est_choice_t choice;
+      int m[NumLayers];
       int distance = int'($urandom_range(400));
+      if (flat) line_layers = (n % 2 == 0) ? 7'b0000111 : 7'b1110000;
+      cand = line_cand(line_layers, int'($urandom_range(600)) - 300,
+                       flat ? 0 : int'($urandom_range(1000)) - 500, flat ? 0 : 10,
+                       int'($urandom_range(400)) - 200, 100);
+      choice = est_model::choose(cand, 900);
+      m = choice.estimate;
       for (int layer = 0; layer < NumLayers; layer++) begin
         int z_first = int'($urandom_range(6000)) - 3000;
         int z_second = int'($urandom_range(6000)) - 3000;
@@ -871,37 +878,154 @@ module tb_estimator;
       schedule_list(cfg, cands, labels);
     end
 
-    // ties between lines that keep as many layers but different stubs
+    // Ties between lines with equal sums that keep different stubs. Layers 0, 1, 5 and 6 hold
+    // one stub each, so that every line runs through two of them and drops the other two. Each
+    // of layers 2, 3 and 4 holds one stub on each of two lines, chosen per tie.
     begin
       cfg_t cfg = open_cfg();
       assoc_cand_t cands[$];
       string labels[$];
       string kinds[4] = '{"A, B and C", "A and B", "A and C", "B and C"};
-      int found[4] = '{0, 0, 0, 0};
-      int tries = 0;
+      int pairs[4][3][2] = '{
+          '{'{0, 1}, '{0, 2}, '{1, 2}},
+          '{'{0, 1}, '{0, 1}, '{0, 1}},
+          '{'{0, 2}, '{0, 2}, '{0, 2}},
+          '{'{1, 2}, '{1, 2}, '{1, 2}}
+      };
+      int singles[4] = '{0, 1, 5, 6};
+      int inner[3] = '{0, 1, 0};
+      int outer[3] = '{6, 6, 5};
       cfg.residual_cut = 12'd250;
-      while (found[0] + found[1] + found[2] + found[3] < 4 * 8) begin
-        assoc_cand_t cand = bent_cand(random_singles(3 + int'($urandom_range(3))),
-                                      int'($urandom_range(2)) * 500, 1200);
-        est_choice_t choice = est_model::choose(cand, 250);
-        int counts[3] = choice.line_count;
-        int kind = -1;
-        tries++;
-        if (tries > 200000) $fatal(1, "setup: ties found %p", found);
-        if (choice.lines != 3) continue;
-        if (counts[0] == counts[1] && counts[1] == counts[2]) kind = 0;
-        else if (counts[0] == counts[1] && counts[0] > counts[2]) kind = 1;
-        else if (counts[0] == counts[2] && counts[0] > counts[1]) kind = 2;
-        else if (counts[1] == counts[2] && counts[1] > counts[0]) kind = 3;
-        if (kind < 0 || found[kind] == 8) continue;
-        if (kind < 3 && !differs(choice, 0, 1) && !differs(choice, 0, 2)) continue;
-        if (kind == 3 && !differs(choice, 1, 2)) continue;
-        expect_setup(choice.line == (kind == 3 ? 1 : 0), "tie between lines", cand);
-        found[kind]++;
+      for (int n = 0; n < 4 * 8; n++) begin
+        int kind = n % 4;
+        assoc_cand_t cand;
+        est_choice_t choice;
+        int costs[3];
+        bit tied;
+        int tries = 0;
+        do begin
+          int y[NumLayers];
+          int estimate[3][NumLayers];
+          tries++;
+          if (tries > 10000) $fatal(1, "setup: no tie of lines %s found", kinds[kind]);
+          cand = empty_cand($urandom_range(31), $urandom_range(31));
+          cand.bin.valid = 1'b1;
+          foreach (singles[k]) begin
+            y[singles[k]] = int'($urandom_range(2400)) - 1200;
+            put_stub(cand, singles[k], 0, y[singles[k]], int'($urandom_range(4000)) - 2000);
+          end
+          for (int line = 0; line < 3; line++) begin
+            est_model::line_estimate(inner[line], outer[line], y[inner[line]], y[outer[line]],
+                                     estimate[line]);
+          end
+          for (int layer = 2; layer <= 4; layer++) begin
+            int first = $urandom_range(1);
+            for (int slot = 0; slot < 2; slot++) begin
+              int line = pairs[kind][layer-2][slot^first];
+              put_stub(cand, layer, slot, clamp_residual(estimate[line][layer]),
+                       int'($urandom_range(4000)) - 2000);
+            end
+          end
+          choice = est_model::choose(cand, 250);
+          costs = choice.line_cost;
+          case (kind)
+            0: tied = costs[0] == costs[1] && costs[1] == costs[2];
+            1: tied = costs[0] == costs[1] && costs[0] < costs[2];
+            2: tied = costs[0] == costs[2] && costs[0] < costs[1];
+            default: tied = costs[1] == costs[2] && costs[1] < costs[0];
+          endcase
+          if (kind < 3) tied &= differs(choice, 0, 1) || differs(choice, 0, 2);
+          else tied &= differs(choice, 1, 2);
+        end while (!tied);
+        expect_setup(choice.singles == 4 && choice.lines == 3
+                     && choice.line == (kind == 3 ? 1 : 0), "tie between lines", cand);
         cands.push_back(cand);
         labels.push_back({"tie of lines ", kinds[kind]});
       end
       schedule_list(cfg, cands, labels);
+    end
+    run_until_idle();
+  endtask
+
+  // A noise stub alone in layer 0 or 6 that line A keeps, while A drops one true layer and so
+  // leaves as many layers as the line through the track. The sums of clipped distances pick the
+  // track. The first two are the worked case of the design review and its mirror.
+  task automatic test_noise_tie();
+    cfg_t cfg = open_cfg();
+    assoc_cand_t cands[$];
+    string labels[$];
+    cfg.residual_cut = 12'd1024;
+    cfg.chi2_cut = 12'd2047;
+    for (int n = 0; n < 2; n++) begin
+      int noise_layer = (n == 0) ? 0 : NumLayers - 1;
+      logic [NumLayers-1:0] track = ~NumLayers'(1 << noise_layer);
+      assoc_cand_t cand = empty_cand($urandom_range(31), $urandom_range(31));
+      est_choice_t choice;
+      track_lane_t lane;
+      bit reject;
+      cand.bin.valid = 1'b1;
+      for (int layer = 0; layer < NumLayers; layer++) begin
+        put_stub(cand, layer, 0, layer == noise_layer ? (n == 0 ? 1200 : 1500) : 0,
+                 int'($urandom_range(2000)) - 1000);
+      end
+      choice = est_model::choose(cand, 1024);
+      expect_setup(choice.line_count[0] == 6 && choice.line_count[0] >= choice.line_count[1]
+                   && choice.line_count[0] >= choice.line_count[2],
+                   "noise tie: line A keeps as many layers as the others", cand);
+      expect_setup(n != 0 || (choice.line_cost[0] == 3368 && choice.line_cost[1] == 1025
+                   && choice.line_cost[2] == 3047), "noise tie: the worked costs", cand);
+      est_model::predict(cand, cfg, 0, 0, lane, reject);
+      expect_setup(choice.line == n + 1 && choice.set == track && lane.track.valid
+                   && int'(lane.track.quality) == 6, "noise tie: the track is fitted", cand);
+      cands.push_back(cand);
+      labels.push_back("noise tie, worked case");
+    end
+    schedule_list(cfg, cands, labels);
+    cands.delete();
+    labels.delete();
+
+    // random tracks and cuts, some with a second stub in an inner layer
+    for (int n = 0; n < 64; n++) begin
+      int noise_layer = (n % 2 == 0) ? 0 : NumLayers - 1;
+      int line = (noise_layer == 0) ? 1 : 2;
+      logic [NumLayers-1:0] track = ~NumLayers'(1 << noise_layer);
+      int cut;
+      assoc_cand_t cand;
+      est_choice_t choice;
+      int tries = 0;
+      if (n % 8 == 0) cfg.residual_cut = 12'($urandom_range(1200, 300));
+      cut = int'(cfg.residual_cut);
+      do begin
+        int slope = int'($urandom_range(800)) - 400;
+        int offset = -(slope * 1280) / 1024 + int'($urandom_range(300)) - 150;
+        int true_y = line_at(offset, slope, noise_layer);
+        int sign = ($urandom_range(1) == 0) ? -1 : 1;
+        tries++;
+        if (tries > 20000) $fatal(1, "setup: no noise tie case found");
+        cand = line_cand(track, offset, slope, 4, int'($urandom_range(400)) - 200,
+                         int'($urandom_range(400)) - 200);
+        cand.bin.valid = 1'b1;
+        for (int layer = 1; layer < NumLayers - 1; layer++) begin
+          if ($urandom_range(4) == 0) begin
+            add_second(cand, layer, clamp_residual(int'(cand.stubs[layer][0].residual)
+                       + (($urandom_range(1) == 0) ? 1 : -1) * int'($urandom_range(3000, 2 * cut))),
+                       int'($urandom_range(8000)) - 4000, $urandom_range(1) == 1);
+          end
+        end
+        put_stub(cand, noise_layer, 0, clamp_residual(true_y + sign * int'($urandom_range(
+                 2 * cut, cut + 1))), int'($urandom_range(8000)) - 4000);
+        choice = est_model::choose(cand, cut);
+      end while (choice.singles < 3 || choice.line_count[0] < choice.line_count[line]
+                 || choice.line_count[0] < choice.line_count[3-line]
+                 || !choice.line_set[0][noise_layer] || choice.line_set[line] != track);
+      expect_setup(choice.line == line, "noise tie: the line through the track is used", cand);
+      cands.push_back(cand);
+      labels.push_back(noise_layer == 0 ? "noise tie in layer 0" : "noise tie in layer 6");
+      if (n % 8 == 7) begin
+        schedule_list(cfg, cands, labels);
+        cands.delete();
+        labels.delete();
+      end
     end
     run_until_idle();
   endtask
@@ -1188,6 +1312,7 @@ module tb_estimator;
     test_ties();
     test_first_estimate();
     test_lines();
+    test_noise_tie();
     test_residual_reference();
     test_chi2();
     test_saturation();
