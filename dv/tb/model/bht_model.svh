@@ -10,10 +10,10 @@ localparam bit ReducedSize = bht_pkg::StubsPerFrame == 6 && bht_pkg::SkewBudget 
 localparam bit FullSize = bht_pkg::StubsPerFrame == 16 && bht_pkg::SkewBudget == 8 &&
     bht_pkg::NumCols == 32 && bht_pkg::NumRows == 32 && bht_pkg::NumCands == 16;
 
-// latency of each build, from the specification at the full size and from the architecture
-// document at the reduced size
-localparam int unsigned LatencyEstimator = ReducedSize ? 165 : 313;
-localparam int unsigned LatencyLine = ReducedSize ? 149 : 297;
+// latency of each build as the package's schedule sums it; the latency test holds it to the
+// bound of the specification
+localparam int unsigned LatencyEstimator = bht_pkg::latency(1'b1);
+localparam int unsigned LatencyLine = bht_pkg::latency(1'b0);
 
 class bht_out_frame;
   int link;

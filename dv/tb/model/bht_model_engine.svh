@@ -308,18 +308,33 @@ class bht_model_engine;
     return set;
   endfunction
 
+  // sum over the stubbed layers of the nearer stub's distance to the estimate, each term clipped
+  // at one past the residual cut, so that a dropped layer costs the same on every line
+  function longint line_cost(int cand, longint estimate[7], int residual_cut);
+    longint cost;
+    longint distance;
+    cost = 0;
+    for (int l = 0; l < 7; l++) begin
+      if (kept_n[cand][l] == 0) continue;
+      distance = abs_long(kept_y[cand][l][0] - estimate[l]);
+      if (kept_n[cand][l] == 2 && abs_long(kept_y[cand][l][1] - estimate[l]) < distance)
+        distance = abs_long(kept_y[cand][l][1] - estimate[l]);
+      cost += distance > residual_cut ? residual_cut + 1 : distance;
+    end
+    return cost;
+  endfunction
+
   // first estimate per layer: the line through the innermost and outermost single-stub layers,
-  // or with three or more of them the line that swaps one end for the next single-stub layer
-  // when that keeps more layers
+  // or with three or more of them the cheapest of that line and the two that swap one end for
+  // the next single-stub layer
   virtual function void first_estimate(int cand, output longint estimate[7],
                                       input int residual_cut = 4095);
     int single[$];
     int inner[3];
     int outer[3];
     int lines;
-    int kept_layers;
-    int most;
-    int choice[7];
+    longint cost;
+    longint cheapest;
     longint trial[7];
     for (int l = 0; l < 7; l++) if (kept_n[cand][l] == 1) single.push_back(l);
     if (single.size() < 2) begin
@@ -335,12 +350,12 @@ class bht_model_engine;
     inner[2] = single[0];
     outer[2] = single[single.size()-2];
     lines = single.size() >= 3 ? 3 : 1;
-    most = -1;
+    cheapest = -1;
     for (int n = 0; n < lines; n++) begin
       line_estimate(cand, inner[n], outer[n], trial);
-      kept_layers = popcount(select_stubs(cand, trial, residual_cut, choice));
-      if (kept_layers > most) begin
-        most = kept_layers;
+      cost = line_cost(cand, trial, residual_cut);
+      if (cheapest < 0 || cost < cheapest) begin
+        cheapest = cost;
         estimate = trial;
       end
     end

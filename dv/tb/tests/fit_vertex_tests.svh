@@ -41,15 +41,32 @@ class bht_fit_calc;
     return kept;
   endfunction
 
+  // sum over the stubbed layers of the nearer stub's distance to the line, each clipped at one
+  // past the cut
+  static function longint cost(int count[NumLayers], int y[NumLayers][2], longint line[NumLayers],
+                               int cut);
+    longint sum = 0;
+    for (int l = 0; l < NumLayers; l++) begin
+      longint distance;
+      if (count[l] == 0) continue;
+      distance = magnitude(y[l][0] - line[l]);
+      if (count[l] == 2 && magnitude(y[l][1] - line[l]) < distance)
+        distance = magnitude(y[l][1] - line[l]);
+      sum += distance > cut ? cut + 1 : distance;
+    end
+    return sum;
+  endfunction
+
   function void run(int count[NumLayers], int y[NumLayers][2], bht_config c, int sector, int row);
     int single[$];
     int ends[3][2];
     int lines = 0;
     longint chosen[NumLayers];
     longint n, s1, s2, sy, sry, recip, sum;
+    longint cheapest = 0;
 
     // first estimate: lines through the outer single-stub layers, and with three or more of
-    // them through the second innermost or the second outermost, the line keeping most layers
+    // them through the second innermost or the second outermost, the cheapest line
     for (int l = 0; l < NumLayers; l++) if (count[l] == 1) single.push_back(l);
     if (single.size() >= 2) begin
       ends[0] = '{single[0], single[$]};
@@ -68,12 +85,15 @@ class bht_fit_calc;
       int inner = ends[i][0];
       int outer = ends[i][1];
       int kept;
+      longint line_cost;
       longint slope = longint'(y[outer][0] - y[inner][0]) *
           round_div(longint'(1) << 20, radius(outer) - radius(inner));
       for (int l = 0; l < NumLayers; l++)
         line[l] = y[inner][0] + ((slope * (radius(l) - radius(inner))) >>> 20);
       kept = select(count, y, line, c.residual_cut, trial);
-      if (i == 0 || popcount(kept) > popcount(mask)) begin
+      line_cost = cost(count, y, line, c.residual_cut);
+      if (i == 0 || line_cost < cheapest) begin
+        cheapest = line_cost;
         mask = kept;
         first = line;
         chosen = trial;

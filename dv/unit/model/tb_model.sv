@@ -13,6 +13,7 @@ module tb_model;
 
   localparam int Watchdog = 100000;
   localparam int Skew = 8;
+  localparam int NoStub = 1 << 30;
 
   class model_test;
     bht_model model;
@@ -345,6 +346,86 @@ module tb_model;
       engine.kept_y[0][1][1] = 100;
       engine.first_estimate(0, estimate);
       foreach (estimate[l]) expect_equal(estimate[l], 0, "no single layer");
+    endfunction
+
+    // one candidate with a single stub at the given residual in every layer but those at NoStub
+    function void load_singles(bht_model_engine engine, int y[7]);
+      for (int l = 0; l < 7; l++) begin
+        engine.kept_n[0][l] = y[l] == NoStub ? 0 : 1;
+        engine.kept_y[0][l][0] = y[l];
+        engine.kept_z[0][l] = '{0, 0};
+        engine.kept_id[0][l][0] = 9'(l);
+      end
+    endfunction
+
+    function void expect_line(bht_model_engine engine, int inner, int outer, int residual_cut,
+                              string what);
+      longint estimate[7];
+      longint want[7];
+      engine.line_estimate(0, inner, outer, want);
+      engine.first_estimate(0, estimate, residual_cut);
+      foreach (want[l]) expect_equal(estimate[l], want[l], $sformatf("%s, layer %0d", what, l));
+    endfunction
+
+    // line choice by the sum of clipped distances, worked by hand
+    function void test_line_choice();
+      bht_model_engine engine;
+      bht_model_cfg cfg;
+      bht_model_track_t track;
+      bit [31:0] words[16];
+      longint estimate[7];
+      longint line_a[7] = '{1200, 1063, 899, 708, 490, 245, -1};
+      for (int i = 0; i < 16; i++) words[i] = bht_model::stage_reset(i);
+      cfg = new(words);
+      cfg.min_layers = 4;
+      cfg.residual_cut = 1024;
+      cfg.chi2_cut = 2047;
+      engine = new(1'b1, 1'b0);
+      engine.peaks = '{32 * 20 + 16};
+
+      // track without its layer-0 stub, a lone noise stub there at 1200
+      load_singles(engine, '{1200, 0, 0, 0, 0, 0, 0});
+      engine.line_estimate(0, 0, 6, estimate);
+      foreach (line_a[l]) expect_equal(estimate[l], line_a[l], $sformatf("line A, layer %0d", l));
+      expect_equal(engine.line_cost(0, estimate, 1024), 3368, "cost of line A");
+      engine.line_estimate(0, 1, 6, estimate);
+      expect_equal(engine.line_cost(0, estimate, 1024), 1025, "cost of line B");
+      engine.line_estimate(0, 0, 5, estimate);
+      expect_equal(engine.line_cost(0, estimate, 1024), 3047, "cost of line C");
+      expect_line(engine, 1, 6, 1024, "noise in layer 0 gives line B");
+      track = '{default: 0};
+      expect_equal(engine.fit_track(cfg, 0, 0, track), 1, "true line fitted");
+      expect_equal(track.mask, 7'h7E, "noise layer dropped");
+      expect_equal(track.quality, 6, "quality of the true line");
+      cfg.chi2_cut = 0;
+      expect_equal(engine.fit_track(cfg, 0, 0, track), 1, "chi2 of the true line is 0");
+      expect_equal(track.quality, 6, "quality at chi2_cut 0");
+
+      // a nearer second stub sets the distance of its layer
+      engine.kept_n[0][1] = 2;
+      engine.kept_y[0][1][1] = 1200;
+      engine.line_estimate(0, 0, 6, estimate);
+      expect_equal(engine.line_cost(0, estimate, 1024), 137 + 899 + 708 + 490 + 245 + 1,
+                   "cost of line A with the nearer stub of layer 1");
+      expect_line(engine, 2, 6, 1024, "layer 1 doubled, line B through layer 2");
+
+      // equal costs of A and B go to A
+      load_singles(engine, '{NoStub, -640, NoStub, 512, NoStub, -576, NoStub});
+      expect_line(engine, 1, 5, 1024, "tie of A and B");
+
+      // equal costs of B and C go to B
+      load_singles(engine, '{-768, 640, NoStub, NoStub, -640, NoStub, NoStub});
+      expect_line(engine, 1, 4, 1024, "tie of B and C");
+
+      // C alone cheapest
+      load_singles(engine, '{NoStub, 640, NoStub, -512, NoStub, 576, NoStub});
+      expect_line(engine, 1, 3, 1024, "line C");
+
+      // the clip follows the residual cut: the costs are 3321, 3536 and 3571 at a cut of 1024,
+      // and 7177, 5880 and 7829 at 4095
+      load_singles(engine, '{1664, -1344, NoStub, -1536, 448, 1600, 1088});
+      expect_line(engine, 0, 6, 1024, "line A at a cut of 1024");
+      expect_line(engine, 1, 6, 4095, "line B at a cut of 4095");
     endfunction
 
     // table entry and stub word builders
@@ -1059,6 +1140,7 @@ module tb_model;
       test_ranking();
       test_fit_and_vertex();
       test_first_estimate();
+      test_line_choice();
       test_lock();
       test_lock_after_reset();
       test_truncation();
