@@ -557,13 +557,25 @@ covers.
      -
    * - ``fit_noise_end``
      - A track without its stub in layer 0, and a noise stub alone in layer 0
-       that lies on the track moved by 70 to 240 phi units and falls in the
+       that lies on the track moved by 64 to 240 phi units and falls in the
        candidate's bin. Then the same in layer 6. Two events of each, drawn
        until the model keeps exactly the true stubs while the line through
        the innermost and outermost single-stub layers alone would not.
+       The test prints how many of them the former rule, which chose the
+       line keeping the most layers, would have lost.
      - The track leaves once, matched to its truth, with every true layer in
        its mask and the noise layer out of it
      - V3
+   * - ``fit_noise_tie``
+     - As ``fit_noise_end`` with ``residual_cut`` 1024 and ``chi2_cut`` 2047,
+       the noise stub 64 to 86 phi units off the track in layer 0 and 64 to
+       119 in layer 6, four events of each. The events are drawn with the
+       former rule alone, until it takes a line through the noise stub while
+       the noise stub lies beyond the cut from the line through the other six
+       layers.
+     - The track leaves once, matched to its truth, with the noise layer out
+       of its mask and quality 6
+     - W1
 
 A truth track is found when exactly one output track lies within 24 q/pt units
 (1.5 columns) and 384 phi units (1.5 rows) of it. In ``efficiency`` each output

@@ -912,6 +912,65 @@ class bht_end_line_engine extends bht_model_engine;
   endfunction
 endclass
 
+// the first estimate as it was before the cost rule: of lines A, B and C the one whose selection
+// keeps the most layers. For every candidate with one stub in each of the seven layers it
+// records the line taken and how far each end stub lies from the line through the other six
+// (line B for layer 0, line C for layer 6).
+class bht_count_rule_engine extends bht_model_engine;
+  int taken[$];
+  longint inner_gap[$];
+  longint outer_gap[$];
+
+  function new(bit estimator, bit vertex);
+    super.new(estimator, vertex);
+  endfunction
+
+  function void clear();
+    taken.delete();
+    inner_gap.delete();
+    outer_gap.delete();
+  endfunction
+
+  virtual function void first_estimate(int cand, output longint estimate[7],
+                                       input int residual_cut = 4095);
+    int single[$];
+    int inner[3];
+    int outer[3];
+    int choice[7];
+    int most = -1;
+    int line = 0;
+    longint trial[3][7];
+    for (int l = 0; l < NumLayers; l++) if (kept_n[cand][l] == 1) single.push_back(l);
+    if (single.size() < 3) begin
+      super.first_estimate(cand, estimate, residual_cut);
+      return;
+    end
+    inner = '{single[0], single[1], single[0]};
+    outer = '{single[$], single[$], single[$-1]};
+    for (int n = 0; n < 3; n++) begin
+      int kept_layers;
+      line_estimate(cand, inner[n], outer[n], trial[n]);
+      kept_layers = popcount(select_stubs(cand, trial[n], residual_cut, choice));
+      if (kept_layers > most) begin
+        most = kept_layers;
+        line = n;
+      end
+    end
+    estimate = trial[line];
+    if (single.size() == NumLayers) begin
+      taken.push_back(line);
+      inner_gap.push_back(abs_long(kept_y[cand][0][0] - trial[1][0]));
+      outer_gap.push_back(abs_long(kept_y[cand][NumLayers-1][0] - trial[2][NumLayers-1]));
+    end
+  endfunction
+
+  // a recorded candidate took a line through the stub of the end layer
+  function bit through_end(int layer);
+    foreach (taken[i]) if (taken[i] != (layer == 0 ? 1 : 2)) return 1'b1;
+    return 1'b0;
+  endfunction
+endclass
+
 // a track without its stub in layer 0 (or 6) and a noise stub alone in that layer, in the
 // candidate's bin but beyond the residual cut from the track. The line through the end layers
 // would run through the noise stub and lose true layers, so each layout is also run with that
@@ -932,7 +991,7 @@ class bht_fit_noise_end_test extends bht_layout_test;
     bht_track_truth track;
     bht_stub noise;
     int layer = end_layer(events.size());
-    real offset = uniform(70.0, 240.0) * (urange(0, 1) == 1 ? 1.0 : -1.0);
+    real offset = uniform(64.0, 240.0) * (urange(0, 1) == 1 ? 1.0 : -1.0);
     track = env.gen.track_at((urange(0, 1) == 1 ? 12288.0 : 4096.0) + uniform(-600.0, 600.0),
                              (urange(0, 1) == 1 ? 0.5 : -0.5) + uniform(-0.12, 0.12),
                              uniform(-40.0, 40.0), uniform(-16.0, 16.0));
@@ -988,6 +1047,9 @@ class bht_fit_noise_end_test extends bht_layout_test;
   task run();
     bht_model_engine engine;
     bht_end_line_engine ends;
+    bht_count_rule_engine counts;
+    bht_model_trial count_rule;
+    int lost = 0;
     if (!env.estimator_en) begin
       $display("%s: skipped, this build has no track estimator (EstimatorEnable = 0)", name);
       $display("TEST SKIPPED");
@@ -995,9 +1057,11 @@ class bht_fit_noise_end_test extends bht_layout_test;
     end
     engine = new(env.estimator_en, env.vertex_en);
     ends = new(env.estimator_en, env.vertex_en);
+    counts = new(env.estimator_en, env.vertex_en);
     c = env.detector.cfg.copy();
     trial = new(env.detector, c, engine);
     end_line = new(env.detector, c, ends);
+    count_rule = new(env.detector, c, counts);
     send_layouts();
     foreach (events[i]) begin
       bht_out_event out = output_of(events[i].id);
@@ -1006,6 +1070,107 @@ class bht_fit_noise_end_test extends bht_layout_test;
       if (out != null && out.tracks.size() == 1 &&
           out.tracks[0].mask != ('h7F & ~(1 << end_layer(i))))
         env.fail($sformatf("%s, event %0d: mask %07b", notes[i], events[i].id, out.tracks[0].mask));
+      counts.clear();
+      void'(count_rule.run(events[i]));
+      if (counts.through_end(end_layer(i))) lost++;
+    end
+    $display("%s: %0d events, %0d of them lost by the count rule", name, events.size(), lost);
+  endtask
+endclass
+// a track without its stub in layer 0 (or 6) and a noise stub alone in that layer of the same
+// bin, beyond the residual cut from the track but near enough that the count rule took a line
+// through it (row W1 of the design review). Layouts are chosen with the count rule only, so the
+// outcome is left to the model and the truth: the track must leave once, without the noise
+// layer and at quality 6.
+class bht_fit_noise_tie_test extends bht_layout_test;
+  localparam int TieQuality = 6;
+  bht_count_rule_engine counts;
+
+  function new(bht_env env);
+    super.new(env, "fit_noise_tie");
+    layouts = 8;
+  endfunction
+
+  function int end_layer(int index);
+    return index % 2 ? NumLayers - 1 : 0;
+  endfunction
+
+  // the count rule ties or wins up to 1,366 residual units (85.4 phi units) from the track in
+  // layer 0 and up to 1,902 (118.9) in layer 6, from just past the cut of 1,024 (64)
+  function bht_event draw(output string note);
+    bht_event ev = new();
+    bht_track_truth track;
+    bht_stub noise;
+    int layer = end_layer(events.size());
+    real offset = uniform(64.0, layer == 0 ? 86.0 : 119.0) * (urange(0, 1) == 1 ? 1.0 : -1.0);
+    counts.clear();
+    track = env.gen.track_at((urange(0, 1) == 1 ? 12288.0 : 4096.0) + uniform(-600.0, 600.0),
+                             (urange(0, 1) == 1 ? 0.5 : -0.5) + uniform(-0.12, 0.12),
+                             uniform(-40.0, 40.0), uniform(-16.0, 16.0));
+    track.index = 0;
+    ev.tracks.push_back(track);
+    for (int l = 0; l < NumLayers; l++) begin
+      bht_stub stub;
+      if (l == layer) continue;
+      stub = env.detector.make_stub(l, track.phi0, track.qpt_value, track.z0, track.tanl,
+                                    env.gen.bend_noise);
+      if (stub == null) return null;
+      stub.track = 0;
+      ev.link_stubs[stub.link].push_back(stub);
+    end
+    noise = env.detector.make_stub(layer, track.phi0 + offset, track.qpt_value, track.z0,
+                                   track.tanl, env.gen.bend_noise);
+    if (noise == null) return null;
+    ev.link_stubs[noise.link].push_back(noise);
+    env.gen.shuffle_links(ev);
+    ev.finalize();
+    note = $sformatf("noise stub in layer %0d, %0.1f phi units off the track", layer, offset);
+    return ev;
+  endfunction
+
+  // judged on the count rule's run of the layout alone
+  function string judge(bht_event ev, bht_model_event result);
+    int layer = -1;
+    foreach (ev.slots[l, k])
+    if (ev.slots[l][k] != null && ev.slots[l][k].track < 0) layer = ev.slots[l][k].layer;
+    if (counts.taken.size() == 0) return "no candidate with one stub in every layer";
+    foreach (counts.taken[i]) begin
+      longint gap = layer == 0 ? counts.inner_gap[i] : counts.outer_gap[i];
+      if (gap <= c.residual_cut) return "the noise stub within the cut of the track";
+    end
+    if (!counts.through_end(layer)) return "the count rule takes the true line";
+    return "";
+  endfunction
+
+  task run();
+    if (!env.estimator_en) begin
+      $display("%s: skipped, this build has no track estimator (EstimatorEnable = 0)", name);
+      $display("TEST SKIPPED");
+      $finish;
+    end
+    counts = new(env.estimator_en, env.vertex_en);
+    c = env.detector.cfg.copy();
+    c.residual_cut = 1024;
+    c.chi2_cut = 2047;
+    trial = new(env.detector, c, counts);
+    send_layouts();
+    foreach (events[i]) begin
+      bht_out_event out = output_of(events[i].id);
+      int want = 'h7F & ~(1 << end_layer(i));
+      check_truth(i, '{1});
+      if (out == null) continue;
+      if (out.tracks.size() != 1) begin
+        env.fail($sformatf("%s, event %0d: %0d tracks, expected 1", notes[i], events[i].id,
+                           out.tracks.size()));
+        continue;
+      end
+      if (out.tracks[0].mask != want || out.tracks[0].quality != TieQuality)
+        env.fail($sformatf("%s, event %0d: mask %07b quality %0d, expected %07b and %0d", notes[i],
+                           events[i].id, out.tracks[0].mask, out.tracks[0].quality, want,
+                           TieQuality));
+      else
+        $display("%s: %s, event %0d: mask %07b quality %0d", name, notes[i], events[i].id,
+                 out.tracks[0].mask, out.tracks[0].quality);
     end
     $display("%s: %0d events", name, events.size());
   endtask
