@@ -151,12 +151,25 @@ package est_tb_pkg;
     return cfg;
   endfunction
 
+  // the model engine with a zero first estimate, so that with the largest cut it keeps every stub
+  // of a copy that holds one stub per layer
+  class est_fit_engine extends bht_model_engine;
+    function new();
+      super.new(1'b1, 1'b1);
+    endfunction
+
+    virtual function void first_estimate(int cand, output longint estimate[7],
+                                         input int residual_cut = 4095);
+      foreach (estimate[layer]) estimate[layer] = 0;
+    endfunction
+  endclass
+
   // reference arithmetic, through the model's fit and an own copy of the stub choice
   class est_model;
-    static bht_model_engine engine;
+    static est_fit_engine engine;
 
     static function bht_model_engine get_engine();
-      if (engine == null) engine = new(1'b1, 1'b1);
+      if (engine == null) engine = new();
       return engine;
     endfunction
 
@@ -197,9 +210,9 @@ package est_tb_pkg;
     endfunction
 
     // Steps 1 and 2 come from choose below. The model then fits a copy of the candidate that
-    // holds only the chosen stubs, one per layer, with the largest residual cut. Every layer of
-    // that copy lies on or between the ends of its first estimate, at most 4095 from it, so the
-    // model keeps exactly the chosen set.
+    // holds only the chosen stubs, one per layer, with the largest residual cut. Its first
+    // estimate is zero, so every residual lies within the cut and the model keeps exactly the
+    // chosen set.
     static function bit fit(assoc_cand_t cand, cfg_t cfg, int sector,
                             output bht_model_track_t track);
       est_choice_t choice = choose(cand, int'(cfg.residual_cut));
