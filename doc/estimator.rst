@@ -113,12 +113,14 @@ output register.
      - side select, single-stub layers U, the layers i1, i2, o1 and o2, their
        residuals and the flag n_U >= 3
    * - 2
-     - ``y_o - y_i`` and the gains ``G[i][o][l]`` of the seven layers for
-       each line, ``y - y_i1`` and ``y - y_i2`` of every stub
+     - ``y_o - y_i`` of each line
    * - 3
-     - offsets ``e_l = ((y_o - y_i) * G[i][o][l]) >>> 20`` of each line
+     - gains ``G[i][o][l]`` of the seven layers looked up for each line,
+       offsets ``e_l = ((y_o - y_i) * G[i][o][l]) >>> 20``, and ``y - y_i1``
+       and ``y - y_i2`` of every stub
    * - 4
-     - distance ``|y - m_l| = |(y - y_i) - e_l|`` of every stub to each line
+     - distance ``|y - m_l| = |(y - y_i) - e_l|`` of every stub to each line,
+       saturated at 4096
    * - 5
      - per line, the best stub per layer (slot 0 on a tie), the residual cut
        and the clipped distance ``min(|y - m_l|, residual_cut + 1)`` of every
@@ -163,7 +165,7 @@ output register.
 
 Every multiply is at most 17 by 17 bits, apart from the products with the
 constant radii and the offsets of stage 3, and no stage holds more than one
-multiply or one wide add. The 21 offsets are 13 by 25 bits, which takes fewer
+multiply or one wide add. The 21 offsets are 13 by 22 bits, which takes fewer
 partial products than a 17 by 17 multiply.
 The last stage of a product with three slices of a adds three rows, which is
 the deepest adder of the pipeline. The multiplier module takes a signed
@@ -185,14 +187,25 @@ The first estimate and the selection take six stages. ``s (R_l - R_i)`` equals
 ``(y_o - y_i) G[i][o][l]`` with the constant ``G[i][o][l] = RECIP[i][o] (R_l -
 R_i)``, so each layer's offset is one product, and ``|y - m_l|`` is taken as
 ``|(y - y_i) - e_l|``, one subtraction. Lines A and C share i1, so the
-differences ``y - y_i`` are formed for i1 and i2 only. With one single-stub
-layer, i1 equals o1 and ``G`` is 0. With none, i1 and o1 are layer 0, whose
-masked residual is 0. Both cases therefore need no special logic. Lines B and
-C are always formed, and the flag n_U >= 3 keeps them from being used, so that
-with two single-stub layers, where they would be flat lines through one stub,
-line A is used. A layer is kept when either of its stubs lies within the cut,
-which is the same as the nearer one doing so, and that test runs beside the
-comparison of the two distances.
+differences ``y - y_i`` are formed for i1 and i2 only, in stage 3 beside the
+offsets. With one single-stub layer, i1 equals o1 and ``G`` is 0. With none,
+i1 and o1 are layer 0, whose masked residual is 0. Both cases therefore need
+no special logic. Lines B and C are always formed, and the flag n_U >= 3 keeps
+them from being used, so that with two single-stub layers, where they would be
+flat lines through one stub, line A is used.
+
+Every radius difference is a multiple of 40, so every ``G`` is a multiple of
+8. The table holds ``G / 8`` and the product is shifted right by 17 instead of
+20, which gives the same offsets from a 22-bit gain. The gains are looked up
+in front of the multipliers from the registered layer numbers of the ends,
+which adds a few gate delays to stage 3 and saves 462 flops. Radii whose gains
+are not multiples of 8 within 22 bits stop the elaboration with an error.
+
+A layer is kept when either of its stubs lies within the cut, which is the
+same as the nearer one doing so, and that test runs beside the comparison of
+the two distances. The distances are saturated at 4096. The cut is at most
+4095, so a saturated distance is never kept, and it still loses to a distance
+within the cut, which is the only comparison whose outcome is used.
 
 The line is chosen by the signs of the three differences between the cost
 sums, with B used when B - A is negative and C - B is not, and C used when both
@@ -222,11 +235,11 @@ The tables are constants computed by SystemVerilog constant functions from
      - Contents
      - Range
      - Width
-   * - ``G``
+   * - ``G / 8``
      - i, o and l
-     - ``RECIP[i][o] (R_l - R_i)`` for i < o, 0 otherwise
-     - -4,078,200 to 9,227,680
-     - 25, signed
+     - ``RECIP[i][o] (R_l - R_i) / 8`` for i < o, 0 otherwise
+     - -509,775 to 1,153,460
+     - 22, signed
    * - ``S1``
      - F
      - sum of R over F
@@ -264,9 +277,9 @@ truncated, to widths that hold their ranges.
    * - ``y_o - y_i``, ``y - y_i``
      - -4095 to 4095
      - 13
-   * - ``(y_o - y_i) G[i][o][l]``
-     - within -37,787,349,600 to 37,787,349,600
-     - 38
+   * - ``(y_o - y_i) G[i][o][l] / 8``
+     - within -4,723,418,700 to 4,723,418,700
+     - 35
    * - ``e_l``
      - -36,037 to 36,036
      - 17
@@ -276,9 +289,12 @@ truncated, to widths that hold their ranges.
    * - ``y - m_l``
      - -36,036 to 36,037
      - 17
-   * - ``|y - m_l|``
+   * - ``|y - m_l|`` before saturation
      - 0 to 36,037
      - 16, unsigned
+   * - ``min(|y - m_l|, 4096)``
+     - 0 to 4096
+     - 13, unsigned
    * - ``min(|y - m_l|, residual_cut + 1)``
      - 0 to 4096
      - 13, unsigned
@@ -391,10 +407,31 @@ design. Hold timing and the fast corner are not checked.
      - 2,722
      - 493,405
 
-The three lines of the first estimate triple the offset products of stage 3
-and the distances of stage 4, which makes the selection the largest module of
-the pipe. The worst setup slack is 1.999 ns, from the read sequencer to the
-read address outputs, and 3.854 ns between registers.
+The table was measured before the cost stage of the line choice and the trims
+below were made, and the present pipe has not been synthesized. The three lines
+of the first estimate triple the offset products of stage 3 and the distances
+of stage 4, which makes the selection the largest module of the pipe. The worst
+setup slack was 1.999 ns, from the read sequencer to the read address outputs,
+and 3.854 ns between registers.
+
+The cost stage adds 842 flops, counted from the RTL: the stubs, the nearer-stub
+and keep flags and the 21 clipped distances of stage 5, and one more stage of
+the control pipeline and the bin. Three trims of the selection, none of which
+changes a result, take out 979 flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Trim
+     - Flops
+   * - ``y - y_i1`` and ``y - y_i2`` formed in stage 3 from the two residuals
+       instead of in stage 2 and then carried
+     - -340
+   * - gains looked up in front of the multipliers from the layer numbers,
+       and stored as ``G / 8``
+     - -513
+   * - distances saturated at 4096, 13 bits instead of 16
+     - -126
 
 Verification
 ------------
@@ -409,15 +446,16 @@ stub identity outside its mask.
 
 The unit testbench (``dv/unit/estimator``) makes the first estimate and the
 selection with its own implementation of steps 1 and 2, and takes the fit of
-the chosen stubs from the reference model, which is given only those stubs.
-It compares every slot, including the stub identities, with the result. Its
-directed cases include stubs on a sloped line (a peak a column off the track)
-where a flat estimate would drop a layer, zero to seven single-stub layers,
-estimates below the innermost and above the outermost single-stub layer, ties
-in layers on both sides of them, a noise stub alone in layer 0 and alone in
-layer 6 where line A would leave too few layers, the same where line A keeps
-as many layers as the line through the track (the worked case of the design
-review, its mirror in layer 6, and random tracks and cuts), two single-stub
-layers where a flat line through either stub would keep more layers than line
-A, three and four single-stub layers, and equal cost sums of the lines (A, B
-and C; A and B; A and C; B and C) that keep different stubs.
+the chosen stubs from the reference model, which is given only those stubs and
+a zero first estimate, so that it keeps all of them. It compares every slot,
+including the stub identities, with the result. Its directed cases include
+stubs on a sloped line (a peak a column off the track) where a flat estimate
+would drop a layer, zero to seven single-stub layers, estimates below the
+innermost and above the outermost single-stub layer, ties in layers on both
+sides of them, a noise stub alone in layer 0 and alone in layer 6 where line A
+would leave too few layers, the same where line A keeps as many layers as the
+line through the track (the worked case of the design review, its mirror in
+layer 6, and random tracks and cuts), two single-stub layers where a flat line
+through either stub would keep more layers than line A, three and four
+single-stub layers, and equal cost sums of the lines (A, B and C; A and B; A
+and C; B and C) that keep different stubs.

@@ -16,13 +16,13 @@ module bht_estimator_select
   localparam int unsigned LayerWidth = $clog2(NumLayers);
   localparam int unsigned LayerCountWidth = $clog2(NumLayers + 1);
   localparam int unsigned SpanWidth = ResidualWidth + 1;
-  localparam int unsigned GainWidth = 25;
+  localparam int unsigned GainWidth = 22;
+  localparam int unsigned GainScale = 3;
   localparam int unsigned ProductWidth = SpanWidth + GainWidth;
   localparam int unsigned OffsetWidth = 17;
   localparam int unsigned DiffWidth = 17;
-  localparam int unsigned DistWidth = DiffWidth - 1;
-  localparam int unsigned CostWidth = ResidualWidth + 1;
-  localparam int unsigned CostDiffWidth = CostWidth + $clog2(NumLayers);
+  localparam int unsigned DistWidth = ResidualWidth + 1;
+  localparam int unsigned CostDiffWidth = DistWidth + $clog2(NumLayers);
 
   // lines A, B and C, each from one of the two lowest and one of the two highest single layers
   localparam int unsigned Lines = 3;
@@ -34,19 +34,42 @@ module bht_estimator_select
   localparam int unsigned LineOuter[Lines] = '{0, 0, 1};
 
   // G[i][o][l] = P[i][o] (R_l - R_i), so that s (R_l - R_i) is (y_o - y_i) G[i][o][l]
+  function automatic longint pair_gain(int inner, int outer, int layer);
+    return longint'(LayerPairRecip[inner][outer])
+        * (longint'(LayerRadius[layer]) - longint'(LayerRadius[inner]));
+  endfunction
+
+  function automatic bit pair_gain_fits();
+    longint limit = longint'(1) << (GainWidth + GainScale - 1);
+    for (int inner = 0; inner < NumLayers; inner++) begin
+      for (int outer = 0; outer < NumLayers; outer++) begin
+        for (int layer = 0; layer < NumLayers; layer++) begin
+          longint gain = pair_gain(inner, outer, layer);
+          if (gain % (1 << GainScale) != 0 || gain >= limit || gain < -limit) return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Every radius difference is a multiple of 40, so the table holds G / 8 and the product is
+  // shifted three places less.
   function automatic logic [NumLayers-1:0][NumLayers-1:0][NumLayers-1:0][GainWidth-1:0]
       pair_gain_table();
     logic [NumLayers-1:0][NumLayers-1:0][NumLayers-1:0][GainWidth-1:0] table_r;
     for (int inner = 0; inner < NumLayers; inner++) begin
       for (int outer = 0; outer < NumLayers; outer++) begin
         for (int layer = 0; layer < NumLayers; layer++) begin
-          table_r[inner][outer][layer] = GainWidth'(int'(LayerPairRecip[inner][outer])
-              * (int'(LayerRadius[layer]) - int'(LayerRadius[inner])));
+          table_r[inner][outer][layer] = GainWidth'(pair_gain(inner, outer, layer) >>> GainScale);
         end
       end
     end
     return table_r;
   endfunction
+
+  if (!pair_gain_fits()) begin : g_gain_check
+    $error("the pair gains are not multiples of 8 within the gain width");
+  end
 
   localparam logic [NumLayers-1:0][NumLayers-1:0][NumLayers-1:0][GainWidth-1:0] PairGain =
       pair_gain_table();
@@ -65,10 +88,12 @@ module bht_estimator_select
 
   assoc_stub_t [NumLayers-1:0][StubsPerLayer-1:0] stubs_s2;
   logic [Lines-1:0][SpanWidth-1:0] span_s2;
-  logic [Ends-1:0][NumLayers-1:0][StubsPerLayer-1:0][SpanWidth-1:0] relative_s2;
-  logic [Lines-1:0][NumLayers-1:0][GainWidth-1:0] gain_s2;
+  logic [Ends-1:0][LayerWidth-1:0] inner_s2;
+  logic [Ends-1:0][LayerWidth-1:0] outer_s2;
+  logic [Ends-1:0][ResidualWidth-1:0] inner_y_s2;
   logic three_lines_s2;
 
+  logic [Lines-1:0][NumLayers-1:0][GainWidth-1:0] gain;
   logic signed [ProductWidth-1:0] product[Lines][NumLayers];
   assoc_stub_t [NumLayers-1:0][StubsPerLayer-1:0] stubs_s3;
   logic [Lines-1:0][NumLayers-1:0][OffsetWidth-1:0] offset_s3;
@@ -81,11 +106,11 @@ module bht_estimator_select
 
   logic [Lines-1:0][NumLayers-1:0] second;
   logic [Lines-1:0][NumLayers-1:0] keep;
-  logic [Lines-1:0][NumLayers-1:0][CostWidth-1:0] cost;
+  logic [Lines-1:0][NumLayers-1:0][DistWidth-1:0] cost;
   assoc_stub_t [NumLayers-1:0][StubsPerLayer-1:0] stubs_s5;
   logic [Lines-1:0][NumLayers-1:0] second_s5;
   logic [Lines-1:0][NumLayers-1:0] keep_s5;
-  logic [Lines-1:0][NumLayers-1:0][CostWidth-1:0] cost_s5;
+  logic [Lines-1:0][NumLayers-1:0][DistWidth-1:0] cost_s5;
   logic three_lines_s5;
 
   logic signed [CostDiffWidth-1:0] b_minus_a;
@@ -139,33 +164,30 @@ module bht_estimator_select
     end
   end
 
-  // y_o - y_i and the gains of every line, y - y_i of every stub from both inner ends
+  // y_o - y_i of every line
   always_ff @(posedge clk_i) begin
     if (en_i[1]) begin
       stubs_s2       <= stubs_s1;
+      inner_s2       <= inner_s1;
+      outer_s2       <= outer_s1;
+      inner_y_s2     <= inner_y_s1;
       three_lines_s2 <= three_lines_s1;
       for (int line = 0; line < Lines; line++) begin
         span_s2[line] <= SpanWidth'(signed'(outer_y_s1[LineOuter[line]]))
             - SpanWidth'(signed'(inner_y_s1[LineInner[line]]));
-        gain_s2[line] <= PairGain[inner_s1[LineInner[line]]][outer_s1[LineOuter[line]]];
-      end
-      for (int rank = 0; rank < Ends; rank++) begin
-        for (int layer = 0; layer < NumLayers; layer++) begin
-          for (int slot = 0; slot < StubsPerLayer; slot++) begin
-            relative_s2[rank][layer][slot] <=
-                SpanWidth'(signed'(stubs_s1[layer][slot].residual))
-                - SpanWidth'(signed'(inner_y_s1[rank]));
-          end
-        end
       end
     end
   end
 
-  // first estimates m_l = y_i + offset_l, kept as the offsets and y - y_i
+  // first estimates m_l = y_i + offset_l, kept as the offsets and y - y_i of every stub from both
+  // inner ends
+  // The gains are looked up in front of the multiplier instead of being registered, which saves
+  // 462 flops for a few gate delays in the stage.
   always_comb begin
     for (int line = 0; line < Lines; line++) begin
+      gain[line] = PairGain[inner_s2[LineInner[line]]][outer_s2[LineOuter[line]]];
       for (int layer = 0; layer < NumLayers; layer++) begin
-        product[line][layer] = signed'(span_s2[line]) * signed'(gain_s2[line][layer]);
+        product[line][layer] = signed'(span_s2[line]) * signed'(gain[line][layer]);
       end
     end
   end
@@ -173,24 +195,36 @@ module bht_estimator_select
   always_ff @(posedge clk_i) begin
     if (en_i[2]) begin
       stubs_s3       <= stubs_s2;
-      relative_s3    <= relative_s2;
       three_lines_s3 <= three_lines_s2;
       for (int line = 0; line < Lines; line++) begin
         for (int layer = 0; layer < NumLayers; layer++) begin
-          offset_s3[line][layer] <= OffsetWidth'(product[line][layer] >>> RecipShift);
+          offset_s3[line][layer] <= OffsetWidth'(product[line][layer] >>> (RecipShift - GainScale));
+        end
+      end
+      for (int rank = 0; rank < Ends; rank++) begin
+        for (int layer = 0; layer < NumLayers; layer++) begin
+          for (int slot = 0; slot < StubsPerLayer; slot++) begin
+            relative_s3[rank][layer][slot] <=
+                SpanWidth'(signed'(stubs_s2[layer][slot].residual))
+                - SpanWidth'(signed'(inner_y_s2[rank]));
+          end
         end
       end
     end
   end
 
-  // distance |y - m_l| of every stub to every line
+  // Distance |y - m_l| of every stub to every line, saturated at 4096. The cut is at most 4095,
+  // so a saturated distance is never kept and still loses every comparison that matters.
   function automatic logic [DistWidth-1:0] abs_diff(logic signed [SpanWidth-1:0] relative,
                                                     logic signed [OffsetWidth-1:0] offset);
     logic signed [DiffWidth-1:0] up;
     logic signed [DiffWidth-1:0] down;
-    up   = DiffWidth'(relative) - DiffWidth'(offset);
-    down = DiffWidth'(offset) - DiffWidth'(relative);
-    return DistWidth'(up[DiffWidth-1] ? down : up);
+    logic [DiffWidth-1:0] magnitude;
+    up        = DiffWidth'(relative) - DiffWidth'(offset);
+    down      = DiffWidth'(offset) - DiffWidth'(relative);
+    magnitude = up[DiffWidth-1] ? down : up;
+    if (magnitude[DiffWidth-1:DistWidth-1] != '0) return DistWidth'(1 << (DistWidth - 1));
+    return magnitude[DistWidth-1:0];
   endfunction
 
   always_ff @(posedge clk_i) begin
@@ -220,10 +254,8 @@ module bht_estimator_select
         keep[line][layer] = (stubs_s4[layer][0].valid
             && dist_s4[line][layer][0] <= DistWidth'(residual_cut_i))
             || (stubs_s4[layer][1].valid && dist_s4[line][layer][1] <= DistWidth'(residual_cut_i));
-        cost[line][layer] = CostWidth'(residual_cut_i) + 1'b1;
-        if (keep[line][layer]) begin
-          cost[line][layer] = CostWidth'(dist_s4[line][layer][second[line][layer]]);
-        end
+        cost[line][layer] = DistWidth'(residual_cut_i) + 1'b1;
+        if (keep[line][layer]) cost[line][layer] = dist_s4[line][layer][second[line][layer]];
       end
     end
   end
@@ -240,8 +272,8 @@ module bht_estimator_select
 
   // differences of the cost sums, each one sum over 14 terms
   function automatic logic signed [CostDiffWidth-1:0] cost_difference(
-      logic [NumLayers-1:0][CostWidth-1:0] minuend,
-      logic [NumLayers-1:0][CostWidth-1:0] subtrahend);
+      logic [NumLayers-1:0][DistWidth-1:0] minuend,
+      logic [NumLayers-1:0][DistWidth-1:0] subtrahend);
     logic signed [CostDiffWidth-1:0] sum;
     sum = '0;
     for (int layer = 0; layer < NumLayers; layer++) begin
