@@ -198,8 +198,9 @@ Every radius difference is a multiple of 40, so every ``G`` is a multiple of
 8. The table holds ``G / 8`` and the product is shifted right by 17 instead of
 20, which gives the same offsets from a 22-bit gain. The gains are looked up
 in front of the multipliers from the registered layer numbers of the ends,
-which adds a few gate delays to stage 3 and saves 462 flops. Radii whose gains
-are not multiples of 8 within 22 bits stop the elaboration with an error.
+which adds a few gate delays to stage 3 and saves the register of the 21
+gains. Radii whose gains are not multiples of 8 within 22 bits stop the
+elaboration with an error.
 
 A layer is kept when either of its stubs lies within the cut, which is the
 same as the nearer one doing so, and that test runs beside the comparison of

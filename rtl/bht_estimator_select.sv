@@ -181,8 +181,8 @@ module bht_estimator_select
 
   // first estimates m_l = y_i + offset_l, kept as the offsets and y - y_i of every stub from both
   // inner ends
-  // The gains are looked up in front of the multiplier instead of being registered, which saves
-  // 462 flops for a few gate delays in the stage.
+  // The gains are looked up in front of the multiplier instead of being registered, which trades
+  // the register of the 21 gains for a few gate delays in the stage.
   always_comb begin
     for (int line = 0; line < Lines; line++) begin
       gain[line] = PairGain[inner_s2[LineInner[line]]][outer_s2[LineOuter[line]]];
