@@ -18,9 +18,14 @@ the outer layers beyond the residual cut. A noise stub alone in the innermost
 or the outermost single-stub layer would become an end of that line and tilt
 it away from the track. With three or more single-stub layers the pipe
 therefore tries three lines, line A through the innermost and the outermost
-single-stub layer and lines B and C that each leave out one of them, and keeps
-the selection of the line that leaves the most layers. One noise stub at an end moves A and one of B and
-C, and the third line still runs through the track.
+single-stub layer and lines B and C that each leave out one of them. One noise
+stub at an end moves A and one of B and C, and the third line still runs
+through the track. The pipe keeps the selection of the line with the smallest
+sum of clipped distances ``min(|y - m_l|, residual_cut + 1)``. A dropped layer
+costs the same on every line, so a line through a noise stub that keeps the
+noise stub but drops a true layer still pays for the distances of the true
+stubs it passes at an angle. Counting the layers left would let such a line tie
+with the track and win the tie.
 
 The estimator has the ports and the read protocol of the track line
 (``bht_track_line``, see Stub association and track line) and replaces it when
@@ -78,7 +83,7 @@ Schedule
 --------
 
 Candidate i of sector 2q + j is read at T + 2i + j and its slot leaves at
-T + ``LatEstimator`` + 2i + j, with ``LatEstimator`` = 24, for i = 0 to 15
+T + ``LatEstimator`` + 2i + j, with ``LatEstimator`` = 25, for i = 0 to 15
 and j = 0, 1. Both sectors are given the same candidate number in every cycle,
 and only the sector whose turn it is uses the data. Every slot carries the
 sector and the candidate number. ``track.valid`` is set for a valid candidate
@@ -86,7 +91,7 @@ that passes both fit-reject tests, and ``line_reg_reject_o`` is asserted in
 the slot of a valid candidate that fails one of them. A candidate whose bin
 is not valid gives neither. Both are 0 outside the 32 slots.
 
-The last candidate of an event is graded at T + 53, after the next
+The last candidate of an event is graded at T + 54, after the next
 event has started at T + 36. The fields sampled at T are therefore held in two
 copies, selected by the event parity, and every candidate carries its parity
 down the pipeline. The next event of the same parity starts at T + 72.
@@ -96,7 +101,7 @@ Pipeline
 
 Stage k is the register written k + 1 cycles after the read address, and
 its row names the logic in front of it. Stage 0 registers the read address,
-so the read data is present while stage 0 holds the slot, and stage 23 is the
+so the read data is present while stage 0 holds the slot, and stage 24 is the
 output register.
 
 .. list-table::
@@ -108,53 +113,59 @@ output register.
      - side select, single-stub layers U, the layers i1, i2, o1 and o2, their
        residuals and the flag n_U >= 3
    * - 2
-     - ``y_o - y_i`` and the gains ``G[i][o][l]`` of the seven layers for
-       each line, ``y - y_i1`` and ``y - y_i2`` of every stub
+     - ``y_o - y_i`` of each line
    * - 3
-     - offsets ``e_l = ((y_o - y_i) * G[i][o][l]) >>> 20`` of each line
+     - gains ``G[i][o][l]`` of the seven layers looked up for each line,
+       offsets ``e_l = ((y_o - y_i) * G[i][o][l]) >>> 20``, and ``y - y_i1``
+       and ``y - y_i2`` of every stub
    * - 4
-     - distance ``|y - m_l| = |(y - y_i) - e_l|`` of every stub to each line
+     - distance ``|y - m_l| = |(y - y_i) - e_l|`` of every stub to each line,
+       saturated at 4096
    * - 5
      - per line, the best stub per layer (slot 0 on a tie), the residual cut
-       and the count of layers left, then the line used and its pattern F.
-       The residual, z and stub identity of a layer outside F are set to 0.
+       and the clipped distance ``min(|y - m_l|, residual_cut + 1)`` of every
+       layer
    * - 6
+     - the differences B - A, C - A and C - B of the sums of the clipped
+       distances, then the line used and its pattern F. The residual, z and
+       stub identity of a layer outside F are set to 0.
+   * - 7
      - n and the first fit-reject test, ``S1[F]``, ``S2[F]`` and ``DR[F]``
        looked up, products ``R y`` and ``R z`` per layer
-   * - 7
-     - sums over layers 0 to 3 and 4 to 6
    * - 8
+     - sums over layers 0 to 3 and 4 to 6
+   * - 9
      - Sy, Sry, Sz and Srz
-   * - 9 to 11
+   * - 10 to 12
      - products ``S2 Sy``, ``S1 Sry``, ``n Sry``, ``S1 Sy`` and the same four
        in z
-   * - 12
+   * - 13
      - numerators ``S2 Sy - S1 Sry``, ``n Sry - S1 Sy``, ``S2 Sz - S1 Srz``
        and ``n Srz - S1 Sz``
-   * - 13 to 15
+   * - 14 to 16
      - products with ``DR[F]`` and their shifts, giving a, b and the
        unsaturated z0 and tanl
-   * - 16
+   * - 17
      - z0 and tanl saturated, ``(b R) >>> 10`` per layer, ``b * qpt_gain``,
        bin centre of q/pt and phi0
-   * - 17
-     - fit residual ``y - a - ((b R) >>> 10)`` per layer, q/pt sum, phi0
    * - 18
-     - residual magnitude, clamped and masked by F, q/pt saturated
+     - fit residual ``y - a - ((b R) >>> 10)`` per layer, q/pt sum, phi0
    * - 19
-     - squares
+     - residual magnitude, clamped and masked by F, q/pt saturated
    * - 20
-     - sums of the squares over layers 0 to 3 and 4 to 6
+     - squares
    * - 21
-     - chi2
+     - sums of the squares over layers 0 to 3 and 4 to 6
    * - 22
-     - chi2 cut, quality
+     - chi2
    * - 23
+     - chi2 cut, quality
+   * - 24
      - output register
 
 Every multiply is at most 17 by 17 bits, apart from the products with the
 constant radii and the offsets of stage 3, and no stage holds more than one
-multiply or one wide add. The 21 offsets are 13 by 25 bits, which takes fewer
+multiply or one wide add. The 21 offsets are 13 by 22 bits, which takes fewer
 partial products than a 17 by 17 multiply.
 The last stage of a product with three slices of a adds three rows, which is
 the deepest adder of the pipeline. The multiplier module takes a signed
@@ -172,21 +183,43 @@ attribute, because synthesis would otherwise merge them back into one flop.
 Before placement abc buffers a net of that fanout as a long chain of small
 buffers, which would take most of the period.
 
-The first estimate and the selection take five stages. ``s (R_l - R_i)`` equals
+The first estimate and the selection take six stages. ``s (R_l - R_i)`` equals
 ``(y_o - y_i) G[i][o][l]`` with the constant ``G[i][o][l] = RECIP[i][o] (R_l -
 R_i)``, so each layer's offset is one product, and ``|y - m_l|`` is taken as
 ``|(y - y_i) - e_l|``, one subtraction. Lines A and C share i1, so the
-differences ``y - y_i`` are formed for i1 and i2 only. With one single-stub
-layer, i1 equals o1 and ``G`` is 0. With none, i1 and o1 are layer 0, whose
-masked residual is 0. Both cases therefore need no special logic. Lines B and
-C are always formed, and the flag n_U >= 3 keeps them from being used, so that
-with two single-stub layers, where they would be flat lines through one stub,
-line A is used. A layer is kept when either of its stubs lies within the cut,
-which is the same as the nearer one doing so, and that test runs beside the
-comparison of the two distances.
+differences ``y - y_i`` are formed for i1 and i2 only, in stage 3 beside the
+offsets. With one single-stub layer, i1 equals o1 and ``G`` is 0. With none,
+i1 and o1 are layer 0, whose masked residual is 0. Both cases therefore need
+no special logic. Lines B and C are always formed, and the flag n_U >= 3 keeps
+them from being used, so that with two single-stub layers, where they would be
+flat lines through one stub, line A is used.
+
+Every radius difference is a multiple of 40, so every ``G`` is a multiple of
+8. The table holds ``G / 8`` and the product is shifted right by 17 instead of
+20, which gives the same offsets from a 22-bit gain. The gains are looked up
+in front of the multipliers from the registered layer numbers of the ends,
+which adds a few gate delays to stage 3 and saves the register of the 21
+gains. Radii whose gains are not multiples of 8 within 22 bits stop the
+elaboration with an error.
+
+A layer is kept when either of its stubs lies within the cut, which is the
+same as the nearer one doing so, and that test runs beside the comparison of
+the two distances. The distances are saturated at 4096. The cut is at most
+4095, so a saturated distance is never kept, and it still loses to a distance
+within the cut, which is the only comparison whose outcome is used.
+
+The line is chosen by the signs of the three differences between the cost
+sums, with B used when B - A is negative and C - B is not, and C used when both
+C - A and C - B are negative. Each difference is one sum of the 14 clipped
+distances of two lines, seven added and seven subtracted, which is one
+carry-save tree and one carry-propagate adder, as in a multiply. Forming the
+three sums first and comparing them afterwards would put two carry-propagate
+adders in one stage. A layer without stubs is given the cost
+``residual_cut + 1`` on every line instead of 0, because that leaves every
+difference unchanged and needs no gating.
 
 The pipeline fills ``LatEstimator`` with no delay stage. A ``LatEstimator``
-below 24 stops the elaboration with an error.
+below 25 stops the elaboration with an error.
 
 Tables
 ------
@@ -203,11 +236,11 @@ The tables are constants computed by SystemVerilog constant functions from
      - Contents
      - Range
      - Width
-   * - ``G``
+   * - ``G / 8``
      - i, o and l
-     - ``RECIP[i][o] (R_l - R_i)`` for i < o, 0 otherwise
-     - -4,078,200 to 9,227,680
-     - 25, signed
+     - ``RECIP[i][o] (R_l - R_i) / 8`` for i < o, 0 otherwise
+     - -509,775 to 1,153,460
+     - 22, signed
    * - ``S1``
      - F
      - sum of R over F
@@ -245,9 +278,9 @@ truncated, to widths that hold their ranges.
    * - ``y_o - y_i``, ``y - y_i``
      - -4095 to 4095
      - 13
-   * - ``(y_o - y_i) G[i][o][l]``
-     - within -37,787,349,600 to 37,787,349,600
-     - 38
+   * - ``(y_o - y_i) G[i][o][l] / 8``
+     - within -4,723,418,700 to 4,723,418,700
+     - 35
    * - ``e_l``
      - -36,037 to 36,036
      - 17
@@ -257,9 +290,18 @@ truncated, to widths that hold their ranges.
    * - ``y - m_l``
      - -36,036 to 36,037
      - 17
-   * - ``|y - m_l|``
+   * - ``|y - m_l|`` before saturation
      - 0 to 36,037
      - 16, unsigned
+   * - ``min(|y - m_l|, 4096)``
+     - 0 to 4096
+     - 13, unsigned
+   * - ``min(|y - m_l|, residual_cut + 1)``
+     - 0 to 4096
+     - 13, unsigned
+   * - difference of two cost sums
+     - -28,672 to 28,672
+     - 16
    * - Sy, Sz
      - -14,336 to 14,329, -57,344 to 57,337
      - 15, 17
@@ -341,9 +383,9 @@ Timing
 ------
 
 The estimator is synthesized and timed on its own by ``make synth`` (see the
-Synthesis and timing section of the architecture document). Stage 16, the
+Synthesis and timing section of the architecture document). Stage 17, the
 product ``b * qpt_gain`` behind the ``qpt_gain`` select, the offsets of stage
-3 and the partial products of stages 9 and 13 are the deepest stages by
+3 and the partial products of stages 10 and 14 are the deepest stages by
 design. Hold timing and the fast corner are not checked.
 
 .. list-table:: One pipe at the slow corner, ``make synth-unit UNIT=bht_estimator``
@@ -366,10 +408,31 @@ design. Hold timing and the fast corner are not checked.
      - 2,722
      - 493,405
 
-The three lines of the first estimate triple the offset products of stage 3
-and the distances of stage 4, which makes the selection the largest module of
-the pipe. The worst setup slack is 1.999 ns, from the read sequencer to the
-read address outputs, and 3.854 ns between registers.
+The table was measured before the cost stage of the line choice and the trims
+below were made, and the present pipe has not been synthesized. The three lines
+of the first estimate triple the offset products of stage 3 and the distances
+of stage 4, which makes the selection the largest module of the pipe. The worst
+setup slack was 1.999 ns, from the read sequencer to the read address outputs,
+and 3.854 ns between registers.
+
+The cost stage adds 842 flops, counted from the RTL: the stubs, the nearer-stub
+and keep flags and the 21 clipped distances of stage 5, and one more stage of
+the control pipeline and the bin. Three trims of the selection, none of which
+changes a result, take out 979 flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Trim
+     - Flops
+   * - ``y - y_i1`` and ``y - y_i2`` formed in stage 3 from the two residuals
+       instead of in stage 2 and then carried
+     - -340
+   * - gains looked up in front of the multipliers from the layer numbers,
+       and stored as ``G / 8``
+     - -513
+   * - distances saturated at 4096, 13 bits instead of 16
+     - -126
 
 Verification
 ------------
@@ -384,13 +447,16 @@ stub identity outside its mask.
 
 The unit testbench (``dv/unit/estimator``) makes the first estimate and the
 selection with its own implementation of steps 1 and 2, and takes the fit of
-the chosen stubs from the reference model, which is given only those stubs.
-It compares every slot, including the stub identities, with the result. Its
-directed cases include stubs on a sloped line (a peak a column off the track)
-where a flat estimate would drop a layer, zero to seven single-stub layers,
-estimates below the innermost and above the outermost single-stub layer, ties
-in layers on both sides of them, a noise stub alone in layer 0 and alone in
-layer 6 where line A would leave too few layers, two single-stub layers where
-a flat line through either stub would keep more layers than line A, three and
-four single-stub layers, and ties between the lines (A, B and C; A and B; A
+the chosen stubs from the reference model, which is given only those stubs and
+a zero first estimate, so that it keeps all of them. It compares every slot,
+including the stub identities, with the result. Its directed cases include
+stubs on a sloped line (a peak a column off the track) where a flat estimate
+would drop a layer, zero to seven single-stub layers, estimates below the
+innermost and above the outermost single-stub layer, ties in layers on both
+sides of them, a noise stub alone in layer 0 and alone in layer 6 where line A
+would leave too few layers, the same where line A keeps as many layers as the
+line through the track (the worked case of the design review, its mirror in
+layer 6, and random tracks and cuts), two single-stub layers where a flat line
+through either stub would keep more layers than line A, three and four
+single-stub layers, and equal cost sums of the lines (A, B and C; A and B; A
 and C; B and C) that keep different stubs.

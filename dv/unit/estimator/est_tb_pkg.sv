@@ -34,6 +34,7 @@ package est_tb_pkg;
     int line_inner[MaxLines];
     int line_outer[MaxLines];
     int line_count[MaxLines];
+    int line_cost[MaxLines];
     logic [NumLayers-1:0] line_set[MaxLines];
     int line_best[MaxLines][NumLayers];
   } est_choice_t;
@@ -150,12 +151,25 @@ package est_tb_pkg;
     return cfg;
   endfunction
 
+  // the model engine with a zero first estimate, so that with the largest cut it keeps every stub
+  // of a copy that holds one stub per layer
+  class est_fit_engine extends bht_model_engine;
+    function new();
+      super.new(1'b1, 1'b1);
+    endfunction
+
+    virtual function void first_estimate(int cand, output longint estimate[7],
+                                         input int residual_cut = 4095);
+      foreach (estimate[layer]) estimate[layer] = 0;
+    endfunction
+  endclass
+
   // reference arithmetic, through the model's fit and an own copy of the stub choice
   class est_model;
-    static bht_model_engine engine;
+    static est_fit_engine engine;
 
     static function bht_model_engine get_engine();
-      if (engine == null) engine = new(1'b1, 1'b1);
+      if (engine == null) engine = new();
       return engine;
     endfunction
 
@@ -196,9 +210,9 @@ package est_tb_pkg;
     endfunction
 
     // Steps 1 and 2 come from choose below. The model then fits a copy of the candidate that
-    // holds only the chosen stubs, one per layer, with the largest residual cut. Every layer of
-    // that copy lies on or between the ends of its first estimate, at most 4095 from it, so the
-    // model keeps exactly the chosen set.
+    // holds only the chosen stubs, one per layer, with the largest residual cut. Its first
+    // estimate is zero, so every residual lies within the cut and the model keeps exactly the
+    // chosen set.
     static function bit fit(assoc_cand_t cand, cfg_t cfg, int sector,
                             output bht_model_track_t track);
       est_choice_t choice = choose(cand, int'(cfg.residual_cut));
@@ -318,12 +332,18 @@ package est_tb_pkg;
         select(cand, residual_cut, estimate[line], choice.line_set[line], choice.line_best[line],
                distance[line]);
         choice.line_count[line] = $countones(choice.line_set[line]);
+        choice.line_cost[line] = 0;
+        for (int layer = 0; layer < NumLayers; layer++) begin
+          if (distance[line][layer] < 0) continue;
+          choice.line_cost[line] += distance[line][layer] > residual_cut ? residual_cut + 1
+              : distance[line][layer];
+        end
       end
 
-      // the most layers left, the earlier line on a tie
+      // the smallest sum of clipped distances, the earlier line on a tie
       choice.line = 0;
       for (int line = 1; line < choice.lines; line++) begin
-        if (choice.line_count[line] > choice.line_count[choice.line]) choice.line = line;
+        if (choice.line_cost[line] < choice.line_cost[choice.line]) choice.line = line;
       end
       choice.inner = choice.line_inner[choice.line];
       choice.outer = choice.line_outer[choice.line];
