@@ -783,7 +783,7 @@ module tb_model;
       bit [31:0] value;
       start(1'b1, 1'b1);
       expect_equal(read(16'h0000, slverr, exact), 32'h4248_5401, "ID");
-      expect_equal(read(16'h0004, slverr, exact), {16'd313, 8'd8, 8'd3}, "BUILD");
+      expect_equal(read(16'h0004, slverr, exact), {16'(LatencyEstimator), 8'd8, 8'd3}, "BUILD");
       expect_equal(read(16'h0104, slverr, exact), 32'h4520_1B58, "staging reset");
       expect_equal(read(16'h0110, slverr, exact), 32'h0000_0E00, "eta boundary reset");
       expect_equal(read(16'h0120, slverr, exact), 32'h1D1E_1F20, "weights reset");
