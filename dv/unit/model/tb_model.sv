@@ -426,6 +426,16 @@ module tb_model;
       load_singles(engine, '{1664, -1344, NoStub, -1536, 448, 1600, 1088});
       expect_line(engine, 0, 6, 1024, "line A at a cut of 1024");
       expect_line(engine, 1, 6, 4095, "line B at a cut of 4095");
+
+      // even the largest cut can drop a layer that the cheapest line reaches by extrapolation:
+      // the costs are 4822, 4728 and 4823, and layer 0 lies 4192 from line B
+      load_singles(engine, '{1216, NoStub, NoStub, -1533, -1523, NoStub, 551});
+      expect_line(engine, 3, 6, 4095, "line B over four layers");
+      cfg.residual_cut = 4095;
+      cfg.chi2_cut = 4095;
+      cfg.min_layers = 2;
+      expect_equal(engine.fit_track(cfg, 0, 0, track), 1, "fit at the largest cut");
+      expect_equal(track.mask, 7'h58, "layer 0 dropped at the largest cut");
     endfunction
 
     // table entry and stub word builders
