@@ -166,6 +166,26 @@ as the boundary sums, so a new configuration can arrive with the next event's
 first stub. The event parity and an event-start marker travel down the same
 stages.
 
+Sequencing
+~~~~~~~~~~
+
+The intake and the fill window each count their cycles with a
+``bht_event_seq``. The start pulse (``sched_dist_in_i`` or ``sched_fill_i``) is
+step 0 and carries the event parity, and the sequencer then runs one step per
+cycle up to its last step, 31 for the intake and 35 for the window. A start
+pulse during a run restarts it. The intake sequencer admits stubs into the
+first stage while it is live and gives the parity that each entry carries. The
+window sequencer gives the pop address and the parity that the pops compare,
+and the distributor keeps the window's event index in a register of its own.
+
+Between windows ``dist_sector_pop_valid_o`` is low, the pop address holds the
+count reached after the last window cycle (36 at full size) and the pop index
+holds the index of the last window. The window sequencer is built with
+``ClearOnFlush`` set, so that a flush returns the address, the parity and the
+index to 0, as a reset does. The intake sequencer keeps the default, which
+leaves its step and parity as they are on a flush, because neither is used
+outside a live intake.
+
 Acceptance
 ~~~~~~~~~~
 
@@ -239,7 +259,7 @@ Flush
 ~~~~~
 
 ``flush_i`` empties every FIFO, clears the accepted counts, the truncation
-flags, the intake and window state and the pipeline valid bits. The pop outputs
+flags and the pipeline valid bits, and stops both sequencers. The pop outputs
 are low in the flush cycle. The geometry units drop every stub in their
 pipelines in the same way, so a stub on the lane in the flush cycle or in the
 seven cycles before it never reaches the distributor.

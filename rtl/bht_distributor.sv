@@ -30,7 +30,6 @@ module bht_distributor
   localparam int unsigned CapWidth = $clog2(Cap + 1);
   localparam int unsigned LaneCountWidth = $clog2(NumLanes + 1);
   localparam int unsigned TruncWidth = TruncCountWidth;
-  localparam int unsigned IntakeWidth = $clog2(IntakeCycles);
   localparam int unsigned WindowWidth = $clog2(WindowCycles);
   localparam int unsigned AddrWidth = WindowCycleWidth;
   localparam int unsigned FillWidth = $clog2(FifoDepth + 1);
@@ -72,45 +71,27 @@ module bht_distributor
 
   localparam int unsigned EntryWidth = $bits(entry_t);
 
-  // intake event tracking
-  logic intake_active_q;
-  logic intake_active_d;
-  logic [IntakeWidth-1:0] intake_cycle_q;
-  logic [IntakeWidth-1:0] intake_cycle_d;
-  logic intake_parity_q;
+  // intake sequencer
   logic intake_open;
   logic intake_parity;
 
-  assign intake_open   = sched_dist_in_i.start || intake_active_q;
-  assign intake_parity = sched_dist_in_i.start ? sched_dist_in_i.index[0] : intake_parity_q;
-
-  always_comb begin
-    intake_active_d = intake_active_q;
-    intake_cycle_d  = intake_cycle_q;
-    if (sched_dist_in_i.start) begin
-      intake_active_d = IntakeCycles > 1;
-      intake_cycle_d  = IntakeWidth'(1);
-    end else if (intake_active_q) begin
-      intake_active_d = intake_cycle_q != IntakeWidth'(IntakeCycles - 1);
-      intake_cycle_d  = intake_cycle_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      intake_active_q <= 1'b0;
-      intake_cycle_q  <= '0;
-      intake_parity_q <= 1'b0;
-    end else if (flush_i) begin
-      intake_active_q <= 1'b0;
-      intake_cycle_q  <= '0;
-      intake_parity_q <= 1'b0;
-    end else begin
-      intake_active_q <= intake_active_d;
-      intake_cycle_q  <= intake_cycle_d;
-      intake_parity_q <= intake_parity;
-    end
-  end
+  // the intake ends with its last step, so only the live flag and parity are needed
+  // verilator lint_off PINCONNECTEMPTY
+  bht_event_seq #(
+      .Steps(IntakeCycles)
+  ) u_intake_seq (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush_i),
+      .start_i          (sched_dist_in_i.start),
+      .start_parity_i   (sched_dist_in_i.index[0]),
+      .seq_busy_o       (),
+      .seq_live_o       (intake_open),
+      .seq_step_o       (),
+      .seq_parity_o     (intake_parity),
+      .seq_held_parity_o()
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
   // stage 1: event bounds and local phi
   logic open_s1;
@@ -306,46 +287,42 @@ module bht_distributor
   end
 
   // fill window
-  logic window_active_q;
-  logic window_active_d;
-  logic [WindowWidth-1:0] window_cycle_q;
-  logic [WindowWidth-1:0] window_cycle_d;
-  logic [SchedIndexWidth-1:0] window_index_q;
+  logic window_live;
   logic window_open;
   logic [WindowWidth-1:0] window_cycle;
-  logic [SchedIndexWidth-1:0] window_index;
   logic window_parity;
+  logic [SchedIndexWidth-1:0] window_index_q;
+  logic [SchedIndexWidth-1:0] window_index;
 
-  assign window_open   = (sched_fill_i.start || window_active_q) && !flush_i;
-  assign window_cycle  = sched_fill_i.start ? '0 : window_cycle_q;
-  assign window_index  = sched_fill_i.start ? sched_fill_i.index : window_index_q;
-  assign window_parity = window_index[0];
+  // the pop address and index show between windows and return to zero on a flush
+  // verilator lint_off PINCONNECTEMPTY
+  bht_event_seq #(
+      .Steps       (WindowCycles),
+      .ClearOnFlush(1'b1)
+  ) u_window_seq (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush_i),
+      .start_i          (sched_fill_i.start),
+      .start_parity_i   (sched_fill_i.index[0]),
+      .seq_busy_o       (),
+      .seq_live_o       (window_live),
+      .seq_step_o       (window_cycle),
+      .seq_parity_o     (window_parity),
+      .seq_held_parity_o()
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
-  always_comb begin
-    window_active_d = window_active_q;
-    window_cycle_d  = window_cycle_q;
-    if (sched_fill_i.start) begin
-      window_active_d = WindowCycles > 1;
-      window_cycle_d  = WindowWidth'(1);
-    end else if (window_active_q) begin
-      window_active_d = window_cycle_q != WindowWidth'(WindowCycles - 1);
-      window_cycle_d  = window_cycle_q + 1'b1;
-    end
-  end
+  assign window_open  = window_live && !flush_i;
+  assign window_index = sched_fill_i.start ? sched_fill_i.index : window_index_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      window_active_q <= 1'b0;
-      window_cycle_q  <= '0;
-      window_index_q  <= '0;
+      window_index_q <= '0;
     end else if (flush_i) begin
-      window_active_q <= 1'b0;
-      window_cycle_q  <= '0;
-      window_index_q  <= '0;
-    end else begin
-      window_active_q <= window_active_d;
-      window_cycle_q  <= window_cycle_d;
-      window_index_q  <= window_index;
+      window_index_q <= '0;
+    end else if (sched_fill_i.start) begin
+      window_index_q <= sched_fill_i.index;
     end
   end
 

@@ -1,6 +1,7 @@
 module bht_event_seq #(
-    parameter  int unsigned Steps     = 32,
-    localparam int unsigned StepWidth = $clog2(Steps)
+    parameter  int unsigned Steps        = 32,
+    parameter  bit          ClearOnFlush = 1'b0,
+    localparam int unsigned StepWidth    = $clog2(Steps)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -32,6 +33,11 @@ module bht_event_seq #(
       parity_q <= 1'b0;
     end else if (flush_i) begin
       busy_q <= 1'b0;
+      // for a unit whose ports show the step and parity between events
+      if (ClearOnFlush) begin
+        step_q   <= '0;
+        parity_q <= 1'b0;
+      end
     end else if (seq_live_o) begin
       busy_q   <= seq_step_o != StepWidth'(Steps - 1);
       step_q   <= seq_step_o + 1'b1;

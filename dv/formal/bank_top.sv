@@ -102,12 +102,12 @@ module bank_top
 
   window_active_lemma :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-      u_distributor.window_active_q == |due[OfsFill+Period-1:OfsFill+1]);
+      u_distributor.u_window_seq.busy_q == |due[OfsFill+Period-1:OfsFill+1]);
 
   for (genvar cycle = 1; cycle < Period; cycle++) begin : g_window
     window_cycle_lemma :
     assert property (@(posedge clk_i) disable iff (!rst_n)
-        !due[OfsFill+cycle] || (32'(u_distributor.window_cycle_q) == cycle &&
+        !due[OfsFill+cycle] || (32'(u_distributor.u_window_seq.step_q) == cycle &&
                                 u_distributor.window_index_q == due_number[OfsFill+cycle]));
   end
 

@@ -33,8 +33,6 @@ module bht_distributor_chk
     input logic         [ NumSectors-1:0][ FillWidth-1:0] sector_fill,
     input logic         [ NumSectors-1:0][  NumReads-1:0] head_parity,
     input logic                                           window_open,
-    input logic                                           window_active_q,
-    input logic         [WindowWidth-1:0]                 window_cycle_q,
     input logic         [WindowWidth-1:0]                 window_cycle,
     input logic                                           window_parity
 );
@@ -121,7 +119,7 @@ module bht_distributor_chk
 
   window_count_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !window_active_q || 32'(window_cycle_q) < WindowCycles);
+      !window_open || 32'(window_cycle) < WindowCycles);
 
   for (genvar sector = 0; sector < NumSectors; sector++) begin : g_sector
     pop_in_window :

@@ -1,4 +1,5 @@
 rtl/bht_pkg.sv
+rtl/bht_event_seq.sv
 rtl/bht_sector_fifo.sv
 rtl/bht_distributor.sv
 dv/sva/bht_sector_fifo_chk.sv
