@@ -146,31 +146,31 @@ at which a unit touches the state it hands on, not only where it starts.
      - 36 + 8
      - candidates copied at 136
    * - track line or estimator
-     - 180 to 219 (235)
-     - 32 + 8 (24)
+     - 180 to 219 (236)
+     - 32 + 8 (25)
      - one candidate per pipeline per cycle
    * - merger intake
-     - 188 to 219 (204 to 235)
+     - 188 to 219 (205 to 236)
      - 32
      - address 16 s + k, duplicate comparisons on arrival
    * - duplicate decision
-     - 222 (238)
+     - 222 (239)
      - 2
-     - kept bits, then rank bases at 223 (239)
+     - kept bits, then rank bases at 223 (240)
    * - ranking
-     - 224 to 259 (240 to 275)
+     - 224 to 259 (241 to 276)
      - 36
      - four entries per cycle
    * - vertex search
-     - 258 to 262 (274 to 278)
+     - 258 to 262 (275 to 279)
      - 5
      - after the last fill of the ranking pass
    * - egress
-     - 262 to 297 (278 to 313)
+     - 262 to 297 (279 to 314)
      - 2 + 34
-     - header at 264 (280), trailer at L
+     - header at 264 (281), trailer at L
    * - latency L
-     - 297 (313)
+     - 297 (314)
      -
      - limit 320
 
@@ -230,7 +230,7 @@ the build without the estimator.
      - 263 to 296
      - 296 summary, 298 slots (event N + 2)
 
-With the estimator, every row from the merger track buffer on is 16 cycles
+With the estimator, every row from the merger track buffer on is 17 cycles
 later. The merger copies the flags of the candidate-stub buffer at its intake
 start, ``LatEstimator`` cycles after the track start at 180, and event N + 2
 replaces them from 250.
@@ -347,7 +347,7 @@ schedule:
 
 The reduced period is 16 cycles rather than the 12 of four stubs per frame,
 because the estimator's 24-cycle pipeline must end within two periods. The
-reduced build has a latency of 165 cycles, or 149 without the estimator, as computed by ``latency()`` in ``bht_pkg`` and
+reduced build has a latency of 166 cycles, or 149 without the estimator, as computed by ``latency()`` in ``bht_pkg`` and
 reported in the ``BUILD`` register. These are not measured in simulation,
 because no testbench runs at the reduced size.
 

@@ -697,7 +697,7 @@ errors.
    * - Build
      - L (cycles)
    * - with the estimator
-     - 313
+     - 314
    * - without the estimator
      - 297
 
@@ -741,7 +741,7 @@ Register map
      - RO
      - 0: estimator present, 1: vertex histogrammer present, 15:8: D,
        31:16: L
-     - constant, ``0x01390803`` in build 1-1
+     - constant, ``0x013A0803`` in build 1-1
    * - 0x0008
      - CTRL
      - WO, reads 0

@@ -48,7 +48,7 @@ checkers of ``dv/sva`` are bound through ``dv/tb/files.f``.
        word, is an error.
    * - Latency checker
      - Checks that every trailer leaves at T0 + L, with T0 taken from the
-       testbench's own schedule and L from the build (313 with the estimator,
+       testbench's own schedule and L from the build (314 with the estimator,
        297 without).
    * - Detector and event generator (``bht_detector``, ``bht_event_gen``)
      - A seven-layer barrel at the nominal radii, tiled in phi and z, with
@@ -1215,7 +1215,7 @@ involved. A test that misses its target fails.
    * - Latency over sparse and full events
      - ``latency``, ``full_occupancy``
      - equal, at most 320
-     - 313 cycles for every event
+     - 314 cycles for every event
      - 297 cycles for every event
    * - Track efficiency with 200 noise stubs
      - ``efficiency``
@@ -1382,10 +1382,10 @@ reads is combinational from the input pins, so every period start falls whole
 periods after the cycle in which the locking cluster's first header was on the
 pins. With the links running at the nominal period, that is the cycle T0 of
 each later event's first header. The egress starts ``ofs_egress`` cycles
-after T0 (262 without and 278 with the estimator). Its frame timing, header two
+after T0 (262 without and 279 with the estimator). Its frame timing, header two
 cycles and trailer 35 cycles after the start, is asserted by
 ``frame_timing`` and ``control_timing`` of ``bht_egress_chk``. The trailer
-therefore leaves at L = ``ofs_egress`` + 35, which is 297 and 313 cycles, and
+therefore leaves at L = ``ofs_egress`` + 35, which is 297 and 314 cycles, and
 the harness asserts that L is at most 320 (``latency_within_limit``). No unit
 between the period start and the egress feeds back into the schedule, and no
 unit can stall, so the figure is the same for every event.
