@@ -49,6 +49,11 @@ module gate_reset_tb;
   int out_headers;
   int out_unknown_data;
   int apb_reads;
+  int link_word[NumOutLinks];
+  int link_frame[NumOutLinks];
+  logic [63:0] unknown_bits_header = '0;
+  logic [63:0] unknown_bits_track = '0;
+  logic [63:0] unknown_bits_trailer = '0;
 
   bht_top u_dut (
     .clk       (clk),
@@ -175,9 +180,29 @@ module gate_reset_tb;
       end
       for (int link = 0; link < NumOutLinks; link++) begin
         if (tx_valid[link] === 1'b1) begin
+          logic [63:0] word;
+          logic [63:0] unknown;
+          word = tx_data[64*link+:64];
+          for (int i = 0; i < 64; i++) unknown[i] = word[i] !== 1'b0 && word[i] !== 1'b1;
           out_words++;
-          if ((^tx_data[64*link+:64]) === 1'bx) out_unknown_data++;
-          if (tx_ctrl[link] === 1'b1 && tx_data[64*link+60+:4] === 4'hA) out_headers++;
+          if (tx_ctrl[link] === 1'b1 && word[63:60] === 4'hA) begin
+            out_headers++;
+            link_frame[link]++;
+            link_word[link] = 0;
+          end else begin
+            link_word[link]++;
+          end
+
+          // where unknown data bits sit, by frame and word kind
+          if (unknown != '0) begin
+            out_unknown_data++;
+            if (link_word[link] == 0) unknown_bits_header |= unknown;
+            else if (tx_ctrl[link] === 1'b1) unknown_bits_trailer |= unknown;
+            else unknown_bits_track |= unknown;
+            if (out_unknown_data <= 40)
+              $display("gate reset: cycle %0d link %0d frame %0d word %0d unknown bits %h of %h", cycle,
+                       link, link_frame[link], link_word[link], unknown, word);
+          end
         end
       end
     end
@@ -185,6 +210,8 @@ module gate_reset_tb;
     if (cycle == RunEnd) begin
       $display("gate reset: %0d cycles after reset, %0d input events, %0d APB reads, %0d output words, %0d output headers, %0d words with unknown data bits",
                RunEnd - ResetEnd, Events, apb_reads, out_words, out_headers, out_unknown_data);
+      $display("gate reset: unknown data bits in headers %h, track words %h, trailers %h",
+               unknown_bits_header, unknown_bits_track, unknown_bits_trailer);
       if (errors != 0 || apb_reads != 3) $fatal(1, "gate reset: %0d cycles with an unknown control output", errors);
       $display("GATE RESET PASSED");
       $finish;
