@@ -1270,25 +1270,52 @@ Gate level
 ``make gate`` maps the whole reduced block of build 1-1 to the SG13G2 cells
 with Yosys, flat and at the slow corner, by the steps of ``syn/synth.tcl``
 (``dv/gate/synth.tcl``). The SRAM macros stay black boxes and take the PDK's
-functional models in simulation. The netlist is then checked in two ways:
+functional models in simulation. Yosys then reads the netlist again with each
+cell's function from the Liberty file, flattens the cells into gates and
+writes two simulation netlists (``dv/gate/cells.tcl``):
 
-* ``smoke`` on the class testbench built with Verilator against the netlist.
-  Yosys first replaces every cell by its Liberty function
-  (``dv/gate/cells.tcl``), and ``dv/gate/bht_top.sv`` stands in for
-  ``bht_top`` around it. The bound checkers are left out of this build.
-* Reset from X in Icarus with the PDK's cell models and ``-gno-specify``
-  (``dv/gate/gate_reset_tb.sv``). Nothing is initialized. ``rst_ni`` is
-  unknown for 2 cycles and low for 8, and the link and APB inputs are unknown
-  for the first half of that. From the cycle in which ``rst_ni`` rises to the
-  end of the run, every output link's valid and ctrl, ``PREADY`` and
-  ``PSLVERR`` must be 0 or 1 in every cycle. The run reads three registers and
-  sends 12 events of null stubs on all 18 links, and it ends when the last of
-  them has had time to leave.
+* ``netlist_flat.v`` keeps the gates of every cell function, for Icarus.
+* ``netlist_sim.v`` has the logic between the flops mapped by abc to gates of
+  one expression each (AND, OR, XOR, MUX, AOI, OAI and their inversions), with
+  the flops unchanged, for Verilator.
+
+The second netlist is needed for memory. Verilator takes about 5 kB per net,
+and the cell functions give about two nets per cell, which for 1.34 million
+cells comes to about 14 GB. With one-expression gates there is about one net
+per cell (6,680 gates for the 6,119 cells of ``bht_egress``). The mapping keeps
+the function of the logic, so the Verilator run checks the function of the
+synthesized netlist but not its gate structure, which only Icarus sees.
+
+The netlist is checked in two ways:
+
+* ``smoke`` on the class testbench built with Verilator against
+  ``netlist_sim.v``, with ``dv/gate/bht_top.sv`` standing in for ``bht_top``
+  around it. The bound checkers and the coverage counters are left out of this
+  build, and its C++ is compiled at ``-O1`` with two jobs.
+* Reset from X in Icarus on ``netlist_flat.v`` (``dv/gate/gate_reset_tb.sv``).
+  Nothing is initialized. ``rst_ni`` is unknown for 2 cycles and low for 8,
+  and the link and APB inputs are unknown for the first half of that. From the
+  cycle in which ``rst_ni`` rises to the end of the run, every output link's
+  valid and ctrl, ``PREADY`` and ``PSLVERR`` must be 0 or 1 in every cycle.
+  The run reads three registers and sends 12 events of null stubs on all 18
+  links, and it ends when the last of them has had time to leave. Every valid
+  output word with unknown data bits is listed with its frame and position.
+
+The gates of a cell function spread an unknown value at least as far as the
+PDK's cell models do, because a multiplexer built of AND and OR gives X on an
+unknown select even when both inputs agree. The reset check was first run on
+the PDK's cell models with ``-gno-specify``, where iverilog took 13.8 GB, more
+than the machine can give beside its other jobs.
 
 Every step stops with an error when a tool, a PDK file or a result is
-missing. ``make gate`` runs outside ``make ci``.
+missing. ``make gate-report`` prints the cell counts, the wall time and peak
+memory of each step and the result of ``smoke``. ``make gate`` runs outside
+``make ci``.
 
-The run below was made on the 8-core machine of this workplace while other
+Results
+~~~~~~~
+
+The runs below were made on the 8-core machine of this workplace while other
 builds and layouts kept it at a load of about 35, so the wall times are
 several times those of an idle machine.
 
@@ -1304,37 +1331,37 @@ several times those of an idle machine.
        24.2 mm2 of standard cells; ``check -mapped`` clean
      - 4,681
      - 5.1
-   * - Icarus build
+   * - Icarus build, PDK cell models
      - built
      - 176
      - 13.8
-   * - Icarus reset from X
+   * - Icarus reset from X, PDK cell models
      - passed: every control output known in each of the 437 cycles after
        reset, the three register reads completed, 556 output words and 56
        frame headers seen
      - 380
      - 5.3
-   * - Cell functions for Verilator
-     - stopped while reading the netlist
-     - 283
-     - 9.7
-   * - Verilator testbench on the netlist
-     - not run
+   * - Cell functions (``dv/gate/cells.tcl``)
+     - not yet run
+     -
+     -
+   * - Icarus reset from X, cell functions
+     - not yet run
+     -
+     -
+   * - Verilator testbench on the netlist, ``smoke``
+     - not yet run
      -
      -
 
-In the reset run, 88 of the 556 output words that were valid carried
-unknown data bits. The check does not cover data, and these words have not
-been looked into. They can come from flops without reset whose contents reach
-a data word, or from the pessimism of X in the cell models.
+In the reset run on the PDK's cell models, 88 of the 556 output words that
+were valid carried unknown data bits. That run did not record where they sat.
 
-The class testbench has not been built against the netlist, so ``smoke`` on
-the netlist has not been run. The step that replaces the cells by their
-Liberty functions was started and stopped after 283 s, while Yosys was still
-reading the netlist and held 9.7 GB, to leave memory to the other jobs of the
-machine. The Verilator build was therefore not started. The Icarus build of
-the same netlist took 13.8 GB, so that build will likely need far more memory
-than the 3 GB of a testbench build of the RTL.
+The steps after synthesis have not yet been run on the whole block, so
+``smoke`` has not passed on the netlist and release 1.0 still misses that part
+of sign-off. The method was tried by hand on the netlist of ``bht_geom`` alone
+(full size, pair 3, 2,096 cells and its table macro): the unit testbench of
+``dv/unit/geom`` built against its ``netlist_sim.v`` passed on seeds 1 and 2.
 
 Runs
 ----
