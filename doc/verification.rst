@@ -1270,9 +1270,12 @@ Gate level
 ``make gate`` maps the whole reduced block of build 1-1 to the SG13G2 cells
 with Yosys, flat and at the slow corner, by the steps of ``syn/synth.tcl``
 (``dv/gate/synth.tcl``). The SRAM macros stay black boxes and take the PDK's
-functional models in simulation. Yosys then reads the netlist again with each
-cell's function from the Liberty file, flattens the cells into gates and
-writes two simulation netlists (``dv/gate/cells.tcl``):
+functional models in simulation. Yosys then reads the netlist again, first
+into its own format (``netlist.il``), because its Verilog parser needs about
+10 GB for 1.34 million cells, and the flattened gates would not fit beside
+what it leaves behind. A second Yosys run reads that with each cell's function from the Liberty file,
+flattens the cells into gates and writes two simulation netlists
+(``dv/gate/cells.tcl``):
 
 * ``netlist_flat.v`` keeps the gates of every cell function, for Icarus.
 * ``netlist_sim.v`` has the logic between the flops mapped by abc to gates of
@@ -1282,9 +1285,13 @@ writes two simulation netlists (``dv/gate/cells.tcl``):
 The second netlist is needed for memory. Verilator takes about 5 kB per net,
 and the cell functions give about two nets per cell, which for 1.34 million
 cells comes to about 14 GB. With one-expression gates there is about one net
-per cell (6,680 gates for the 6,119 cells of ``bht_egress``). The mapping keeps
-the function of the logic, so the Verilator run checks the function of the
-synthesized netlist but not its gate structure, which only Icarus sees.
+per cell (6,545 gates for the 6,119 cells of ``bht_egress``). The mapping
+runs in ten groups, by the last digit of each cell's instance name, so that
+Yosys never holds two copies of the whole logic. The mapping keeps the function of
+the logic, so the Verilator run checks the function of the synthesized netlist
+but not its gate structure, which only Icarus sees. For ``bht_egress`` alone,
+``equiv_simple`` and ``equiv_induct`` of Yosys proved the two netlists
+equivalent at all 6,335 flops and outputs (run by hand).
 
 The netlist is checked in two ways:
 
@@ -1356,6 +1363,14 @@ several times those of an idle machine.
 
 In the reset run on the PDK's cell models, 88 of the 556 output words that
 were valid carried unknown data bits. That run did not record where they sat.
+The same reset sequence on the RTL in Verilator, started from three random
+initial states (seeds 1 to 3, run by hand), gave the same 556 valid words bit
+for bit, of which 448 are empty track slots. No valid output word of the RTL
+therefore depends on a value left from before reset, and the unknown bits
+most likely come from the pessimism of X in the gates, where an unknown value
+reaches a gate by paths whose effects cancel, not from data that the design
+sends unwritten. Where they sit will show in the next
+reset run on the cell functions, which lists every such word.
 
 The steps after synthesis have not yet been run on the whole block, so
 ``smoke`` has not passed on the netlist and release 1.0 still misses that part

@@ -6,9 +6,9 @@ yosys read_liberty -ignore_miss_func $stdcell_lib
 foreach lib $::env(SRAM_LIB_SLOW) {
   yosys read_liberty -lib $lib
 }
-yosys read_verilog $gate_dir/netlist.v
+yosys read_rtlil $gate_dir/netlist.il
 yosys hierarchy -check -top bht_top
-yosys flatten
+yosys flatten -noscopeinfo
 yosys opt_clean -purge
 
 # a cell without a function would leave its outputs undriven
@@ -23,7 +23,10 @@ yosys write_verilog -noattr $gate_dir/netlist_flat.v
 # memory than the machine has, so abc maps the logic between the flops once more to gates of one
 # expression each, about one net per cell; the flops stay as they are
 yosys opt_merge
-yosys abc -script {+strash;map} -g AND,NAND,OR,NOR,XOR,XNOR,ANDNOT,ORNOT,MUX,AOI3,OAI3,AOI4,OAI4
+foreach digit {0 1 2 3 4 5 6 7 8 9} {
+  yosys abc -script {+strash;map} -g AND,NAND,OR,NOR,XOR,XNOR,ANDNOT,ORNOT,MUX,AOI3,OAI3,AOI4,OAI4 \
+    bht_top/c:*${digit}_.*
+}
 yosys opt_clean -purge
 yosys tee -q -o $gate_dir/sim_stat.txt stat
 yosys rename bht_top bht_top_netlist

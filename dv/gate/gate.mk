@@ -57,9 +57,19 @@ $(GATE_DIR)/netlist.v: $(GATE_RTL) rtl/bht_reduced.f dv/gate/synth.tcl syn/bht.s
 	  yosys -q -l $(@D)/synth.log -c dv/gate/synth.tcl > /dev/null 2>&1 \
 	  || { rm -f $@; tail -n 25 $(@D)/synth.log; echo "error: gate synthesis failed, log in $(@D)/synth.log"; exit 1; }
 
+# the netlist in Yosys's own format, which the next step reads in a third of the memory that
+# parsing the Verilog takes
+$(GATE_DIR)/netlist.il: $(GATE_DIR)/netlist.v
+	@echo "gate: yosys netlist read, log in $(@D)/read.log"
+	@/usr/bin/time -f '%e %M' -o $(@D)/read.time \
+	  yosys -q -l $(@D)/read.log -p "read_liberty -lib $(GATE_STDCELL_LIB); \
+	    $(foreach lib,$(SRAM_LIB_SLOW),read_liberty -lib $(lib);) read_verilog $<; \
+	    hierarchy -check -top bht_top; select bht_top; write_rtlil -selected $@" > /dev/null 2>&1 \
+	  || { rm -f $@; tail -n 25 $(@D)/read.log; echo "error: gate netlist read failed, log in $(@D)/read.log"; exit 1; }
+
 # the same netlist flat in the cells' Liberty functions, for Icarus, and mapped to simple gates,
 # for Verilator
-$(GATE_DIR)/netlist_flat.v: $(GATE_DIR)/netlist.v dv/gate/cells.tcl
+$(GATE_DIR)/netlist_flat.v: $(GATE_DIR)/netlist.il dv/gate/cells.tcl
 	@echo "gate: yosys cell functions, log in $(@D)/cells.log"
 	@$(GATE_ENV) /usr/bin/time -f '%e %M' -o $(@D)/cells.time \
 	  yosys -q -l $(@D)/cells.log -c dv/gate/cells.tcl > /dev/null 2>&1 \
@@ -116,7 +126,7 @@ gate-report:
 	    END { if (!cells) { print "error: gate: no cell count in " stat "_stat.txt"; exit 1 } \
 	      printf "gate %s netlist: %s cells\n", stat, cells }' $(GATE_DIR)/$${stat}_stat.txt; \
 	done
-	@for step in synth cells reset_build reset verilator compile; do \
+	@for step in synth read cells reset_build reset verilator compile; do \
 	  [[ -s $(GATE_DIR)/$$step.time ]] || { echo "error: gate: no run time for $$step"; exit 1; }; \
 	  tail -n 1 $(GATE_DIR)/$$step.time | awk -v step=$$step '{ printf "gate %s: %d s, %.1f GB\n", step, $$1, $$2 / 1048576 }'; \
 	done
