@@ -1305,8 +1305,10 @@ The netlist is checked in two ways:
   cycle in which ``rst_ni`` rises to the end of the run, every output link's
   valid and ctrl, ``PREADY`` and ``PSLVERR`` must be 0 or 1 in every cycle.
   The run reads three registers and sends 12 events of null stubs on all 18
-  links, and it ends when the last of them has had time to leave. Every valid
-  output word with unknown data bits is listed with its frame and position.
+  links, and it ends when the last of them has had time to leave. The first 40
+  valid output words with unknown data bits are listed with their frame and
+  position, and the unknown bits of all headers, track words and trailers are
+  printed at the end.
 
 The gates of a cell function spread an unknown value at least as far as the
 PDK's cell models do, because a multiplexer built of AND and OR gives X on an
