@@ -6,7 +6,7 @@ module gate_reset_tb;
   // reduced size of rtl/bht_reduced.f
   parameter int StubsPerFrame = 6;
   parameter int SkewBudget = 4;
-  parameter int Latency = 165;
+  parameter int Latency = 166;
   parameter int ResetCycles = 8;
   parameter int IdlePeriods = 3;
   parameter int Events = 12;
