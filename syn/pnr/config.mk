@@ -6,6 +6,7 @@ export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)
 export VERILOG_FILES = $(PNR_RTL)
 export VERILOG_DEFINES = -DBHT_SRAM_MACROS $(PNR_DEFINES)
+export VERILOG_TOP_PARAMS = $(PNR_PARAMS_$(UNIT))
 export SDC_FILE = $(PNR_SDC)
 # the flow looks for a numeric period in the sdc, which takes it from a variable
 export ABC_CLOCK_PERIOD_IN_PS = $(shell awk '/^set clock_period/ { print $$3 * 1000 }' $(PNR_BLOCK_SDC))
@@ -27,6 +28,7 @@ export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
 include $(pnr_config_dir)../sram.mk
 
 PNR_MACROS_bht_geom = RM_IHPSG13_1P_256x64_c2_bm_bist
+PNR_MACROS_bht_stub_store = RM_IHPSG13_2P_256x32_c2_bm_bist
 PNR_MACROS = $(PNR_MACROS_$(UNIT))
 
 ifneq ($(strip $(PNR_MACROS)),)
@@ -42,10 +44,19 @@ export PDN_TCL = $(pnr_config_dir)pdn.tcl
 export MACRO_PLACE_HALO = 10 10
 endif
 
-# the 784 um wide table macro sets the floorplan of a geometry unit
+# parameters that the parent gives a unit laid out on its own
+PNR_PARAMS_bht_schedule = EstimatorEnable 1
+PNR_PARAMS_bht_sector_fifo = Width 64
+
+# the macros set the floorplan, a 784 um wide table in a geometry unit and
+# four 703 x 137 um tiles in a stub store
 ifeq ($(UNIT),bht_geom)
 export DIE_AREA = 0 0 920 330
 export CORE_AREA = 20 20 900 310
+else ifeq ($(UNIT),bht_stub_store)
+export DIE_AREA = 0 0 800 800
+export CORE_AREA = 20 20 780 780
+export MACRO_PLACEMENT_TCL = $(pnr_config_dir)stub_store_macros.tcl
 else
 export CORE_UTILIZATION ?= 40
 endif

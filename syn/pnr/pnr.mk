@@ -1,6 +1,6 @@
 # layout of single units by the stock OpenROAD flow, outside make ci
 PNR_UNITS ?= bht_link_rx bht_event_timer bht_link_align bht_egress bht_regfile bht_geom \
-  bht_peak_finder
+  bht_peak_finder bht_stub_store
 # units past about 40,000 cells are laid out at the reduced size of rtl/bht_reduced.f
 PNR_REDUCED ?=
 PNR_DIR := $(BUILD)/pnr

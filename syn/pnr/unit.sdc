@@ -26,3 +26,25 @@ set drop_inputs [get_ports -quiet align_rx_drop_i*]
 if {[llength $drop_inputs]} {
   set_input_delay -clock $port_clock -max $drop_boundary $drop_inputs
 }
+
+# The stub store's read data leave its SRAM macros unregistered, and the
+# associator registers them after one lookup of the link status. Their
+# boundary lies at 7.0 ns, after the macro's access time of about 5.4 ns at
+# the slow corner.
+set store_boundary 7.0
+set store_outputs [get_ports -quiet store_assoc_rd_data_o*]
+if {[llength $store_outputs]} {
+  set_output_delay -clock $port_clock -max [expr {$clock_period - $store_boundary}] $store_outputs
+}
+set store_inputs [get_ports -quiet store_assoc_rd_data_i*]
+if {[llength $store_inputs]} {
+  set_input_delay -clock $port_clock -max $store_boundary $store_inputs
+}
+
+# Inside a sector the distributor's pop ports reach the stub store, the
+# accumulator and the peak finder unregistered, so these take the 4.0 ns
+# boundary of the pop ports too.
+set pop_inputs [get_ports -quiet {dist_store_pop_* dist_acc_pop_* dist_peak_pop_*}]
+if {[llength $pop_inputs]} {
+  set_input_delay -clock $port_clock -max 4.0 $pop_inputs
+}
