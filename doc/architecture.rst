@@ -892,11 +892,16 @@ Units
 ~~~~~
 
 The block is far past 40,000 cells, so it is laid out unit by unit. A unit
-of up to about 40,000 cells runs at full size. A larger unit runs at the
-reduced size, where its size parameters make it smaller. The link receiver,
-the link aligner and the event timer are the parts of the ingress, and the
-peak finder is a part of the sector. They are laid out on their own because
-the ingress and the sector are past 40,000 cells.
+of up to about 40,000 cells runs at full size. A unit past that is split into
+the modules that it instantiates, and each part runs at full size where it
+stays below about 40,000 cells, or else at the reduced size, where its size
+parameters make it smaller. The link receiver, the link aligner and the event
+timer are the parts of the ingress. The stub store, the accumulator, the peak
+finder and the associator are the parts of the sector, the intake FIFO is a
+part of the distributor, and the duplicate remover is a part of the merger.
+A part is read with the parameters that its parent gives it, where they
+differ from its defaults (``PNR_PARAMS_<unit>`` in ``syn/pnr/config.mk``).
+The cell counts below are those of ``make synth-unit`` at full size.
 
 .. list-table:: Units laid out by ``make pnr``
    :header-rows: 1
@@ -925,6 +930,9 @@ the ingress and the sector are past 40,000 cells.
    * - ``bht_peak_finder``
      - full
      - 14,203 cells, part of the sector
+   * - ``bht_stub_store``
+     - full
+     - 23 cells and four SRAM macros, part of the sector
 
 Flow configuration
 ~~~~~~~~~~~~~~~~~~
@@ -948,14 +956,21 @@ stock macro placer places the macro with a 10 um halo. The power grid
 (``syn/pnr/pdn.tcl``) adds to the platform grid a grid over each macro.
 Metal5 stripes, 2.0 um wide at an 8.0 um pitch, cross the Metal4 supply pins
 of the macro and meet the TopMetal1 stripes of the core grid. ``VDD!`` and
-``VDDARRAY!`` are joined to ``VDD`` and ``VSS!`` to ``VSS``. At the reduced
-size a stub store lane holds 64 x 59 bits, under the 4,096-bit limit, so the
-sector has no macro there.
+``VDDARRAY!`` are joined to ``VDD`` and ``VSS!`` to ``VSS``.
+
+The stub store has four 256 x 32 two-port macros of 703 x 137 um, two per
+lane memory. The stock macro placer finds no solution for them in a core of
+760 x 680 um, so ``syn/pnr/stub_store_macros.tcl`` places them in a die of
+800 x 800 um. They are stacked in two pairs, and the two macros of a pair
+face each other with their pin edges across a 60 um channel, where the
+standard cells are placed. At the reduced size a stub store lane holds
+64 x 59 bits, under the 4,096-bit limit, so the sector has no macro there,
+and the stub store is laid out at full size.
 
 Constraints
 ~~~~~~~~~~~
 
-A layout run applies the constraints of ``syn/bht.sdc`` with three changes
+A layout run applies the constraints of ``syn/bht.sdc`` with these changes
 for a unit on its own, all in ``syn/pnr/unit.sdc``:
 
 * The port delays refer to a virtual clock, ``clk_port``. After clock tree
@@ -976,6 +991,13 @@ for a unit on its own, all in ``syn/pnr/unit.sdc``:
   which the synthesis times as one unit. They pass the event-ID compare, and
   a receiver only gates its write pointer and pop with them, so their
   boundary lies at 5.0 ns instead of 3.0 ns.
+* The stub store's read data leave its macros unregistered, and the
+  associator registers them after one lookup of the link status. Their
+  boundary lies at 7.0 ns, after the macros' access time of about 5.4 ns at
+  the slow corner.
+* Inside a sector the distributor's pop outputs reach the stub store, the
+  accumulator and the peak finder without a register, so the pop inputs of
+  these parts take the 4.0 ns boundary of the pop ports.
 
 Report
 ~~~~~~
@@ -1033,9 +1055,22 @@ Results
      - 0.296 / 0.150
      - 0
      - 0
+   * - ``bht_stub_store``
+     - full
+     - 1,858
+     - 18,320
+     - 70.2%
+     - 0.524 / 4.495
+     - 0.827 / 0.516
+     - 0
+     - 0
 
 The link receiver took 21 minutes and the event timer 17 minutes on three
-threads of a shared machine, and neither needed more than 0.9 GB. The runs of
+threads of a shared machine, and neither needed more than 0.9 GB. The stub
+store took 10 minutes on two threads and 0.7 GB. Its utilization counts the
+macros, and most of its cells are hold buffers on the macro inputs. Its
+worst setup path runs from the read port of a macro to
+``store_assoc_rd_data_o``, which it reaches 6.40 ns after the clock edge. The runs of
 ``bht_link_align``, ``bht_regfile``, ``bht_geom`` and
 ``bht_peak_finder`` with these constraints have no recorded result yet. An
 earlier run of the geometry unit with its macro, before the port clock and
