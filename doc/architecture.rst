@@ -1071,8 +1071,10 @@ store took 10 minutes on two threads and 0.7 GB. Its utilization counts the
 macros, and most of its cells are hold buffers on the macro inputs. Its
 worst setup path runs from the read port of a macro to
 ``store_assoc_rd_data_o``, which it reaches 6.40 ns after the clock edge. The runs of
-``bht_link_align``, ``bht_regfile``, ``bht_geom`` and
-``bht_peak_finder`` with these constraints have no recorded result yet. An
+``bht_link_align``, ``bht_regfile`` and ``bht_peak_finder`` were started
+before the store and pop boundaries were added. After more than two hours
+on two threads of the loaded machine they were in detailed routing and have
+no result. The geometry unit has no result here either. An
 earlier run of the geometry unit with its macro, before the port clock and
 the feedthrough exception, routed with no DRC violation. After clock tree
 synthesis it missed setup by 0.236 ns at the slow corner on
@@ -1089,47 +1091,70 @@ every net routed, no DRC violation left by the router, and no negative slack.
 Not laid out
 ~~~~~~~~~~~~
 
-The other units are past 40,000 cells even at the reduced size, or have no
-size parameter, and have no layout. The figures below are the flow's own
-synthesis at the reduced size.
+The units and parts below have no layout. Cell counts are those of
+``make synth-unit`` at full size unless a reduced figure is given, which is
+the flow's own synthesis at the reduced size.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
+   * - Unit or part
      - Cells
-     - Reason
-   * - ``bht_distributor``
-     - 422,534 (205,961 single buffers of the mapping, 25,294 flops)
-     - past 40,000 cells at the reduced size, which shortens the intake
-       FIFOs to 44 entries but keeps the nine lanes and eight sectors
-   * - ``bht_sector``
-     - 199,908 (105,190 buffers, 16,417 flops), area-oriented mapping
-     - past 40,000 cells at the reduced size
-   * - ``bht_merger``
-     - 179,516 (58,136 buffers, 12,496 flops), area-oriented mapping
-     - past 40,000 cells at the reduced size
-   * - ``bht_estimator``
-     - none
-     - the flow's synthesis stops at an array of 8 x 1,225 bits (9,800 bits)
-       in ``bht_estimator``, past its 4,096-bit limit for flop memories
-   * - ``bht_vertex``
-     - 70,140 at full size (``make synth-unit``)
-     - the 256 bins are fixed by the header's vertex bin field, so there is
-       no reduced size
+     - State
+   * - ``bht_accumulator`` (sector)
+     - 116,727, reduced 15,618
+     - at the reduced size it was placed, routed globally without overflow
+       and showed no negative slack after global routing. After an hour of
+       detailed routing on two threads it still had 5,627 violations, most of
+       them Metal2 spacing and shorts, and the run had not ended. The global
+       router had left Metal4 and Metal5 almost unused.
+   * - ``bht_associator`` (sector)
+     - 98,228
+     - queued for the reduced size, not started
+   * - ``bht_sector_fifo`` (distributor)
+     - 28,745
+     - at the reduced size (44 entries of 64 bits, 18,255 cells) the run was
+       in clock tree synthesis and had not ended
+   * - ``bht_dup_remover`` (merger)
+     - 126,614
+     - queued for the reduced size (4 candidates per sector), not started
    * - ``bht_schedule``
-     - 7,956 at full size (``make synth-unit``)
-     - below 40,000 cells at full size, not run yet
+     - 7,956
+     - below 40,000 cells at full size, queued, not started
+   * - ``bht_estimator_regress`` (estimator)
+     - 36,462
+     - below 40,000 cells at full size and unchanged by the reduced size, not
+       started, because it would have taken over an hour on the shared machine
+   * - ``bht_estimator_select`` (estimator)
+     - 51,572
+     - past 40,000 cells, and the reduced size does not change it
+   * - ``bht_estimator``
+     - 104,955 with its parts
+     - at the reduced size the flow's synthesis stops at an array of
+       8 x 1,225 bits (9,800 bits) in the estimator's own logic, past its
+       4,096-bit limit for flop memories
+   * - ``bht_distributor``
+     - 287,251, of which 57,291 outside the eight FIFOs
+     - the logic outside the FIFOs is past 40,000 cells and is no module of
+       its own
+   * - ``bht_merger``
+     - 267,251, of which 140,567 outside the duplicate remover
+     - as for the distributor
+   * - ``bht_vertex``
+     - 70,140
+     - the 256 bins are fixed by the header's vertex bin field, so there is
+       no reduced size, and it has no part of its own but ``bht_event_seq``
    * - ``bht_reset_sync``
      - 3
      - two flops, not run
 
-A layout of these units needs either a smaller reduced size or a split into
-parts of up to 40,000 cells that are laid out on their own, as the ingress
-and the sector are here. The vertex histogrammer would need a bin count
-parameter, with the vertex bin field derived from it. At the rate seen here (a unit of
-16,000 cells in about an hour on three threads of a shared machine), a unit
-of 200,000 cells would take most of a day.
+A part without a result needs nothing more than its name in ``PNR_UNITS``
+and, for the reduced size, in ``PNR_REDUCED``. The schedule
+and the intake FIFO take the parameters that their parents give them
+(``EstimatorEnable`` of 1, and an entry width of 64 bits). The logic of the
+distributor and the merger outside their parts, the track estimator and the
+vertex histogrammer need a split into further modules, a smaller reduced
+size or a bin count parameter before they can be laid out.
 
 Memories
 --------
