@@ -1116,9 +1116,9 @@ the flow's own synthesis at the reduced size.
      - at the reduced size (44 entries of 64 bits, 18,255 cells) it missed
        setup after clock tree synthesis and its repair by 2.044 ns at the
        slow corner, on 128 endpoints of ``head_data_o``. The path runs from
-       the head pointer through the read multiplexers and reaches the port
-       6.17 ns after the clock edge, against the 3.0 ns boundary of a unit
-       output. The run had not ended.
+       the head pointer through the read multiplexers to the port, which is
+       timed with the 3.0 ns boundary of a unit output. The run had not
+       ended.
    * - ``bht_dup_remover`` (merger)
      - 126,614
      - queued for the reduced size (4 candidates per sector), not started
