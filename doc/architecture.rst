@@ -1117,8 +1117,9 @@ the flow's own synthesis at the reduced size.
        setup after clock tree synthesis and its repair by 2.044 ns at the
        slow corner, on 128 endpoints of ``head_data_o``. The path runs from
        the head pointer through the read multiplexers to the port, which is
-       timed with the 3.0 ns boundary of a unit output. The run had not
-       ended.
+       timed with the 3.0 ns boundary of a unit output. The run was stopped
+       in global routing to free the machine, because routing cannot recover
+       2 ns.
    * - ``bht_dup_remover`` (merger)
      - 126,614
      - queued for the reduced size (4 candidates per sector), not started
