@@ -893,11 +893,16 @@ Units
 ~~~~~
 
 The block is far past 40,000 cells, so it is laid out unit by unit. A unit
-of up to about 40,000 cells runs at full size. A larger unit runs at the
-reduced size, where its size parameters make it smaller. The link receiver,
-the link aligner and the event timer are the parts of the ingress, and the
-peak finder is a part of the sector. They are laid out on their own because
-the ingress and the sector are past 40,000 cells.
+of up to about 40,000 cells runs at full size. A unit past that is split into
+the modules that it instantiates, and each part runs at full size where it
+stays below about 40,000 cells, or else at the reduced size, where its size
+parameters make it smaller. The link receiver, the link aligner and the event
+timer are the parts of the ingress. The stub store, the accumulator, the peak
+finder and the associator are the parts of the sector, the intake FIFO is a
+part of the distributor, and the duplicate remover is a part of the merger.
+A part is read with the parameters that its parent gives it, where they
+differ from its defaults (``PNR_PARAMS_<unit>`` in ``syn/pnr/config.mk``).
+The cell counts below are those of ``make synth-unit`` at full size.
 
 .. list-table:: Units laid out by ``make pnr``
    :header-rows: 1
@@ -926,6 +931,9 @@ the ingress and the sector are past 40,000 cells.
    * - ``bht_peak_finder``
      - full
      - 14,203 cells, part of the sector
+   * - ``bht_stub_store``
+     - full
+     - 23 cells and four SRAM macros, part of the sector
 
 Flow configuration
 ~~~~~~~~~~~~~~~~~~
@@ -949,14 +957,21 @@ stock macro placer places the macro with a 10 um halo. The power grid
 (``syn/pnr/pdn.tcl``) adds to the platform grid a grid over each macro.
 Metal5 stripes, 2.0 um wide at an 8.0 um pitch, cross the Metal4 supply pins
 of the macro and meet the TopMetal1 stripes of the core grid. ``VDD!`` and
-``VDDARRAY!`` are joined to ``VDD`` and ``VSS!`` to ``VSS``. At the reduced
-size a stub store lane holds 64 x 59 bits, under the 4,096-bit limit, so the
-sector has no macro there.
+``VDDARRAY!`` are joined to ``VDD`` and ``VSS!`` to ``VSS``.
+
+The stub store has four 256 x 32 two-port macros of 703 x 137 um, two per
+lane memory. The stock macro placer finds no solution for them in a core of
+760 x 680 um, so ``syn/pnr/stub_store_macros.tcl`` places them in a die of
+800 x 800 um. They are stacked in two pairs, and the two macros of a pair
+face each other with their pin edges across a 60 um channel, where the
+standard cells are placed. At the reduced size a stub store lane holds
+64 x 59 bits, under the 4,096-bit limit, so the sector has no macro there,
+and the stub store is laid out at full size.
 
 Constraints
 ~~~~~~~~~~~
 
-A layout run applies the constraints of ``syn/bht.sdc`` with three changes
+A layout run applies the constraints of ``syn/bht.sdc`` with these changes
 for a unit on its own, all in ``syn/pnr/unit.sdc``:
 
 * The port delays refer to a virtual clock, ``clk_port``. After clock tree
@@ -977,6 +992,13 @@ for a unit on its own, all in ``syn/pnr/unit.sdc``:
   which the synthesis times as one unit. They pass the event-ID compare, and
   a receiver only gates its write pointer and pop with them, so their
   boundary lies at 5.0 ns instead of 3.0 ns.
+* The stub store's read data leave its macros unregistered, and the
+  associator registers them after one lookup of the link status. Their
+  boundary lies at 7.0 ns, after the macros' access time of about 5.4 ns at
+  the slow corner.
+* Inside a sector the distributor's pop outputs reach the stub store, the
+  accumulator and the peak finder without a register, so the pop inputs of
+  these parts take the 4.0 ns boundary of the pop ports.
 
 Report
 ~~~~~~
@@ -1034,11 +1056,26 @@ Results
      - 0.296 / 0.150
      - 0
      - 0
+   * - ``bht_stub_store``
+     - full
+     - 1,858
+     - 18,320
+     - 70.2%
+     - 0.524 / 4.495
+     - 0.827 / 0.516
+     - 0
+     - 0
 
 The link receiver took 21 minutes and the event timer 17 minutes on three
-threads of a shared machine, and neither needed more than 0.9 GB. The runs of
-``bht_link_align``, ``bht_regfile``, ``bht_geom`` and
-``bht_peak_finder`` with these constraints have no recorded result yet. An
+threads of a shared machine, and neither needed more than 0.9 GB. The stub
+store took 10 minutes on two threads and 0.7 GB. Its utilization counts the
+macros, and most of its cells are hold buffers on the macro inputs. Its
+worst setup path runs from the read port of a macro to
+``store_assoc_rd_data_o``, which it reaches 6.40 ns after the clock edge. The runs of
+``bht_link_align``, ``bht_regfile`` and ``bht_peak_finder`` were started
+before the store and pop boundaries were added. After more than two hours
+on two threads of the loaded machine they were in detailed routing and have
+no result. The geometry unit has no result here either. An
 earlier run of the geometry unit with its macro, before the port clock and
 the feedthrough exception, routed with no DRC violation. After clock tree
 synthesis it missed setup by 0.236 ns at the slow corner on
@@ -1055,47 +1092,75 @@ every net routed, no DRC violation left by the router, and no negative slack.
 Not laid out
 ~~~~~~~~~~~~
 
-The other units are past 40,000 cells even at the reduced size, or have no
-size parameter, and have no layout. The figures below are the flow's own
-synthesis at the reduced size.
+The units and parts below have no layout. Cell counts are those of
+``make synth-unit`` at full size unless a reduced figure is given, which is
+the flow's own synthesis at the reduced size.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
+   * - Unit or part
      - Cells
-     - Reason
-   * - ``bht_distributor``
-     - 422,534 (205,961 single buffers of the mapping, 25,294 flops)
-     - past 40,000 cells at the reduced size, which shortens the intake
-       FIFOs to 44 entries but keeps the nine lanes and eight sectors
-   * - ``bht_sector``
-     - 199,908 (105,190 buffers, 16,417 flops), area-oriented mapping
-     - past 40,000 cells at the reduced size
-   * - ``bht_merger``
-     - 179,516 (58,136 buffers, 12,496 flops), area-oriented mapping
-     - past 40,000 cells at the reduced size
-   * - ``bht_estimator``
-     - none
-     - the flow's synthesis stops at an array of 8 x 1,225 bits (9,800 bits)
-       in ``bht_estimator``, past its 4,096-bit limit for flop memories
-   * - ``bht_vertex``
-     - 70,140 at full size (``make synth-unit``)
-     - the 256 bins are fixed by the header's vertex bin field, so there is
-       no reduced size
+     - State
+   * - ``bht_accumulator`` (sector)
+     - 116,727, reduced 15,618
+     - at the reduced size it was placed, routed globally without overflow
+       and showed no negative slack after global routing. After an hour of
+       detailed routing on two threads it still had 5,627 violations, most of
+       them Metal2 spacing and shorts, and the run had not ended. The global
+       router had left Metal4 and Metal5 almost unused.
+   * - ``bht_associator`` (sector)
+     - 98,228
+     - queued for the reduced size, not started
+   * - ``bht_sector_fifo`` (distributor)
+     - 28,745
+     - at the reduced size (44 entries of 64 bits, 18,255 cells) it missed
+       setup after clock tree synthesis and its repair by 2.044 ns at the
+       slow corner, on 128 endpoints of ``head_data_o``. The path runs from
+       the head pointer through the read multiplexers to the port, which is
+       timed with the 3.0 ns boundary of a unit output. The run was stopped
+       in global routing to free the machine, because routing cannot recover
+       2 ns.
+   * - ``bht_dup_remover`` (merger)
+     - 126,614
+     - queued for the reduced size (4 candidates per sector), not started
    * - ``bht_schedule``
-     - 7,956 at full size (``make synth-unit``)
-     - below 40,000 cells at full size, not run yet
+     - 7,956
+     - below 40,000 cells at full size, queued, not started
+   * - ``bht_estimator_regress`` (estimator)
+     - 36,462
+     - below 40,000 cells at full size and unchanged by the reduced size, not
+       started, because it would have taken over an hour on the shared machine
+   * - ``bht_estimator_select`` (estimator)
+     - 51,572
+     - past 40,000 cells, and the reduced size does not change it
+   * - ``bht_estimator``
+     - 104,955 with its parts
+     - at the reduced size the flow's synthesis stops at an array of
+       8 x 1,225 bits (9,800 bits) in the estimator's own logic, past its
+       4,096-bit limit for flop memories
+   * - ``bht_distributor``
+     - 287,251, of which 57,291 outside the eight FIFOs
+     - the logic outside the FIFOs is past 40,000 cells and is no module of
+       its own
+   * - ``bht_merger``
+     - 267,251, of which 140,567 outside the duplicate remover
+     - as for the distributor
+   * - ``bht_vertex``
+     - 70,140
+     - the 256 bins are fixed by the header's vertex bin field, so there is
+       no reduced size, and it has no part of its own but ``bht_event_seq``
    * - ``bht_reset_sync``
      - 3
      - two flops, not run
 
-A layout of these units needs either a smaller reduced size or a split into
-parts of up to 40,000 cells that are laid out on their own, as the ingress
-and the sector are here. The vertex histogrammer would need a bin count
-parameter, with the vertex bin field derived from it. At the rate seen here (a unit of
-16,000 cells in about an hour on three threads of a shared machine), a unit
-of 200,000 cells would take most of a day.
+A part without a result needs nothing more than its name in ``PNR_UNITS``
+and, for the reduced size, in ``PNR_REDUCED``. The schedule
+and the intake FIFO take the parameters that their parents give them
+(``EstimatorEnable`` of 1, and an entry width of 64 bits). The logic of the
+distributor and the merger outside their parts, the track estimator and the
+vertex histogrammer need a split into further modules, a smaller reduced
+size or a bin count parameter before they can be laid out.
 
 Memories
 --------
