@@ -1056,6 +1056,15 @@ Results
      - 0.296 / 0.150
      - 0
      - 0
+   * - ``bht_geom``
+     - full
+     - 4,442
+     - 73,013
+     - 65.8%
+     - 0.020 / 2.013
+     - 0.221 / 0.099
+     - 0
+     - 0
    * - ``bht_stub_store``
      - full
      - 1,858
@@ -1075,12 +1084,20 @@ worst setup path runs from the read port of a macro to
 ``bht_link_align``, ``bht_regfile`` and ``bht_peak_finder`` were started
 before the store and pop boundaries were added. After more than two hours
 on two threads of the loaded machine they were in detailed routing and have
-no result. The geometry unit has no result here either. An
-earlier run of the geometry unit with its macro, before the port clock and
-the feedthrough exception, routed with no DRC violation. After clock tree
-synthesis it missed setup by 0.236 ns at the slow corner on
-``geom_reg_lut_rdata_o``, where the macro's access time of 5.21 ns and a clock
-arrival of 0.53 ns met the 6.0 ns boundary against an ideal clock.
+no result.
+
+The geometry unit ran with its macro on two threads of the loaded machine.
+Its worst setup path runs from the macro's read port to
+``geom_reg_lut_rdata_o``, the table read data for the register file, with
+0.020 ns to spare against the 6.0 ns boundary. The macro's clock arrives at
+0.54 ns, of which 0.33 ns are delay buffers that balance it with the flops,
+and its access time is 5.22 ns, so only an output buffer and the wire follow.
+The path from the macro into the transform has 1.95 ns of slack. An earlier
+run, timed against an ideal port clock, missed the same path by 0.236 ns.
+Registering the read data inside the unit, at unchanged latency, gave the
+same slack after global routing, so the RTL was left as it was. A wider
+margin needs a register on the APB table read (one more wait state) or a
+different budget between the unit and the register file.
 
 Cells and area count the standard cells of the final layout without fill,
 so they include the clock tree and the buffers of the timing repair. The
