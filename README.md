@@ -41,9 +41,10 @@ four output links, with no dead time and a fixed latency.
 - 32 x 32 Hough array per sector, two stubs voted per cycle, 3 x 3 peak finder
   with a fixed tie-break, up to 16 candidates per sector.
 - Linear regression fit in r-phi and r-z over the best stub of each layer,
-  measured from a first estimate along the best of up to three lines through
-  the single-stub layers, with a residual cut, chi2 grading and constant
-  reciprocal tables, in four pipelines shared by two sectors each.
+  measured from a first estimate along the one of up to three lines through
+  the single-stub layers with the least sum of clipped distances, with a
+  residual cut, chi2 grading and constant reciprocal tables, in four
+  pipelines shared by two sectors each.
 - Duplicate removal across sectors and within a sector: tracks that share at
   least two stubs and at least half the layers of the shorter one are
   duplicates. A track beats its duplicate on higher quality, then on
@@ -116,11 +117,10 @@ every vertex flag is 0.
 The six size parameters of `bht_pkg` (stubs per frame, skew budget, intake
 FIFO depth, columns, rows and candidates) default to the full size. The
 reduced build of `rtl/bht_reduced.f` has a 16-cycle period, an 8 x 8 Hough
-array and 4 candidates per sector, and a latency of 165 cycles (149 without
+array and 4 candidates per sector, and a latency of 166 cycles (149 without
 the estimator) as computed by the package. It is linted and elaborated in
 `make ci` and used by the proofs. `make reduced` runs `smoke`, `random`,
-`full_occupancy` and `latency` at that size, outside `make ci` (see Known
-issues).
+`full_occupancy` and `latency` at that size, outside `make ci`.
 
 ## Results
 
@@ -130,11 +130,11 @@ fixed seeds of `dv/tb/tests.list`, measured by `make test` in `make ci`.
 | Requirement | Target | Default build 1-1 | Build 0-1 |
 |---|---|---|---|
 | Consecutive full-occupancy events with no lost word and no skipped event (`full_occupancy`) | 2,000 | 2,000 events of 288 stubs, 8,008 frames and 272,336 words compared with the model, none lost or skipped | 2,000 events of 288 stubs, 8,008 frames and 272,336 words compared with the model, none lost or skipped |
-| Latency from the first input header to the last output word (`latency`, `full_occupancy`) | constant, at most 320 cycles | 313 cycles for every event | 297 cycles for every event |
+| Latency from the first input header to the last output word (`latency`, `full_occupancy`) | constant, at most 320 cycles | 314 cycles for every event | 297 cycles for every event |
 | Efficiency for tracks with 5 or more of 7 layers, 200 noise stubs, drawn over the whole phi and eta range (`efficiency`) | at least 95% | 98.9% (564 of 570, 6 lost, none duplicated) | 98.8% (563 of 570, 7 lost, none duplicated) |
 | Primary-vertex bin within 2 bins of truth, 20-track vertex (`vertex`) | 95% of events | 98% (98 of 100) | 92% (92 of 100), missed |
 
-Builds 1-0 and 0-0 give 313 and 297 cycles. Every output word of every
+Builds 1-0 and 0-0 give 314 and 297 cycles. Every output word of every
 top-level test is also compared with the reference model in `dv/tb/model`.
 The figures above are from the `make ci` run made for this landing.
 
@@ -168,60 +168,64 @@ placement. In total the units hold 2,997,009 cells, 559,843 flops and
 against 4,066,528 cells in the last whole-block run. The total adds up runs of
 `make synth-unit` for the units changed since the last `make synth` (sector,
 estimator, merger, schedule and vertex histogrammer) to the earlier figures of
-the others, all of the present RTL. Every unit meets setup;
-the worst slack is 0.340 ns in the register file (table read data to
-`PRDATA`). The per-unit table is in the Synthesis and timing section of
-`doc/architecture.rst`. Hold is negative before placement in the geometry
+the others. Every unit met setup in those runs; the worst slack is 0.340 ns
+in the register file (table read data to `PRDATA`). The per-unit table is in
+the Synthesis and timing section of `doc/architecture.rst`. The estimator's
+figure predates its cost stage and the trims of its line selection, which
+have not been synthesized. Hold is negative before placement in the geometry
 unit (-0.908 ns) and the sector (-0.889 ns), where SRAM macro inputs meet the
 macros' 1.0 ns hold time at the slow corner; hold is left to the layout flow.
 
 ### Layout (`make pnr`)
 
-`make pnr` runs the stock OpenROAD flow on single units from
+`make pnr` runs the stock OpenROAD flow unit by unit from
 `syn/pnr/config.mk`, with `syn/pnr/unit.sdc` reading the block's constraints
 of `syn/bht.sdc`, and prints, per unit, cells, area, utilization, the worst
 setup and hold slack at the slow and fast corners, the DRC count and the
-unrouted nets. Three units have been laid out at full size with these
-constraints, each with every net routed, no DRC violation and no negative
-slack at either corner at 80 MHz:
+unrouted nets. A unit past about 40,000 cells is split into the modules it
+instantiates, each run at full size or, past 40,000 cells, at the reduced
+size. Five units have been laid out at full size, each with every net routed,
+no DRC violation and no negative slack at either corner at 80 MHz:
 
 | Unit | Cells | Area (um2) | Utilization | Setup slow / fast (ns) | Hold slow / fast (ns) | DRC | Unrouted |
 |---|---|---|---|---|---|---|---|
 | `bht_link_rx` | 3,843 | 69,600 | 50.4% | 0.299 / 1.889 | 0.263 / 0.014 | 0 | 0 |
 | `bht_event_timer` | 1,664 | 28,698 | 51.4% | 0.188 / 1.801 | 0.223 / 0.163 | 0 | 0 |
 | `bht_egress` | 6,755 | 92,689 | 43.2% | 0.243 / 1.865 | 0.296 / 0.150 | 0 | 0 |
+| `bht_geom` (one SRAM macro) | 4,442 | 73,013 | 65.8% | 0.020 / 2.013 | 0.221 / 0.099 | 0 | 0 |
+| `bht_stub_store` (four SRAM macros) | 1,858 | 18,320 | 70.2% | 0.524 / 4.495 | 0.827 / 0.516 | 0 | 0 |
 
-The link aligner, register file, geometry unit (with its table macro
-and power grid) and peak finder were started with these constraints and have
-no result yet. An earlier run of the geometry unit routed cleanly but missed
-setup by 0.236 ns at the slow corner on the table read data. The
-distributor, sector and merger stay past 40,000 cells at the reduced size,
-the estimator's reduced size stops the flow's synthesis on a 9,800-bit flop
-array, and the vertex histogrammer has no size parameter; none of them has a
-layout. The Layout section of `doc/architecture.rst` gives the figures.
+The link aligner and the register file were in detailed routing after two
+hours on two threads of the loaded machine and have no result yet. The peak
+finder's run was stopped, because it had been started with a pop boundary
+that the constraints no longer give. The reduced accumulator had over 5,000
+routing violations after nearly two hours of detailed routing, and the
+reduced intake FIFO missed setup by 2.044 ns (see Known issues). The other
+parts of the distributor, sector, estimator and merger, and the vertex
+histogrammer, have not been laid out. The Layout section of
+`doc/architecture.rst` lists every unit and part with its state.
 
 ### Gate level (`make gate`)
 
 `make gate` synthesizes the reduced block of build 1-1 flat to SG13G2 cells
-(1,341,373 cells with 9 SRAM macros) and checks the netlist. Started from X in
-Icarus with the PDK's cell models, it left reset with every output link's
-valid and ctrl, `PREADY` and `PSLVERR` known in all 437 cycles after reset.
-The class testbench has not run on the netlist: the step that gives Verilator
-the cells' functions had used 9.7 GB after five minutes and was stopped to
-leave memory to other jobs. The Gate level section of `doc/verification.rst`
-has the details.
+and checks the netlist. A netlist of an earlier commit (1,341,373 cells with
+9 SRAM macros), started from X in Icarus with the PDK's cell models, left
+reset with every output link's valid and ctrl, `PREADY` and `PSLVERR` known
+in all 437 cycles after reset. The class testbench has not run on a netlist.
+The Verilator build of a 1.3-million-cell netlist with the cells' own
+functions needs more memory than this machine has, so `make gate` now maps
+the logic between flops to simple gates for Verilator and gives Icarus the
+flat cell functions. That method passed the geometry unit's testbench on its
+netlist and was proved equivalent on the egress netlist, but the synthesis of
+the whole reduced block did not finish in this landing, so neither check has
+run on the present RTL. The Gate level section of `doc/verification.rst` has
+the details.
 
 ## Known issues
 
 Release 1.0 is not reached: the class testbench has not run on the
 synthesized netlist, and not every unit has been laid out (see Layout).
 
-- The first estimate can still pick a line through a lone noise stub at the
-  innermost or outermost layer when that line keeps as many layers as the
-  true one (row W1 of `doc/design_review.rst`). The fit then carries the
-  noise stub, with a lower quality, and a tight `chi2_cut` rejects it. The
-  proposed fix, choosing the line by its sum of clipped distances, costs one
-  estimator stage and is not applied.
 - In a chain of four tracks W, X, Y and Z in which each beats the next and
   only neighbours are duplicates, W, Y and Z are kept, so Y and Z leave as
   two copies of one track. The specification states this limit. The model
@@ -235,29 +239,42 @@ synthesized netlist, and not every unit has been laid out (see Layout).
 - `dup_sweep` runs on one seed. On other seeds a boundary track whose votes
   split across two rows can fail to reach the peak threshold in either sector
   (seen in the model on seed 11), which the test does not expect.
-- At the reduced size, `make reduced` fails its four tests on the
-  associator checker's hold assertion (`a_hold_lifetime`): the candidate bins
-  and flags are held for two periods (32 cycles), where the association
-  document asks for a period plus the estimator latency plus one (41). Every
-  output word still matched the model. Whether the document or the reduced
-  period is wrong is not settled. These runs are outside `make ci`.
-- While the reduced-size generator still drew tracks outside the q/pt range of
-  the 8-column array, the design sent fitted q/pt values that look wrapped
-  where the model saturates (not reproduced at full size, not investigated).
+- The latency checker and the model take the expected latency from the
+  package's schedule (`bht_pkg::latency()`), not from a figure of their own.
+  The tests still check that it is the same for every event and at most 320
+  cycles.
 - The distributor proof is bounded at 16 cycles from reset, and the latency
   proof covers the event timer and the schedule only. The merger's exclusive
   ownership of output slots has no proof. The bin function's four column
   bases were compared with the former offsets by random simulation only; the
-  equivalence proof did not finish.
-- Area: the three-line first estimate made each estimator pipe 104,955 cells
-  (62,335 before), and the duplicate remover holds a beaten-by matrix of
-  10,112 flops. Neither has been reduced.
-- The distributor still writes out its own start, busy and parity sequencers.
-  Its fill window differs from `bht_event_seq` (it clears its step on a flush,
-  which shows at the pop address), and its intake sequencer has not been
-  moved over.
-- `make ci` misses the half-hour aim on a 2-core machine: it took 90 minutes
-  on two cores (see Running), inside CI's two-hour limit with a small margin.
+  equivalence proof did not finish. The elaboration check that stops a size
+  whose vertex search outlasts the period has never been seen to fire.
+- Area: each estimator pipe was 104,955 cells after the three-line first
+  estimate (62,335 before). The cost stage added 842 flops and the trims of
+  the line selection removed 979, counted from the RTL and not synthesized.
+  The duplicate remover holds a beaten-by matrix of 10,112 flops. A version
+  with one bit per compared pair halved the flops, but its pair comparisons
+  raised the elaborated cell count from 298,812 to 364,283 and it was not
+  synthesized, so it was not taken.
+- Timing across units: the distributor's pop outputs reach the stub store,
+  accumulator and peak finder without a register. At the reduced size the
+  intake FIFO's read data, from the head pointer through the read
+  multiplexers, missed setup by 2.044 ns after clock tree synthesis against
+  its port boundary, so the full-size FIFO very likely fails there too.
+  Registering the FIFO head is the likely fix and is not done.
+- The geometry unit's table read data meet their 6.0 ns port boundary with
+  0.020 ns to spare at the slow corner, almost all of it the macro's clock
+  arrival and access time.
+- The reduced accumulator's layout did not converge in detailed routing at a
+  placement density of 0.6 (over 5,000 violations after nearly two hours).
+- `make gate` checks the netlist's function in Verilator on a netlist whose
+  logic between flops abc has remapped to simple gates, not on its cells.
+  That remapping was proved equivalent on the egress netlist only. The Icarus
+  reset check of an earlier netlist reported 88 valid output words with
+  unknown data bits; the RTL gives the same words from three random initial
+  states, so they are most likely pessimism of the cell models, which has not
+  been confirmed on the netlist.
+- `make ci` misses the half-hour aim (see Running).
 - The egress reads the event summary in the cycle in which the next ranking
   rewrites it. This works because the write takes effect at the end of that
   cycle, and an assertion in the egress checker guards it.
