@@ -96,13 +96,16 @@ kit.
 
 Testbench builds go through ccache, with its cache in `build/ccache`, so
 that a mutant recompiles only the module it changes. The `make ci` run made
-for this landing took 55 minutes on six of the eight cores of this
-workplace's machine, which layout runs shared at the time (153 CPU-minutes),
-with 127 runs passed, none failed and 11 skipped or listed. A run on two
-cores of the same machine (`taskset -c 0,1`, `nproc` 2), on a commit of this
-landing before the mutant builds went through the cache, took 90 minutes
-(174 CPU-minutes). That is inside CI's two-hour limit but misses the aim of
-half an hour, and the margin on a 2-core machine is small.
+for this landing, through `.ci/run` with an empty cache, took 48 minutes on
+the eight cores of this workplace's machine, which two layout runs and a
+reduced-size testbench build shared at the time, with 128 runs passed, none
+failed and 11 skipped or listed. It ran on the tree of this landing before
+the last changes to the documents and to the layout and gate-level scripts,
+which `make ci` does not run. An earlier run on two cores of the same machine
+(`taskset -c 0,1`, `nproc` 2), before the mutant builds went through the
+cache, took 90 minutes (174 CPU-minutes). That is inside CI's two-hour limit
+but misses the aim of half an hour, and the margin on a 2-core machine is
+small.
 
 ## Builds
 
@@ -138,12 +141,13 @@ Builds 1-0 and 0-0 give 314 and 297 cycles. Every output word of every
 top-level test is also compared with the reference model in `dv/tb/model`.
 The figures above are from the `make ci` run made for this landing.
 
-`make coverage` over the same runs gave 97.2% of the lines (2,287 of 2,353)
-and 96.5% of the branches (587 of 608) of `rtl/`, with no exclusion, and hit
+`make coverage` over the same runs gave 96.8% of the lines (2,269 of 2,345)
+and 96.1% of the branches (588 of 612) of `rtl/`, with no exclusion, and hit
 all 96 cover points of the testbench, with no waiver. The mutant table has
-30 mutants killed, 10 proved equivalent, 2 waived and 1 whose line is gone,
-with none surviving. Three rows left the table this time because their lines
-are gone.
+30 mutants killed, 9 proved equivalent, 2 waived and 1 whose line is gone,
+with none surviving. Row M007 left the table this time, because the
+distributor's intake sequencer that held its line now runs on
+`bht_event_seq`.
 
 ### Formal proofs (`make formal`)
 
