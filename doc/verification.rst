@@ -1059,8 +1059,8 @@ of the merged file cannot be parsed. An excluded line is named in
 and the report fails when the text on that line has changed. Uncovered lines
 and branches are listed in ``build/coverage/uncovered.txt``.
 
-The ``make ci`` run of the Runs section covered 97.2% of the lines (2,287 of
-2,353) and 96.5% of the branches (587 of 608), with no exclusion.
+The ``make ci`` run of the Runs section covered 96.8% of the lines (2,269 of
+2,345) and 96.1% of the branches (588 of 612), with no exclusion.
 
 Shared stubs between fitted tracks
 ----------------------------------
@@ -1545,8 +1545,8 @@ proof, a row that cannot be placed, and more than two waivers. A row that does
 not build or whose line is gone fails nothing and is then taken out of the
 table.
 
-The table has 43 rows, 22 in control and 21 in data logic. The ``make ci``
-run of the Runs section killed 30 of them, proved 10 equivalent and found none
+The table has 42 rows, 21 in control and 21 in data logic. The ``make ci``
+run of the Runs section killed 30 of them, proved 9 equivalent and found none
 surviving. Two are waived: M013, which changes only an elaboration check of
 ``bht_accumulator`` (its ``$error`` fails lint and the simulation is
 unchanged), and M022 of ``bht_track_line``, whose two branches return
@@ -1685,7 +1685,7 @@ every word of every run.
      - Skipped
      - Failed
    * - 1-1
-     - 44
+     - 45
      - none
      - none
    * - 0-1
