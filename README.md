@@ -101,9 +101,11 @@ the eight cores of this workplace's machine, which two layout runs and a
 reduced-size testbench build shared at the time, with 128 runs passed, none
 failed and 11 skipped or listed. It ran on the tree of this landing before
 the last changes to the documents and to the layout and gate-level scripts,
-which `make ci` does not run. An earlier run on two cores of the same machine
-(`taskset -c 0,1`, `nproc` 2), before the mutant builds went through the
-cache, took 90 minutes (174 CPU-minutes). That is inside CI's two-hour limit
+which `make ci` does not run. CI's own run of `.ci/run` for an earlier
+landing, on an unshared machine of the same kind, took 29 minutes. An
+earlier run on two cores of the same machine (`taskset -c 0,1`, `nproc` 2),
+before the mutant builds went through the cache, took 90 minutes
+(174 CPU-minutes). That is inside CI's two-hour limit
 but misses the aim of half an hour, and the margin on a 2-core machine is
 small.
 
