@@ -586,27 +586,27 @@ block.
    * - ``bht_estimator``
      - 4
      - 65,572
-     - 104,955
+     - 105,514
      - 8,636
-     - 11,060
+     - 11,035
      -
-     - 1,571,909
+     - 1,573,932
    * - \ \ ``bht_estimator_regress``
      - 4
      - 39,665
-     - 36,462
+     - 36,304
      - 2,824
      - 2,722
      -
-     - 493,405
+     - 492,433
    * - \ \ ``bht_estimator_select``
      - 4
      - 8,776
-     - 51,572
+     - 52,222
      - 1,986
-     - 4,628
+     - 4,582
      -
-     - 733,362
+     - 735,024
    * - \ \ ``bht_event_seq``
      - 4
      -
@@ -674,11 +674,11 @@ block.
    * - all copies
      -
      - 3,471,871
-     - 2,997,009
+     - 2,999,245
      - 570,867
-     - 559,843
+     - 559,743
      -
-     - 55,889,462
+     - 55,897,554
 
 Storage counts the elastic buffers of the link receivers (six words of 68
 bits), the configuration slots (2,728 bits) and descriptor slots (497 bits)
@@ -693,7 +693,7 @@ four bin functions, the associator pipeline and the three row copies of the
 peak finder. A bin function registers four column bases and P, 3P, 5P and 7P
 after its third stage, and every column forms its own offset from them by
 wiring, so no bin function holds a register of 32 column offsets. An
-estimator pipeline holds 11,060 flops, 4,628 of them in the select stage,
+estimator pipeline holds 11,035 flops, 4,582 of them in the select stage,
 which carries the three lines of the first estimate. The schedule keeps one
 configuration and one descriptor per slot and a single phase counter, and
 most of its other flops are the copies of the fields that each unit reads at its
@@ -776,12 +776,12 @@ flattening it into its parent.
    * - ``bht_estimator``
      - 1.999
      - 0.190
-     - 3.854
-     - 6.233
+     - 3.603
+     - 6.522
      - 1.999
      - 131 of 143
-     - 20.3 min, 0.5 GB
-     - 3.7 min, 0.5 GB
+     - 3.3 min, 0.5 GB
+     - 1.8 min, 0.5 GB
    * - ``bht_merger``
      - 2.391
      - 0.190
@@ -1145,14 +1145,14 @@ the flow's own synthesis at the reduced size.
      - 7,956
      - below 40,000 cells at full size, queued, not started
    * - ``bht_estimator_regress`` (estimator)
-     - 36,462
+     - 36,304
      - below 40,000 cells at full size and unchanged by the reduced size, not
        started, because it would have taken over an hour on the shared machine
    * - ``bht_estimator_select`` (estimator)
-     - 51,572
+     - 52,222
      - past 40,000 cells, and the reduced size does not change it
    * - ``bht_estimator``
-     - 104,955 with its parts
+     - 105,514 with its parts
      - at the reduced size the flow's synthesis stops at an array of
        8 x 1,225 bits (9,800 bits) in the estimator's own logic, past its
        4,096-bit limit for flop memories

@@ -396,24 +396,24 @@ design. Hold timing and the fast corner are not checked.
      - Flops
      - Area (um2)
    * - ``bht_estimator``
-     - 104,955
-     - 11,060
-     - 1,571,909
+     - 105,514
+     - 11,035
+     - 1,573,932
    * - ``bht_estimator_select``
-     - 51,572
-     - 4,628
-     - 733,362
+     - 52,222
+     - 4,582
+     - 735,024
    * - ``bht_estimator_regress``
-     - 36,462
+     - 36,304
      - 2,722
-     - 493,405
+     - 492,433
 
-The table was measured before the cost stage of the line choice and the trims
-below were made, and the present pipe has not been synthesized. The three lines
-of the first estimate triple the offset products of stage 3 and the distances
-of stage 4, which makes the selection the largest module of the pipe. The worst
-setup slack was 1.999 ns, from the read sequencer to the read address outputs,
-and 3.854 ns between registers.
+The three lines of the first estimate triple the offset products of stage 3
+and the distances of stage 4, which makes the selection the largest module of
+the pipe. The worst setup slack is 1.999 ns, from the read sequencer to the
+read address outputs, and 3.603 ns between registers. Before the cost stage
+and the trims below, the pipe had 104,955 cells and 11,060 flops, and the
+selection 51,572 cells and 4,628 flops.
 
 The cost stage adds 842 flops, counted from the RTL: the stubs, the nearer-stub
 and keep flags and the 21 clipped distances of stage 5, and one more stage of

@@ -169,16 +169,15 @@ simulation's latency checker measures.
 
 Every unit of build 1-1 is mapped on its own to the IHP SG13G2 cells and
 timed at 80 MHz at the slow corner after OpenROAD's `repair_design`, before
-placement. In total the units hold 2,997,009 cells, 559,843 flops and
+placement. In total the units hold 2,999,245 cells, 559,743 flops and
 55.9 mm2 of standard cells (SRAM macros and resizer buffers not counted),
 against 4,066,528 cells in the last whole-block run. The total adds up runs of
 `make synth-unit` for the units changed since the last `make synth` (sector,
 estimator, merger, schedule and vertex histogrammer) to the earlier figures of
 the others. Every unit met setup in those runs; the worst slack is 0.340 ns
-in the register file (table read data to `PRDATA`). The per-unit table is in
-the Synthesis and timing section of `doc/architecture.rst`. The estimator's
-figure predates its cost stage and the trims of its line selection, which
-have not been synthesized. Hold is negative before placement in the geometry
+in the register file (table read data to `PRDATA`), and the estimator with
+its cost stage has 1.999 ns. The per-unit table is in the Synthesis and
+timing section of `doc/architecture.rst`. Hold is negative before placement in the geometry
 unit (-0.908 ns) and the sector (-0.889 ns), where SRAM macro inputs meet the
 macros' 1.0 ns hold time at the slow corner; hold is left to the layout flow.
 
@@ -255,10 +254,8 @@ synthesized netlist, and not every unit has been laid out (see Layout).
   bases were compared with the former offsets by random simulation only; the
   equivalence proof did not finish. The elaboration check that stops a size
   whose vertex search outlasts the period has never been seen to fire.
-- Area: each estimator pipe was 104,955 cells after the three-line first
-  estimate (62,335 before). The cost stage added 842 flops and the trims of
-  the line selection removed 979, counted from the RTL and not synthesized.
-  The duplicate remover holds a beaten-by matrix of 10,112 flops. A version
+- Area: each estimator pipe is 105,514 cells with the three-line first
+  estimate and its cost stage (62,335 with one line). The duplicate remover holds a beaten-by matrix of 10,112 flops. A version
   with one bit per compared pair halved the flops, but its pair comparisons
   raised the elaborated cell count from 298,812 to 364,283 and it was not
   synthesized, so it was not taken.
