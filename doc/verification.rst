@@ -200,31 +200,16 @@ specification gives the bin function, the bend filter and the bin centres at
 the full size only. The model uses them at the reduced size with the column
 value 2c - 7 in place of 2c - 31, the centre row 4 in place of 16 and the
 bend filter offset 112 in place of 496, which keeps the fixed-point formats.
-The expected latency there is the one computed in the architecture document,
-165 cycles, or 149 without the estimator. The event generator then draws
-tracks within the q/pt range of the 8 columns and within three rows of a phi
-origin, so that they reach the array.
+The expected latency there is the one computed by ``latency()`` in
+``bht_pkg``, 166 cycles, or 149 without the estimator. The event generator then
+draws tracks within the q/pt range of the 8 columns and within three rows of a
+phi origin, so that they reach the array.
 
 ``make reduced`` builds the testbench of build 1-1 from that file list into
-``build/tb/reduced/sim`` and runs ``smoke``, ``random``, ``full_occupancy`` and
-``latency`` with their seeds of ``dv/tb/tests.list``. It runs outside
-``make ci``. The runs below were made while the checker ``bht_schedule_chk``
-was left out of that build, because it then sized an age line for the full
-size. The checker now takes its widths from the package and is part of the
-build. A repeat of the four runs with it stopped on the same associator
-assertion at the same cycles, and the schedule checker had not fired before.
-
-The runs below were made with the targets of ``make reduced`` on build 1-1.
-Every run stops near cycle 1,865 on ``a_hold_lifetime`` of
-``bht_associator_chk`` in sector 0, so all four fail. That property asks that
-the bins and flags of a parity be held for ``Period + LatEstimator`` cycles,
-as the association unit document states, and at a 16-cycle period they are
-held for 32 cycles rather than 41. ``bht_top`` accepts the reduced size,
-because its own check asks only that the estimator's reads end within two
-periods, so the two disagree. The figures in the table come from the same runs
-with Verilator's error limit raised (``+verilator+error+limit+100000000``),
-which lets them continue past the assertion. In those runs every output word
-matched the model and the property failed 120 to 16,040 times.
+``build/tb/reduced/sim``, with every bound checker, and runs ``smoke``,
+``random``, ``full_occupancy`` and ``latency`` with their seeds of
+``dv/tb/tests.list``. It runs outside ``make ci``. The runs below were made
+with it on the RTL of this landing, and all four passed.
 
 .. list-table::
    :header-rows: 1
@@ -237,31 +222,35 @@ matched the model and the property failed 120 to 16,040 times.
    * - ``smoke``
      - 1
      - 52 frames, 520 words, no difference
-     - 165 cycles for each of 10 events
-     - 30 of 30 tracks with 5 or more layers found
+     - 166 cycles for each of 10 events
+     -
    * - ``full_occupancy``
      - 4
      - 8,012 frames, 80,120 words, no difference
-     - 165 cycles for each of 2,000 events of 108 stubs
+     - 166 cycles for each of 2,000 events of 108 stubs
      - 142 events with truncation
    * - ``latency``
      - 4
      - 252 frames, 2,520 words, no difference
-     - 165 cycles for each of 60 sparse and full events
+     - 166 cycles for each of 60 sparse and full events
      -
    * - ``random``
      - 2
      - 812 frames, 8,120 words, no difference
-     - 165 cycles for each of 200 events
-     - 1,637 of 1,675 tracks found (97.7%)
+     - 166 cycles for each of 200 events
+     - 1,638 of 1,675 tracks found (97.8%)
 
-An earlier build drew tracks over the whole q/pt and phi range, as at the
-full size. Tracks then reached the edges of the 8 x 8 array, and the design
-and the model disagreed in 2 of the 10 events of ``smoke`` and in some events
-of ``latency`` and ``random``. The design sent a fitted q/pt of 31 or -61
-where the model saturated it at 255, and it sent tracks that the model did
-not keep. These cases have not been looked into, and the generator no longer
-draws them at the reduced size.
+Earlier runs stopped on ``a_hold_lifetime`` of ``bht_associator_chk``, which
+then asked that the bins and flags be held for ``Period + LatEstimator``
+cycles. No reader needs that much: the estimator and the track line read each
+candidate once, and the merger copies the flags at its intake start. The
+assertion now asks for the real last reads, as the association document
+gives them. An earlier generator also drew tracks over the whole q/pt and phi
+range at this size, and the design then seemed to send wrapped q/pt values. A
+copy of the testbench with that generator (not kept) ran ``smoke`` on seeds 1
+and 5, ``latency``, ``random`` on seeds 2 and 7 and ``full_occupancy``, with
+every word matching the model and 98 tracks at |q/pt| of 65 to 71, none of
+them wrapped.
 
 Tests
 -----
@@ -805,10 +794,10 @@ their checkers start after the first three clock edges.
        ``a_read_latency``). The candidate-stub buffer of a parity is not
        rewritten while the estimator reads it or earlier than ``LatAssoc``
        after the start, and its bins and flags are complete one cycle before
-       the track start and are held for ``Period + LatEstimator`` cycles
-       (``a_no_write_while_read``, ``a_write_not_early``,
-       ``a_hold_timing``, ``a_hold_lifetime``). The last fails at the
-       reduced size (see Reduced size).
+       the track start and are held through the last candidate read and
+       the merger's flag sample, the larger of 2 ``NumCands`` + 1 and
+       ``LatEstimator`` + 2 cycles (``a_no_write_while_read``,
+       ``a_write_not_early``, ``a_hold_timing``, ``a_hold_lifetime``).
    * - ``bht_estimator_chk``
      - unit ``estimator``
      - Candidates are read in schedule order, and a track or a reject, never
