@@ -125,7 +125,9 @@ reduced build of `rtl/bht_reduced.f` has a 16-cycle period, an 8 x 8 Hough
 array and 4 candidates per sector, and a latency of 166 cycles (149 without
 the estimator) as computed by the package. It is linted and elaborated in
 `make ci` and used by the proofs. `make reduced` runs `smoke`, `random`,
-`full_occupancy` and `latency` at that size, outside `make ci`.
+`full_occupancy` and `latency` at that size, outside `make ci`. All four
+passed on the RTL of this landing, with every output word matching the model
+and 166 cycles for every event.
 
 ## Results
 
