@@ -249,8 +249,8 @@ gives them. An earlier generator also drew tracks over the whole q/pt and phi
 range at this size, and the design then seemed to send wrapped q/pt values. A
 copy of the testbench with that generator (not kept) ran ``smoke`` on seeds 1
 and 5, ``latency``, ``random`` on seeds 2 and 7 and ``full_occupancy``, with
-every word matching the model and 98 tracks at |q/pt| of 65 to 71, none of
-them wrapped.
+every word matching the model and 98 tracks at a q/pt magnitude of 65 to
+71, none of them wrapped.
 
 Tests
 -----
