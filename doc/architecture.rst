@@ -121,56 +121,56 @@ at which a unit touches the state it hands on, not only where it starts.
      - 24 to 55
      - 32
      - stub cycles 0 to 31 at the distributor
-   * - FIFO write
+   * - FIFO write and pop register
      -
-     - 4
-     - stub poppable 4 cycles after intake
+     - 5
+     - write at 3, head register at 4, pop ports at 5 cycles after intake
    * - fill window
-     - 52 to 87
+     - 53 to 88
      - 36
-     - opens when stub cycle 24 can be popped
+     - opens when stub cycle 24 reaches the pop ports
    * - vote
-     - 58 to 93
+     - 59 to 94
      - 6 per stub
      - bin function (4) and read-modify-write
    * - scan and clear
-     - 94 to 125
+     - 95 to 126
      - 32
      - the cycle after the last vote of the event
    * - peak list complete
-     - 134
+     - 135
      - 8
      - window tail and compaction
    * - association
-     - 136 to 179
+     - 137 to 180
      - 36 + 8
-     - candidates copied at 136
+     - candidates copied at 137
    * - track line or estimator
-     - 180 to 219 (236)
+     - 181 to 220 (237)
      - 32 + 8 (25)
      - one candidate per pipeline per cycle
    * - merger intake
-     - 188 to 219 (205 to 236)
+     - 189 to 220 (206 to 237)
      - 32
      - address 16 s + k, duplicate comparisons on arrival
    * - duplicate decision
-     - 222 (239)
+     - 223 (240)
      - 2
-     - kept bits, then rank bases at 223 (240)
+     - kept bits, then rank bases at 224 (241)
    * - ranking
-     - 224 to 259 (241 to 276)
+     - 225 to 260 (242 to 277)
      - 36
      - four entries per cycle
    * - vertex search
-     - 258 to 262 (275 to 279)
+     - 259 to 263 (276 to 280)
      - 5
      - after the last fill of the ranking pass
    * - egress
-     - 262 to 297 (279 to 314)
+     - 263 to 298 (280 to 315)
      - 2 + 34
-     - header at 264 (281), trailer at L
+     - header at 265 (282), trailer at L
    * - latency L
-     - 297 (314)
+     - 298 (315)
      -
      - limit 320
 
@@ -198,47 +198,47 @@ the build without the estimator.
      - 52 to 87
      - holds N's tail and N + 1's head, at most 106 entries
    * - accumulator bank N mod 2
-     - 58 to 93
-     - 94 to 125
-     - 130 (event N + 2)
+     - 59 to 94
+     - 95 to 126
+     - 131 (event N + 2)
    * - stub store slot N mod 4
-     - 52 to 87
-     - 136 to 171
-     - 196 (event N + 4)
+     - 53 to 88
+     - 137 to 172
+     - 197 (event N + 4)
    * - peak list N mod 2
-     - 99 to 131
-     - 136 (copied)
-     - 171 (event N + 2)
+     - 100 to 132
+     - 137 (copied)
+     - 172 (event N + 2)
    * - candidate-stub buffer N mod 2
-     - 143 to 178
-     - 180 to 211
-     - 215 (event N + 2)
+     - 144 to 179
+     - 181 to 212
+     - 216 (event N + 2)
    * - merger track buffer N mod 2
-     - 189 to 220
-     - 224 to 255
-     - 261 (event N + 2)
+     - 190 to 221
+     - 225 to 256
+     - 262 (event N + 2)
    * - duplicate remover bank
-     - 188 to 221
-     - 222 (decision)
-     - 224 (event N + 1)
+     - 189 to 222
+     - 223 (decision)
+     - 225 (event N + 1)
    * - vertex histogram
-     - 226 to 257
-     - 258 to 259 (search)
-     - 260 (event N + 1, cleared at 260)
+     - 227 to 258
+     - 259 to 260 (search)
+     - 261 (event N + 1, cleared at 261)
    * - output buffer N mod 2
-     - 224 summary, 226 to 257 slots
-     - 263 to 296
-     - 296 summary, 298 slots (event N + 2)
+     - 225 summary, 227 to 258 slots
+     - 264 to 297
+     - 297 summary, 299 slots (event N + 2)
 
 With the estimator, every row from the merger track buffer on is 17 cycles
 later. The merger copies the flags of the candidate-stub buffer at its intake
-start, ``LatEstimator`` cycles after the track start at 180, and event N + 2
-replaces them from 250.
+start, ``LatEstimator`` cycles after the track start at 181, and event N + 2
+replaces them from 251.
 
 A three-slot stub store ring is not enough, because association reads an
-event until 171 and event N + 3 would write the same slot from 160. The store
-therefore has four slots. The output buffer is complete at 258, four cycles
-before the egress start. Its summary is rewritten for event N + 2 at 296, in
+event until 172 and event N + 3 would write the same slot from 161. The store
+therefore has four slots. The output buffer is complete at 259, four cycles
+before the egress start. Its summary is rewritten for event N + 2 at 297, in
 the cycle in which the egress reads it for the trailer of event N. The read
 still sees event N because the write takes effect at the end of the cycle,
 but that hand-off has no margin.
@@ -347,7 +347,7 @@ schedule:
 
 The reduced period is 16 cycles rather than the 12 of four stubs per frame,
 because the estimator's 24-cycle pipeline must end within two periods. The
-reduced build has a latency of 166 cycles, or 149 without the estimator, as computed by ``latency()`` in ``bht_pkg`` and
+reduced build has a latency of 167 cycles, or 150 without the estimator, as computed by ``latency()`` in ``bht_pkg`` and
 reported in the ``BUILD`` register. These are not measured in simulation,
 because no testbench runs at the reduced size.
 

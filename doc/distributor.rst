@@ -10,6 +10,23 @@ them to the sector units two per cycle during the sector's fill window. Each
 sector keeps its copies in an intake FIFO (``bht_sector_fifo``) built from
 flops.
 
+The distributor is split along its stages into three modules, which
+``bht_distributor`` instantiates together with the eight FIFOs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Work
+   * - ``bht_dist_route``
+     - intake sequencer, boundary sums, local phi, eta boundary products and
+       sector membership (stages 1 to 3)
+   * - ``bht_dist_accept``
+     - per-sector cap counting, truncation flags and counts, write offsets and
+       the FIFO entry in the sector's local frame
+   * - ``bht_dist_pop``
+     - fill window, pop decision and the registered pop ports
+
 Times are cycles after the period start T0 of an event. Stub cycle u (0 to 31)
 of an event is on lane input at T0 + ``OfsLaneFirst`` + u and on the
 distributor input at T0 + ``OfsDistIn`` + u. The arithmetic is the one of the
@@ -116,7 +133,10 @@ Ports
        boundary, margins, phi origins and eta boundaries are used.
    * - ``sched_fill_i``
      - in
-     - fill window start at T0 + ``OfsFill``
+     - fill window start at T0 + ``OfsFill``. It is not used by the logic,
+       because the pops are decided one cycle ahead of it (Sequencing).
+       ``bht_distributor_chk`` checks that the pop ports show window cycle 0
+       with the same index in the cycle of this pulse.
    * - ``geom_dist_stub_i``
      - in
      - the nine lanes
@@ -124,21 +144,24 @@ Ports
        ``dist_sector_pop_addr_o``
      - out
      - high in every window cycle, with the window's event index and the
-       window cycle w (0 to 35)
+       window cycle w (0 to 35), from flops
    * - ``dist_sector_pop_stub_o``
      - out
-     - up to two copies per sector in local coordinates, entry 0 the older
+     - up to two copies per sector in local coordinates, entry 0 the older,
+       from flops
    * - ``dist_sector_truncated_o``
      - out
-     - truncation flag of the window's event, final from window cycle 7
+     - truncation flag of the window's event, final from window cycle 7, from
+       flops
    * - ``dist_reg_trunc_o``
      - out
      - copies truncated per sector, at T0 + ``OfsDistIn`` + u + 4 for the
        copies of stub cycle u
 
 The parameters are ``NumLanes`` (9), ``Cap`` (``SectorCap``, 72),
-``FifoDepth`` (``SectorFifoDepth``, 108), ``IntakeCycles`` (32) and
-``WindowCycles`` (36).
+``FifoDepth`` (``SectorFifoDepth``, 108), ``IntakeCycles`` (32),
+``WindowCycles`` (36) and ``FillDelay`` (``OfsFill - OfsDistIn``, 29), the
+distance from the intake start to the fill window at the pop ports.
 
 Intake pipeline
 ~~~~~~~~~~~~~~~
@@ -159,7 +182,9 @@ Intake pipeline
    * - + 3
      - acceptance, truncation count and FIFO write
    * - + 4
-     - copy at the FIFO head can be popped
+     - copy in a head register of the FIFO, pop decision
+   * - + 5
+     - copy at the pop ports (``LatDistPop``)
 
 The configuration is read only in the first stage and travels with the stubs
 as the boundary sums, so a new configuration can arrive with the next event's
@@ -170,13 +195,20 @@ Sequencing
 ~~~~~~~~~~
 
 The intake and the fill window each count their cycles with a
-``bht_event_seq``. The start pulse (``sched_dist_in_i`` or ``sched_fill_i``) is
-step 0 and carries the event parity, and the sequencer then runs one step per
-cycle up to its last step, 31 for the intake and 35 for the window. A start
-pulse during a run restarts it. The intake sequencer admits stubs into the
-first stage while it is live and gives the parity that each entry carries. The
-window sequencer gives the pop address and the parity that the pops compare,
-and the distributor keeps the window's event index in a register of its own.
+``bht_event_seq``. The start pulse is step 0 and carries the event parity,
+and the sequencer then runs one step per cycle up to its last step, 31 for
+the intake and 35 for the window. A start pulse during a run restarts it. The
+intake sequencer starts with ``sched_dist_in_i``, admits stubs into the first
+stage while it is live and gives the parity that each entry carries.
+
+The pops are decided from the FIFO head registers and leave through
+registers, so the sectors see each decision one cycle later. The window
+sequencer must therefore start one cycle before ``sched_fill_i``. It is
+started by the intake start delayed by ``FillDelay - 1`` cycles in a shift
+register, which also carries the event index. A flush clears the shift
+register, as the schedule drops the pulses of the events in flight. The
+window sequencer gives the window cycle and the parity that the pops compare,
+and ``bht_dist_pop`` keeps the window's event index in a register of its own.
 
 Between windows ``dist_sector_pop_valid_o`` is low, the pop address holds the
 count reached after the last window cycle (36 at full size) and the pop index
@@ -206,20 +238,30 @@ event (60 bits). The FIFO has nine write ports and two read ports. Its
 positions are interleaved over nine banks of 12 rows, and a head and a tail
 pointer step through them. The accepted copies of a cycle take consecutive
 positions behind the tail in lane order, so each falls into a bank of its own
-and every entry is written through its bank's one port. The two read ports
-take the positions at the head and the next one through a row and then a bank
-multiplexer, and a pop moves the head on by the number of copies taken. A pop takes the head entries only while they carry the parity of the
-window's event, so the head of the next event waits behind until its own
-window.
+and every entry is written through its bank's one port.
+
+The two oldest entries are held in head registers, with a valid bit each, so
+that the pop decision and its parity compare start from flops. After a pop
+the remaining head entry moves down, and the free head registers are refilled
+in the same cycle, first from the banks at the read pointer, through a row
+and then a bank multiplexer, and then from the cycle's writes when the banks
+hold fewer entries than are free. Every write also goes into the banks, and
+the read pointer skips the writes that went straight into a head register. A
+copy written in one cycle can therefore be popped in the next, as without the
+head registers, and the head registers always hold the oldest
+``min(fill, 2)`` entries. A pop takes the head entries only while they carry
+the parity of the window's event, so the head of the next event waits behind
+until its own window.
 
 FIFO depth
 ~~~~~~~~~~
 
 Take event N with period start T0 and event N + 1 with period start T0 + 36.
-A copy offered at stub cycle u can be popped from T0 + ``OfsDistIn`` + u + 4,
-which is window cycle u - 24 of its own event. N's window covers T0 + 52 to
-T0 + 87, and copies of N + 1 reach the FIFO from T0 + 64, window cycle 12 of
-N.
+The FIFO is read by the pop decision, one cycle ahead of the pop ports. A
+copy offered at stub cycle u can be popped from T0 + ``OfsDistIn`` + u + 4,
+which is window cycle u - 24 of its own event. N's window is decided from
+T0 + 52 to T0 + 87, and copies of N + 1 reach the FIFO from T0 + 64, window
+cycle 12 of N.
 
 The window pops two copies of N in every cycle in which two are present.
 Because at most nine copies arrive per stub cycle, at least 2(k + 1) of a full
@@ -259,8 +301,11 @@ Flush
 ~~~~~
 
 ``flush_i`` empties every FIFO, clears the accepted counts, the truncation
-flags and the pipeline valid bits, and stops both sequencers. The pop outputs
-are low in the flush cycle. The geometry units drop every stub in their
+flags, the pipeline valid bits and the window start register, and stops both
+sequencers. No pop is decided in the flush cycle. The pop ports still show
+in the flush cycle what was decided in the cycle before, and they are low
+from the next cycle. The sector units drop such a pop, because they are
+flushed in the same cycle. The geometry units drop every stub in their
 pipelines in the same way, so a stub on the lane in the flush cycle or in the
 seven cycles before it never reaches the distributor.
 
@@ -280,12 +325,19 @@ Assertions
        acknowledged exactly once, one cycle later
    * - ``bht_sector_fifo_chk``
      - no overflow and no underflow, at most two pops per cycle
+   * - ``bht_sector_fifo_chk``
+     - the fill and the head registers match a reference queue of every
+       write, so that the head registers hold exactly the oldest entries and
+       nothing is lost or popped twice
    * - ``bht_distributor_chk``
      - per event and sector, accepted plus truncated equals the copies offered,
        and truncation happens only with 72 accepted
    * - ``bht_distributor_chk``
      - pops only in the window, only of the window's event, in order, and never
        more than were accepted
+   * - ``bht_distributor_chk``
+     - the pop ports show the window and the pops decided in the cycle before,
+       and window cycle 0 meets ``sched_fill_i`` with its index
    * - ``bht_distributor_chk``
      - at the last window cycle every accepted copy of the event has been
        popped and the truncation flag matches the count

@@ -697,11 +697,17 @@ errors.
    * - Build
      - L (cycles)
    * - with the estimator
-     - 314
+     - 315
    * - without the estimator
-     - 297
+     - 298
+   * - reduced size (``rtl/bht_reduced.f``), with the estimator
+     - 167
+   * - reduced size (``rtl/bht_reduced.f``), without the estimator
+     - 150
 
-Both are within the required 320 cycles. The budget, stage by stage, is in the
+All are within the required 320 cycles. The reduced size keeps the register
+map and port widths but has shorter frames and a smaller Hough array, so its
+figures apply to that compile only. The budget, stage by stage, is in the
 architecture document.
 
 Registers
@@ -741,7 +747,7 @@ Register map
      - RO
      - 0: estimator present, 1: vertex histogrammer present, 15:8: D,
        31:16: L
-     - constant, ``0x013A0803`` in build 1-1
+     - constant, ``0x013B0803`` in build 1-1
    * - 0x0008
      - CTRL
      - WO, reads 0

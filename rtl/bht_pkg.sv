@@ -431,7 +431,7 @@ package bht_pkg;
   localparam int unsigned OfsLaneFirst = SkewBudget + 2 + LatAlignRead;
   localparam int unsigned LatGeom = 8;
   localparam int unsigned OfsDistIn = OfsLaneFirst + LatGeom;
-  localparam int unsigned LatDistPop = 4;
+  localparam int unsigned LatDistPop = 5;
   localparam int unsigned FillAnchor = StubCycles - (SectorCap + NumPairs - 1) / NumPairs;
   localparam int unsigned OfsFill = OfsDistIn + FillAnchor + LatDistPop;
   localparam int unsigned LatVote = 6;
@@ -544,5 +544,30 @@ package bht_pkg;
     for (int i = 0; i < NumLayers; i++) sum += {2'b0, mask[i]};
     return sum;
   endfunction
+
+  // routed stub, with its phi in the frame of each phi sector
+  typedef struct packed {
+    logic [LinkIdWidth-1:0] link;
+    logic [SlotIndexWidth-1:0] index;
+    logic [LayerIdWidth-1:0] layer;
+    logic [RadiusWidth-1:0] radius;
+    logic signed [ZWidth-1:0] z;
+    logic [ColWidth-1:0] col_lo;
+    logic [ColWidth-1:0] col_hi;
+    logic [NumPhiSectors-1:0][LocalPhiWidth-1:0] phi_local;
+  } dist_payload_t;
+
+  // copy in a sector's intake FIFO, with the parity of its event
+  typedef struct packed {
+    logic parity;
+    logic [LinkIdWidth-1:0] link;
+    logic [SlotIndexWidth-1:0] index;
+    logic [LayerIdWidth-1:0] layer;
+    logic [RadiusWidth-1:0] radius;
+    logic signed [LocalPhiWidth-1:0] phi;
+    logic signed [ZWidth-1:0] z;
+    logic [ColWidth-1:0] col_lo;
+    logic [ColWidth-1:0] col_hi;
+  } dist_entry_t;
 
 endpackage

@@ -17,6 +17,7 @@ module bht_sector_fifo
     input  logic [ NumWrite-1:0][OffsetWidth-1:0] wr_offset_i,
     input  logic [ PopWidth-1:0]                  pop_count_i,
     output logic [  NumRead-1:0][      Width-1:0] head_data_o,
+    output logic [  NumRead-1:0]                  head_valid_o,
     output logic [FillWidth-1:0]                  fill_o
 );
 
@@ -54,11 +55,25 @@ module bht_sector_fifo
     return result;
   endfunction
 
+  // The oldest entries sit in head registers, so that the reader's pop
+  // decision starts from flops. Every write also goes into the banks, and the
+  // bank read pointer skips the writes that were copied straight into a head
+  // register while the banks held too few entries. An entry can therefore be
+  // popped in the cycle after its write, as from the banks alone.
   logic [NumBanks-1:0][NumBankRows-1:0][Width-1:0] entry_q;
-  position_t head_q;
+  position_t read_q;
   position_t tail_q;
   logic [FillWidth-1:0] fill_q;
+  logic [FillWidth-1:0] stored_q;
+  logic [NumRead-1:0][Width-1:0] head_q;
+  logic [NumRead-1:0] head_valid_q;
+
   logic [OffsetWidth-1:0] write_count;
+  logic [PopWidth-1:0] head_count;
+  logic [PopWidth-1:0] remain;
+  logic [PopWidth-1:0] need;
+  logic [PopWidth-1:0] taken;
+  logic [PopWidth-1:0] bypassed;
 
   always_comb begin
     write_count = '0;
@@ -67,24 +82,39 @@ module bht_sector_fifo
     end
   end
 
+  // refill counts
+  always_comb begin
+    head_count = '0;
+    for (int read = 0; read < NumRead; read++) begin
+      head_count = head_count + PopWidth'(head_valid_q[read]);
+    end
+    remain = head_count - pop_count_i;
+    need = PopWidth'(NumRead) - remain;
+    taken = (32'(stored_q) < 32'(need)) ? PopWidth'(stored_q) : need;
+    bypassed = (32'(write_count) < 32'(need - taken)) ? PopWidth'(write_count) : need - taken;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q <= '0;
-      tail_q <= '0;
-      fill_q <= '0;
+      read_q   <= '0;
+      tail_q   <= '0;
+      fill_q   <= '0;
+      stored_q <= '0;
     end else if (flush_i) begin
-      head_q <= '0;
-      tail_q <= '0;
-      fill_q <= '0;
+      read_q   <= '0;
+      tail_q   <= '0;
+      fill_q   <= '0;
+      stored_q <= '0;
     end else begin
-      head_q <= advance(head_q, StepWidth'(pop_count_i));
-      tail_q <= advance(tail_q, StepWidth'(write_count));
-      fill_q <= fill_q - FillWidth'(pop_count_i) + FillWidth'(write_count);
+      read_q   <= advance(read_q, StepWidth'(taken) + StepWidth'(bypassed));
+      tail_q   <= advance(tail_q, StepWidth'(write_count));
+      fill_q   <= fill_q - FillWidth'(pop_count_i) + FillWidth'(write_count);
+      stored_q <= stored_q + FillWidth'(write_count) - FillWidth'(taken) - FillWidth'(bypassed);
     end
   end
 
   // banks
-  logic [NumBanks-1:0][Width-1:0] head_bank_data;
+  logic [NumBanks-1:0][Width-1:0] read_bank_data;
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     logic [BankBits-1:0] write_slot;
@@ -98,7 +128,7 @@ module bht_sector_fifo
     assign write_slot = (BankBits'(bank) >= tail_q.bank) ?
         BankBits'(bank) - tail_q.bank : BankBits'(bank + NumBanks - 32'(tail_q.bank));
     assign write_row = (BankBits'(bank) >= tail_q.bank) ? tail_q.row : next_row(tail_q.row);
-    assign read_row = (BankBits'(bank) >= head_q.bank) ? head_q.row : next_row(head_q.row);
+    assign read_row = (BankBits'(bank) >= read_q.bank) ? read_q.row : next_row(read_q.row);
 
     always_comb begin
       write = 1'b0;
@@ -119,20 +149,75 @@ module bht_sector_fifo
       end
     end
 
-    assign head_bank_data[bank] = entry_q[bank][read_row];
+    assign read_bank_data[bank] = entry_q[bank][read_row];
   end
 
-  // the head and the entries behind it
+  // oldest bank entries and the first writes of the cycle
+  logic [NumRead-1:0][Width-1:0] bank_data;
+  logic [NumRead-1:0][Width-1:0] bypass_data;
+
   for (genvar read = 0; read < NumRead; read++) begin : g_read
     logic [  BankBits:0] bank_sum;
     logic [BankBits-1:0] bank;
 
-    assign bank_sum = (BankBits + 1)'(head_q.bank) + (BankBits + 1)'(read);
+    assign bank_sum = (BankBits + 1)'(read_q.bank) + (BankBits + 1)'(read);
     assign bank = (32'(bank_sum) >= NumBanks) ? BankBits'(32'(bank_sum) - NumBanks) :
         BankBits'(bank_sum);
-    assign head_data_o[read] = head_bank_data[bank];
+    assign bank_data[read] = read_bank_data[bank];
+
+    always_comb begin
+      bypass_data[read] = '0;
+      for (int port = 0; port < NumWrite; port++) begin
+        if (wr_valid_i[port] && 32'(wr_offset_i[port]) == read) begin
+          bypass_data[read] = bypass_data[read] | wr_data_i[port];
+        end
+      end
+    end
   end
 
+  // head registers: kept entries move down, then bank entries, then writes
+  for (genvar read = 0; read < NumRead; read++) begin : g_head
+    logic [Width-1:0] head_d;
+    logic head_load;
+
+    always_comb begin
+      head_d = '0;
+      for (int source = 0; source < NumRead; source++) begin
+        if (read < 32'(remain) && read + 32'(pop_count_i) == source) begin
+          head_d = head_d | head_q[source];
+        end
+        if (read >= 32'(remain) && read - 32'(remain) < 32'(taken) &&
+            read - 32'(remain) == source) begin
+          head_d = head_d | bank_data[source];
+        end
+        if (read >= 32'(remain) + 32'(taken) && read - 32'(remain) - 32'(taken) == source) begin
+          head_d = head_d | bypass_data[source];
+        end
+      end
+    end
+
+    assign head_load = pop_count_i != '0 || !head_valid_q[read];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_valid_q[read] <= 1'b0;
+      end else if (flush_i) begin
+        head_valid_q[read] <= 1'b0;
+      end else begin
+        head_valid_q[read] <= read < 32'(remain) + 32'(taken) + 32'(bypassed);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (head_load) begin
+        head_q[read] <= head_d;
+      end
+    end
+
+    assign head_data_o[read] = head_q[read];
+  end
+
+  assign head_valid_o = head_valid_q;
   assign fill_o = fill_q;
 
 endmodule

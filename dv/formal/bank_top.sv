@@ -100,15 +100,34 @@ module bank_top
     assign due_number[ofs] = u_harness.u_schedule.u_chk.due_number_q[ofs][1:0];
   end
 
+  // the distributor decides its pops one cycle ahead of the registered pop ports
+  for (genvar stage = 1; stage < OfsFill - OfsDistIn; stage++) begin : g_start
+    start_line_lemma :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        u_distributor.u_pop.start_line_q[stage] == due[OfsDistIn+stage] &&
+        (!due[OfsDistIn+stage] ||
+         u_distributor.u_pop.index_line_q[stage] == due_number[OfsDistIn+stage]));
+  end
+
   window_active_lemma :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-      u_distributor.u_window_seq.busy_q == |due[OfsFill+Period-1:OfsFill+1]);
+      u_distributor.u_pop.u_window_seq.busy_q == |due[OfsFill+Period-2:OfsFill]);
 
   for (genvar cycle = 1; cycle < Period; cycle++) begin : g_window
     window_cycle_lemma :
     assert property (@(posedge clk_i) disable iff (!rst_n)
-        !due[OfsFill+cycle] || (32'(u_distributor.u_window_seq.step_q) == cycle &&
-                                u_distributor.window_index_q == due_number[OfsFill+cycle]));
+        !due[OfsFill-1+cycle] || (32'(u_distributor.u_pop.u_window_seq.step_q) == cycle &&
+        u_distributor.u_pop.window_index_q == due_number[OfsFill-1+cycle]));
+  end
+
+  pop_port_lemma :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      pop_valid == |due[OfsFill+Period-1:OfsFill]);
+
+  for (genvar ofs = OfsFill; ofs < OfsFill + Period; ofs++) begin : g_pop
+    pop_index_lemma :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        !due[ofs] || pop_index == due_number[ofs]);
   end
 
   for (genvar stage = 1; stage <= VoteStages + 1; stage++) begin : g_vote

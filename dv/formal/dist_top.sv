@@ -104,7 +104,8 @@ module dist_top
       .Cap         (Cap),
       .FifoDepth   (FifoDepth),
       .IntakeCycles(IntakeCycles),
-      .WindowCycles(PeriodCycles)
+      .WindowCycles(PeriodCycles),
+      .FillDelay   (FillDelay)
   ) u_dut (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_n),

@@ -16,11 +16,13 @@ module bht_distributor_chk
     input logic                                           rst_ni,
     input logic                                           flush_i,
     input sched_t                                         sched_dist_in_i,
+    input sched_t                                         sched_fill_i,
     input cfg_t                                           sched_dist_in_cfg_i,
     input geom_stub_t   [   NumLanes-1:0]                 geom_dist_stub_i,
     input logic                                           intake_open,
     input logic                                           dist_sector_pop_valid_o,
     input logic         [            1:0]                 dist_sector_pop_index_o,
+    input logic         [WindowCycleWidth-1:0]            dist_sector_pop_addr_o,
     input sector_stub_t [ NumSectors-1:0][           1:0] dist_sector_pop_stub_o,
     input logic         [ NumSectors-1:0]                 dist_sector_truncated_o,
     input logic         [ NumSectors-1:0][           3:0] dist_reg_trunc_o,
@@ -117,6 +119,38 @@ module bht_distributor_chk
     end
   end
 
+  // the pop ports show the decisions of the cycle before
+  logic window_open_q;
+  logic [WindowWidth-1:0] window_cycle_q;
+  logic [NumSectors-1:0][PopWidth-1:0] decided_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_open_q   <= 1'b0;
+      window_cycle_q  <= '0;
+      decided_count_q <= '0;
+    end else if (flush_i) begin
+      window_open_q   <= 1'b0;
+      window_cycle_q  <= '0;
+      decided_count_q <= '0;
+    end else begin
+      window_open_q   <= window_open;
+      window_cycle_q  <= window_cycle;
+      decided_count_q <= sector_pop_count;
+    end
+  end
+
+  window_registered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dist_sector_pop_valid_o == window_open_q &&
+      (!window_open_q || 32'(dist_sector_pop_addr_o) == 32'(window_cycle_q)));
+
+  // the schedule's fill start meets window cycle 0 at the pop ports
+  fill_start_at_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_fill_i.start == (dist_sector_pop_valid_o && dist_sector_pop_addr_o == '0) &&
+      (!sched_fill_i.start || dist_sector_pop_index_o == sched_fill_i.index[1:0]));
+
   window_count_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !window_open || 32'(window_cycle) < WindowCycles);
@@ -132,11 +166,16 @@ module bht_distributor_chk
 
     pop_own_event_0 :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !dist_sector_pop_stub_o[sector][0].valid || head_parity[sector][0] == window_parity);
+      sector_pop_count[sector] == '0 || head_parity[sector][0] == window_parity);
 
     pop_own_event_1 :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !dist_sector_pop_stub_o[sector][1].valid || head_parity[sector][1] == window_parity);
+      32'(sector_pop_count[sector]) < 2 || head_parity[sector][1] == window_parity);
+
+    pop_port_registered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dist_sector_pop_stub_o[sector][0].valid == (decided_count_q[sector] != '0) &&
+      dist_sector_pop_stub_o[sector][1].valid == (32'(decided_count_q[sector]) >= 2));
 
     pop_not_beyond_accepted :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -336,13 +375,17 @@ module bht_distributor_chk
   truncation_counted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dist_reg_trunc_o == trunc_expect_q);
 
-  // pops of each sector since the current fill window opened
+  // copies at the pop ports of each sector since the current fill window opened there
   tally_t [NumSectors-1:0] window_pops_q;
   tally_t [NumSectors-1:0] pops_before;
+  tally_t [NumSectors-1:0] port_count;
 
   always_comb begin
     for (int sector = 0; sector < NumSectors; sector++) begin
-      pops_before[sector] = (window_open && window_cycle != '0) ? window_pops_q[sector] : '0;
+      pops_before[sector] = (dist_sector_pop_valid_o && dist_sector_pop_addr_o != '0) ?
+          window_pops_q[sector] : '0;
+      port_count[sector] = tally_t'(dist_sector_pop_stub_o[sector][0].valid) +
+          tally_t'(dist_sector_pop_stub_o[sector][1].valid);
     end
   end
 
@@ -351,7 +394,7 @@ module bht_distributor_chk
       window_pops_q <= '0;
     end else begin
       for (int sector = 0; sector < NumSectors; sector++) begin
-        window_pops_q[sector] <= pops_before[sector] + tally_t'(sector_pop_count[sector]);
+        window_pops_q[sector] <= pops_before[sector] + port_count[sector];
       end
     end
   end
@@ -409,10 +452,10 @@ module bht_distributor_chk
   end
 
   // the window of the watched event can open before its last stubs enter
-  assign in_window = watch_state_q != WatchIdle && window_open &&
+  assign in_window = watch_state_q != WatchIdle && dist_sector_pop_valid_o &&
       dist_sector_pop_index_o == watch_index_q;
   assign window_end = watch_state_q == WatchDecided && in_window &&
-      window_cycle == WindowWidth'(WindowCycles - 1);
+      32'(dist_sector_pop_addr_o) == WindowCycles - 1;
 
   always_comb begin
     for (int sector = 0; sector < NumSectors; sector++) begin

@@ -349,8 +349,10 @@ package dist_tb_pkg;
         first_live++;
       end
 
+      // the registered pop ports still show the decisions made before a flush
       ev = window_event(cycle, window_cycle);
-      if (ev == null) begin
+      if (cycle == flush_cycle) begin
+      end else if (ev == null) begin
         if (pop_valid !== 1'b0) $fatal(1, "cycle %0d: pop valid outside a window", cycle);
         for (int sector = 0; sector < NumSectors; sector++) begin
           for (int read = 0; read < 2; read++) begin

@@ -1,6 +1,9 @@
 rtl/bht_pkg.sv
 rtl/bht_event_seq.sv
 rtl/bht_sector_fifo.sv
+rtl/bht_dist_route.sv
+rtl/bht_dist_accept.sv
+rtl/bht_dist_pop.sv
 rtl/bht_distributor.sv
 dv/sva/bht_sector_fifo_chk.sv
 dv/sva/bht_distributor_chk.sv
