@@ -10,7 +10,7 @@ them to the sector units two per cycle during the sector's fill window. Each
 sector keeps its copies in an intake FIFO (``bht_sector_fifo``) built from
 flops.
 
-The distributor is split along its stages into three modules, which
+The distributor is split along its stages into four modules, which
 ``bht_distributor`` instantiates together with the eight FIFOs.
 
 .. list-table::
@@ -18,9 +18,11 @@ The distributor is split along its stages into three modules, which
 
    * - Module
      - Work
-   * - ``bht_dist_route``
-     - intake sequencer, boundary sums, local phi, eta boundary products and
-       sector membership (stages 1 to 3)
+   * - ``bht_dist_intake``
+     - intake sequencer, boundary sums and the event markers of stages 1 to 3
+   * - ``bht_dist_lane``
+     - one per lane, local phi, eta boundary products and sector membership
+       (stages 1 to 3)
    * - ``bht_dist_accept``
      - per-sector cap counting, truncation flags and counts, write offsets and
        the FIFO entry in the sector's local frame

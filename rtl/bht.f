@@ -9,7 +9,8 @@ rtl/bht_ingress.sv
 rtl/bht_schedule.sv
 rtl/bht_geom.sv
 rtl/bht_sector_fifo.sv
-rtl/bht_dist_route.sv
+rtl/bht_dist_intake.sv
+rtl/bht_dist_lane.sv
 rtl/bht_dist_accept.sv
 rtl/bht_dist_pop.sv
 rtl/bht_distributor.sv

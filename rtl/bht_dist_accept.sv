@@ -8,11 +8,11 @@ module bht_dist_accept
     input logic clk_i,
     input logic rst_ni,
     input logic flush_i,
-    input logic route_accept_open_s3_i,
-    input logic route_accept_first_s3_i,
-    input logic route_accept_parity_s3_i,
-    input logic [NumLanes-1:0][NumSectors-1:0] route_accept_member_s3_i,
-    input dist_payload_t [NumLanes-1:0] route_accept_payload_s3_i,
+    input logic intake_accept_open_s3_i,
+    input logic intake_accept_first_s3_i,
+    input logic intake_accept_parity_s3_i,
+    input logic [NumLanes-1:0][NumSectors-1:0] lane_accept_member_s3_i,
+    input dist_payload_t [NumLanes-1:0] lane_accept_payload_s3_i,
     output logic [NumSectors-1:0][NumLanes-1:0] accept_fifo_valid_o,
     output logic [NumSectors-1:0][NumLanes-1:0][LaneCountWidth-1:0] accept_fifo_offset_o,
     output dist_entry_t [NumSectors-1:0][NumLanes-1:0] accept_fifo_entry_o,
@@ -28,10 +28,10 @@ module bht_dist_accept
   logic [NumLanes-1:0][NumSectors-1:0] member_s3;
   dist_payload_t [NumLanes-1:0] payload_s3;
 
-  assign first_s3   = route_accept_first_s3_i;
-  assign parity_s3  = route_accept_parity_s3_i;
-  assign member_s3  = route_accept_member_s3_i;
-  assign payload_s3 = route_accept_payload_s3_i;
+  assign first_s3   = intake_accept_first_s3_i;
+  assign parity_s3  = intake_accept_parity_s3_i;
+  assign member_s3  = lane_accept_member_s3_i;
+  assign payload_s3 = lane_accept_payload_s3_i;
 
   for (genvar sector = 0; sector < NumSectors; sector++) begin : g_sector
     localparam int unsigned PhiSector = sector % NumPhiSectors;
@@ -86,7 +86,7 @@ module bht_dist_accept
         trunc_flag_q  <= '0;
         trunc_count_q <= '0;
       end else begin
-        if (route_accept_open_s3_i) begin
+        if (intake_accept_open_s3_i) begin
           accepted_q   <= accepted_d;
           trunc_flag_q <= trunc_flag_d;
         end

@@ -12,7 +12,10 @@ module bht_distributor
     input  logic                                                     rst_ni,
     input  logic                                                     flush_i,
     input  sched_t                                                   sched_dist_in_i,
+    // only the sector boundaries, margins and phi origins are used
+    // verilator lint_off UNUSEDSIGNAL
     input  cfg_t                                                     sched_dist_in_cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
     // The window runs FillDelay cycles behind the intake start, so that the
     // registered pop ports show window cycle 0 in the cycle of this pulse.
     // Only bht_distributor_chk compares the two.
@@ -35,34 +38,47 @@ module bht_distributor
   localparam int unsigned PopWidth = $clog2(NumReads + 1);
   localparam int unsigned EntryWidth = $bits(dist_entry_t);
 
-  // sector membership, overlap copies and local phi, the intake flag is read only by the
-  // bound checker
+  // event bounds and stage markers, the intake flag is read only by the bound checker
   // verilator lint_off UNUSEDSIGNAL
   logic intake_open;
   // verilator lint_on UNUSEDSIGNAL
+  dist_bounds_t bounds_s1;
   logic open_s3;
   logic first_s3;
   logic parity_s3;
-  logic [NumLanes-1:0][NumSectors-1:0] member_s3;
-  dist_payload_t [NumLanes-1:0] payload_s3;
 
-  bht_dist_route #(
-      .NumLanes    (NumLanes),
+  bht_dist_intake #(
       .IntakeCycles(IntakeCycles)
-  ) u_route (
+  ) u_intake (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_ni),
       .flush_i                  (flush_i),
       .sched_dist_in_i          (sched_dist_in_i),
       .sched_dist_in_cfg_i      (sched_dist_in_cfg_i),
-      .geom_dist_stub_i         (geom_dist_stub_i),
-      .route_intake_open_o      (intake_open),
-      .route_accept_open_s3_o   (open_s3),
-      .route_accept_first_s3_o  (first_s3),
-      .route_accept_parity_s3_o (parity_s3),
-      .route_accept_member_s3_o (member_s3),
-      .route_accept_payload_s3_o(payload_s3)
+      .intake_lane_open_o       (intake_open),
+      .intake_lane_bounds_s1_o  (bounds_s1),
+      .intake_accept_open_s3_o  (open_s3),
+      .intake_accept_first_s3_o (first_s3),
+      .intake_accept_parity_s3_o(parity_s3)
   );
+
+  // sector membership, overlap copies and local phi, one lane each
+  logic [NumLanes-1:0][NumSectors-1:0] member_s3;
+  dist_payload_t [NumLanes-1:0] payload_s3;
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+    bht_dist_lane u_lane (
+        .clk_i                   (clk_i),
+        .rst_ni                  (rst_ni),
+        .flush_i                 (flush_i),
+        .intake_lane_open_i      (intake_open),
+        .intake_lane_bounds_s1_i (bounds_s1),
+        .sched_lane_phi_origin_i (sched_dist_in_cfg_i.phi_origin),
+        .geom_lane_stub_i        (geom_dist_stub_i[lane]),
+        .lane_accept_member_s3_o (member_s3[lane]),
+        .lane_accept_payload_s3_o(payload_s3[lane])
+    );
+  end
 
   // cap, truncation and write offsets
   logic [NumSectors-1:0][NumLanes-1:0] sector_accepted;
@@ -77,11 +93,11 @@ module bht_distributor
       .clk_i                    (clk_i),
       .rst_ni                   (rst_ni),
       .flush_i                  (flush_i),
-      .route_accept_open_s3_i   (open_s3),
-      .route_accept_first_s3_i  (first_s3),
-      .route_accept_parity_s3_i (parity_s3),
-      .route_accept_member_s3_i (member_s3),
-      .route_accept_payload_s3_i(payload_s3),
+      .intake_accept_open_s3_i  (open_s3),
+      .intake_accept_first_s3_i (first_s3),
+      .intake_accept_parity_s3_i(parity_s3),
+      .lane_accept_member_s3_i  (member_s3),
+      .lane_accept_payload_s3_i (payload_s3),
       .accept_fifo_valid_o      (sector_accepted),
       .accept_fifo_offset_o     (sector_offset),
       .accept_fifo_entry_o      (sector_entry),

@@ -570,4 +570,12 @@ package bht_pkg;
     logic [ColWidth-1:0] col_hi;
   } dist_entry_t;
 
+  // sector bounds of an event, each widened by its margin
+  typedef struct packed {
+    logic signed [PhiWidth+1:0] phi_upper;
+    logic signed [PhiWidth+1:0] phi_lower;
+    logic [NumEtaSectors-2:0][TanlWidth+1:0] eta_lower;
+    logic [NumEtaSectors-2:0][TanlWidth+1:0] eta_upper;
+  } dist_bounds_t;
+
 endpackage

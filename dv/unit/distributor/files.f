@@ -1,7 +1,8 @@
 rtl/bht_pkg.sv
 rtl/bht_event_seq.sv
 rtl/bht_sector_fifo.sv
-rtl/bht_dist_route.sv
+rtl/bht_dist_intake.sv
+rtl/bht_dist_lane.sv
 rtl/bht_dist_accept.sv
 rtl/bht_dist_pop.sv
 rtl/bht_distributor.sv
