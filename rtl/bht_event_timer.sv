@@ -45,6 +45,8 @@ module bht_event_timer
   logic                     locked_q;
   logic                     lock_q;
   logic    [PhaseWidth-1:0] phase_q;
+  logic    [PhaseWidth-1:0] phase_next;
+  logic                     period_start_q;
   logic    [PhaseWidth-1:0] read_phase;
   logic                     read_live_q;
   logic    [ReadyWidth-1:0] ready_q;
@@ -133,6 +135,8 @@ module bht_event_timer
       beats_before && holds_after;
 
   // period phase, 0 at the period start
+  assign phase_next = (phase_q == LastPhase) ? '0 : phase_q + 1'b1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       locked_q <= 1'b0;
@@ -150,7 +154,7 @@ module bht_event_timer
         read_live_q <= 1'b0;
       end else begin
         if (locked_q) begin
-          phase_q <= (phase_q == LastPhase) ? '0 : phase_q + 1'b1;
+          phase_q <= phase_next;
         end
         // a period has started by then, so the next header read is live
         if (locked_q && phase_q == SkewPhase - 1'b1) begin
@@ -160,10 +164,19 @@ module bht_event_timer
     end
   end
 
+  // period start flop, set from the phase that the counter takes next
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      period_start_q <= 1'b0;
+    end else begin
+      period_start_q <= locked_q && !flush_q && phase_next == '0;
+    end
+  end
+
   assign read_phase = (phase_q >= SkewPhase) ? phase_q - SkewPhase :
       PhaseWidth'(phase_q + PhaseWidth'(FramePeriod) - SkewPhase);
 
-  assign timer_period_start_o = locked_q && phase_q == '0;
+  assign timer_period_start_o = period_start_q;
   assign timer_window_o = locked_q && phase_q <= SkewPhase;
   assign timer_read_o = locked_q && read_live_q && !read_phase[0];
   assign timer_read_index_o = IndexWidth'(read_phase >> 1);

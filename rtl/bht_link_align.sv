@@ -61,7 +61,8 @@ module bht_link_align
   logic                                              select_stage;
   logic                                              check_stage;
   logic                                              desc_latch;
-  logic                                              desc_out;
+  logic                                              desc_next;
+  logic                                              desc_out_q;
 
   link_status_e [       Links-1:0]                   status_q;
   link_status_e [       Links-1:0]                   status_d;
@@ -95,6 +96,7 @@ module bht_link_align
   lane_slot_t   [       Pairs-1:0]                   lane_q;
 
   event_desc_t                                       desc_q;
+  align_count_t                                      count_q;
 
   function automatic logic [VoteWidth-1:0] count_ones(logic [Links-1:0] bits);
     logic [VoteWidth-1:0] sum;
@@ -145,7 +147,8 @@ module bht_link_align
   assign select_stage = read_q[5].valid && read_q[5].index == HeaderIndex;
   assign check_stage = read_q[6].valid && read_q[6].index == HeaderIndex;
   assign desc_latch = read_q[3].valid && read_q[3].index == TrailerIndex;
-  assign desc_out = read_q[6].valid && read_q[6].index == TrailerIndex;
+  assign desc_next = read_q[5].valid && read_q[5].index == TrailerIndex &&
+      !timer_align_flush_i;
 
   // header fields
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -361,22 +364,33 @@ module bht_link_align
     end
   end
 
-  assign align_sched_desc_valid_o = desc_out;
-  assign align_sched_desc_o = desc_q;
-
-  always_comb begin
-    align_reg_count_o = '0;
-    align_reg_count_o.lock = timer_align_lock_i;
-    if (desc_out) begin
-      align_reg_count_o.event_done = 1'b1;
-      align_reg_count_o.resync = desc_q.resync;
-      for (int link = 0; link < Links; link++) begin
-        for (int kind = 0; kind < NumErrorKinds; kind++) begin
-          align_reg_count_o.link_error[link][kind] =
-              desc_q.link_status[link] == link_status_e'(kind + 1);
+  // descriptor valid and counter increments, registered from the stage before
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_out_q <= 1'b0;
+      count_q <= '0;
+    end else begin
+      desc_out_q <= desc_next;
+      count_q <= '0;
+      if (desc_next) begin
+        count_q.event_done <= 1'b1;
+        count_q.resync <= desc_q.resync;
+        for (int link = 0; link < Links; link++) begin
+          for (int kind = 0; kind < NumErrorKinds; kind++) begin
+            count_q.link_error[link][kind] <=
+                desc_q.link_status[link] == link_status_e'(kind + 1);
+          end
         end
       end
     end
+  end
+
+  assign align_sched_desc_valid_o = desc_out_q;
+  assign align_sched_desc_o = desc_q;
+
+  always_comb begin
+    align_reg_count_o = count_q;
+    align_reg_count_o.lock = timer_align_lock_i;
   end
 
 endmodule

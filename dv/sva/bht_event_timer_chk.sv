@@ -84,6 +84,11 @@ module bht_event_timer_chk
   lock_on_header :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !timer_lock_o || header_q[LockDelay]);
 
+  // the start flop is set a cycle ahead and must agree with the phase it anticipates
+  start_at_phase_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      timer_period_start_o == (timer_locked_o && phase_q == '0));
+
   // period starts only while locked, the first one period after the cluster's first
   // header and then exactly one period apart
   start_locked :

@@ -16,7 +16,9 @@ module bht_link_align_chk
     input logic       [  Links-1:0] rx_align_present_i,
     input rx_word_t   [  Links-1:0] rx_align_word_i,
     input lane_slot_t [Links/2-1:0] align_geom_lane_o,
-    input logic                     align_sched_desc_valid_o
+    input logic                     align_sched_desc_valid_o,
+    input event_desc_t              align_sched_desc_o,
+    input align_count_t             align_reg_count_o
 );
 
   localparam int unsigned ReadDelay = Skew + 2;
@@ -69,6 +71,26 @@ module bht_link_align_chk
       timer_align_period_start_i, DescDelay
   ));
 
+  // counter increments are registered beside the descriptor valid and decode the
+  // descriptor that the schedule takes in the same cycle
+  assert_count_with_desc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      align_reg_count_o.event_done == align_sched_desc_valid_o &&
+      (align_sched_desc_valid_o || (align_reg_count_o.link_error == '0 && !align_reg_count_o.resync)));
+
+  for (genvar link = 0; link < Links; link++) begin : g_count
+    for (genvar kind = 0; kind < NumErrorKinds; kind++) begin : g_kind
+      assert_count_status :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          align_sched_desc_valid_o |-> align_reg_count_o.link_error[link][kind] ==
+          (align_sched_desc_o.link_status[link] == link_status_e'(kind + 1)));
+    end
+  end
+
+  assert_count_resync :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      align_sched_desc_valid_o |-> align_reg_count_o.resync == align_sched_desc_o.resync);
+
   // a header read finds either nothing or this window's header
   for (genvar link = 0; link < Links; link++) begin : g_link
     assert_header_at_head :
@@ -117,5 +139,7 @@ bind bht_link_align bht_link_align_chk #(
     .rx_align_present_i        (rx_align_present_i),
     .rx_align_word_i           (rx_align_word_i),
     .align_geom_lane_o         (align_geom_lane_o),
-    .align_sched_desc_valid_o  (align_sched_desc_valid_o)
+    .align_sched_desc_valid_o  (align_sched_desc_valid_o),
+    .align_sched_desc_o        (align_sched_desc_o),
+    .align_reg_count_o         (align_reg_count_o)
 );
