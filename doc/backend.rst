@@ -316,9 +316,11 @@ Egress
 
 ``bht_egress`` sends one frame per event on each of the four links. A step
 counter runs from the start pulse and selects the word that is loaded into the
-output flops. The output flops are reset asynchronously and cleared by
-``flush_i`` at the edge that ends the flush cycle, so a frame in progress is
-cut and the links are idle from the next cycle.
+output flops. The merger read slot has a counter of its own beside the step,
+so that it leaves the unit from a flop. It is 0 after reset, and its value
+between frames is not used. The output flops are reset asynchronously and
+cleared by ``flush_i`` at the edge that ends the flush cycle, so a frame in
+progress is cut and the links are idle from the next cycle.
 
 .. list-table:: Frame timing, cycles after ``sched_egress_i.start``
    :header-rows: 1
@@ -478,8 +480,9 @@ stay below the track count, that tracks arrive only in the intake window with
 the sector and candidate of their cycle, the frame timing, null slots and
 vertex fields of the output links, the APB response rules, a table response
 within one period, and that the active set changes only at a period start or
-while unlocked, and that the egress reads the same summary for the trailer as
-for the header. For the duplicate remover they assert that every written
+while unlocked, that the egress reads the same summary for the trailer as
+for the header, and that it reads slot i of the merger i + 1 cycles after its
+start. For the duplicate remover they assert that every written
 entry gets exactly one outcome, that a track with duplicates that none of them
 beats is kept, that a dominant track and its duplicate are never both kept,
 that the kept set equals the rule of the interface specification evaluated

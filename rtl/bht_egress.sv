@@ -34,6 +34,7 @@ module bht_egress
   logic busy_q;
   logic [StepWidth-1:0] step_q;
   logic parity_q;
+  logic [SlotWidth-1:0] rd_slot_q;
   logic start;
 
   assign start = sched_egress_i.start & ~flush_i;
@@ -55,9 +56,21 @@ module bht_egress
     end
   end
 
-  // slot i is read at step i + 1, two cycles before it is sent
+  // Slot i is read at step i + 1, two cycles before it is sent. The read slot
+  // counts beside the step so that it leaves from a flop, and it resets to 0
+  // because a flop set to ones is mapped with an inverter on its output.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_slot_q <= '0;
+    end else if (start) begin
+      rd_slot_q <= SlotWidth'(StepWidth'(1) - StepWidth'(StepHeader));
+    end else if (busy_q && !flush_i) begin
+      rd_slot_q <= rd_slot_q + 1'b1;
+    end
+  end
+
   assign egress_merge_rd_parity_o = parity_q;
-  assign egress_merge_rd_slot_o   = SlotWidth'(step_q - StepWidth'(StepHeader));
+  assign egress_merge_rd_slot_o   = rd_slot_q;
 
   // words
   merge_summary_t summary;

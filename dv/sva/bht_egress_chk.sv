@@ -15,6 +15,7 @@ module bht_egress_chk
     // verilator lint_on UNUSEDSIGNAL
 
     input logic parity_q,
+    input logic [$clog2(Slots)-1:0] egress_merge_rd_slot_o,
     input vertex_result_t [1:0] vertex_egress_result_i,
     input merge_summary_t summary,
     input logic word_header,
@@ -67,6 +68,13 @@ module bht_egress_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sched_egress_i.start |-> since_q >= SinceWidth'(LastWord))
   else $error("frame start before the previous trailer");
+
+  // the read slot counts beside the step, one slot per cycle from the cycle after the start
+  read_slot_in_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      since_q >= SinceWidth'(1) && since_q <= SinceWidth'(Slots) |->
+      32'(egress_merge_rd_slot_o) == 32'(since_q) - 1)
+  else $error("merger read slot out of step with the frame");
 
   // the ranking of event N + 2 rewrites the summary entry at the end of the trailer cycle of
   // event N, so the trailer must still read the entry that the header read
