@@ -138,26 +138,26 @@ figures in parentheses are those of the full size.
    * - stub slots
      - T - 1 (S + 43)
      - T + Period (T + 36)
-     - candidate read at T + 2 ``NumCands`` - 1 (T + 31)
+     - candidate read at T + 2 ``NumCands`` (T + 32)
    * - candidate bins
      - T - 1
      - T + 2 Period - 1 (T + 71)
-     - candidate read at T + 2 ``NumCands`` - 1 (T + 31)
+     - candidate read at T + 2 ``NumCands`` (T + 32)
    * - flags
      - T - 1
      - T + 2 Period - 1 (T + 71)
      - merger sample at T + ``LatEstimator`` (T + 24), or T + ``LatLine``
        (T + 8) without the estimator
 
-The estimator and the track line take each candidate with one read in its
-slot at T + 2i + j and carry its bin down their own pipelines, so a reader
-must not read the stub slots or the bins again after T + 2 ``NumCands`` - 1.
-The merger copies the flags of the event's parity at its intake start and
-ranks from that copy. The bins and flags written at T - 2 must therefore stay
-for at least the larger of 2 ``NumCands`` + 1 and ``LatEstimator`` + 2 cycles,
-and they stay for 2 Period. That is 33 of 72 cycles at the full size and
-``LatEstimator`` + 2 of 32 at the reduced size of ``rtl/bht_reduced.f``, where
-the flag sample is the last read. ``bht_top`` stops the elaboration when
+The track line takes each candidate with one read at T + 2i + j and the
+estimator at T + 2i + j + 1, and both carry its bin down their own pipelines,
+so a reader must not read the stub slots or the bins again after
+T + 2 ``NumCands``. The merger copies the flags of the event's parity at its
+intake start and ranks from that copy. The bins and flags written at T - 2
+must therefore stay for at least the larger of 2 ``NumCands`` + 2 and
+``LatEstimator`` + 2 cycles, and they stay for 2 Period. That is 34 of 72
+cycles at the full size and ``LatEstimator`` + 2 of 32 at the reduced size of
+``rtl/bht_reduced.f``, where the flag sample is the last read. ``bht_top`` stops the elaboration when
 ``LatEstimator`` + 2 reaches 2 Period, and its scan check keeps
 2 ``NumCands`` + 4 within one period.
 

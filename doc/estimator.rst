@@ -27,9 +27,10 @@ noise stub but drops a true layer still pays for the distances of the true
 stubs it passes at an angle. Counting the layers left would let such a line tie
 with the track and win the tie.
 
-The estimator has the ports and the read protocol of the track line
-(``bht_track_line``, see Stub association and track line) and replaces it when
-``EstimatorEnable`` is 1. T is the track start ``T0 + OfsTrack``.
+The estimator has the ports of the track line (``bht_track_line``, see Stub
+association and track line) and replaces it when ``EstimatorEnable`` is 1. It
+reads each candidate one cycle later than the track line, because its read
+address leaves from a register. T is the track start ``T0 + OfsTrack``.
 
 .. list-table::
    :header-rows: 1
@@ -82,7 +83,7 @@ The module parameters are ``PipeIndex`` and ``Cands`` (candidates per sector,
 Schedule
 --------
 
-Candidate i of sector 2q + j is read at T + 2i + j and its slot leaves at
+Candidate i of sector 2q + j is read at T + 2i + j + 1 and its slot leaves at
 T + ``LatEstimator`` + 2i + j, with ``LatEstimator`` = 25, for i = 0 to 15
 and j = 0, 1. Both sectors are given the same candidate number in every cycle,
 and only the sector whose turn it is uses the data. Every slot carries the
@@ -91,7 +92,7 @@ that passes both fit-reject tests, and ``line_reg_reject_o`` is asserted in
 the slot of a valid candidate that fails one of them. A candidate whose bin
 is not valid gives neither. Both are 0 outside the 32 slots.
 
-The last candidate of an event is graded at T + 54, after the next
+The last candidate of an event is graded at T + 55, after the next
 event has started at T + 36. The fields sampled at T are therefore held in two
 copies, selected by the event parity, and every candidate carries its parity
 down the pipeline. The next event of the same parity starts at T + 72.
@@ -99,10 +100,10 @@ down the pipeline. The next event of the same parity starts at T + 72.
 Pipeline
 --------
 
-Stage k is the register written k + 1 cycles after the read address, and
-its row names the logic in front of it. Stage 0 registers the read address,
-so the read data is present while stage 0 holds the slot, and stage 24 is the
-output register.
+The read address comes from a register that is written in the cycle of the
+read sequencer's step. Stage k is the register written k + 1 cycles after the
+read address, and its row names the logic in front of it. The read data is
+present while stage 0 holds the slot, and stage 23 drives the outputs.
 
 .. list-table::
    :header-rows: 1
@@ -159,9 +160,7 @@ output register.
    * - 22
      - chi2
    * - 23
-     - chi2 cut, quality
-   * - 24
-     - output register
+     - chi2 cut, quality, output
 
 Every multiply is at most 17 by 17 bits, apart from the products with the
 constant radii and the offsets of stage 3, and no stage holds more than one
@@ -371,10 +370,11 @@ bin centre.
 Reset and flush
 ---------------
 
-The read sequencer (``bht_event_seq``), the copies of the side select and the
-control pipeline (slot valid, parity, side, candidate number, fit and reject
-flags) are reset by ``rst_ni`` and cleared by ``flush_i``, so no track or
-reject leaves for a candidate read before either. Data registers have no reset. Each is written only when its stage holds a
+The read sequencer (``bht_event_seq``), the read address register, the copies
+of the side select and the control pipeline (slot valid, parity, side,
+candidate number, fit and reject flags) are reset by ``rst_ni`` and cleared by
+``flush_i``, so no track or reject leaves for a candidate read before either.
+Data registers have no reset. Each is written only when its stage holds a
 slot, and it holds its value otherwise. ``track.valid``, ``sector``, ``cand``
 and ``line_reg_reject_o`` come from the control pipeline, so they are known
 from reset on.

@@ -25,7 +25,8 @@ module bht_estimator
   localparam int unsigned Slots = 2 * Cands;
   localparam int unsigned SlotWidth = $clog2(Slots);
 
-  // pipeline stages, counted from the cycle the candidate is on the read port
+  // pipeline stages, counted from the cycle the candidate is on the read port,
+  // which is two cycles after its read is issued
   localparam int unsigned StageCost = 5;
   localparam int unsigned StageSelect = 6;
   localparam int unsigned StageRegress = 16;
@@ -36,7 +37,7 @@ module bht_estimator
   localparam int unsigned StageSquareSum = 21;
   localparam int unsigned StageChi2 = 22;
   localparam int unsigned StageGrade = 23;
-  localparam int unsigned StageOut = LatEstimator - 1;
+  localparam int unsigned StageOut = LatEstimator - 2;
 
   localparam int unsigned PhiInterceptWidth = 16;
   localparam int unsigned PhiSlopeWidth = 16;
@@ -70,8 +71,8 @@ module bht_estimator
       - TrackPhiWidth'(RowCenter << RowPitchShift);
   localparam logic [ClampWidth-1:0] ClampMax = ClampWidth'(1 << ClampShift);
 
-  if (StageOut <= StageGrade) begin : g_latency_check
-    $error("LatEstimator is shorter than the estimator pipeline");
+  if (StageOut != StageGrade) begin : g_latency_check
+    $error("LatEstimator does not match the estimator pipeline");
   end
 
   typedef struct packed {
@@ -124,6 +125,7 @@ module bht_estimator
   logic [SlotWidth-1:0] read_slot;
   logic read_parity;
   ctl_t issue;
+  ctl_t issue_q;
   fit_cfg_t [1:0] cfg_q;
 
   // control and carried fields
@@ -138,7 +140,6 @@ module bht_estimator
   logic [StageResidual-1:StageSelect+1][NumLayers-1:0][ResidualWidth-1:0] residual_q;
   stub_id_t [StageGrade:StageSelect+1][NumLayers-1:0] stub_id_q;
   track_t [StageGrade:StageSaturate] fit_q;
-  track_lane_t [StageOut:StageGrade+1] lane_q;
 
   // selection and regression outputs
   logic [NumLayers-1:0] select_mask;
@@ -199,9 +200,21 @@ module bht_estimator
           reject: 1'b0
       };
 
+  // The read address leaves from a flop, so candidate i of side j is read at
+  // start + 2i + j + 1. The grade register drives the outputs to keep the latency.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_q <= '0;
+    end else if (flush_i) begin
+      issue_q <= '0;
+    end else begin
+      issue_q <= issue;
+    end
+  end
+
   for (genvar side = 0; side < 2; side++) begin : g_read
-    assign line_sector_rd_parity_o[side] = issue.parity;
-    assign line_sector_rd_cand_o[side]   = issue.cand;
+    assign line_sector_rd_parity_o[side] = issue_q.parity;
+    assign line_sector_rd_cand_o[side]   = issue_q.cand;
   end
 
   // the tail of one event overlaps the start of the next, so the fields are kept per parity
@@ -232,7 +245,7 @@ module bht_estimator
       end else if (flush_i) begin
         side_q <= 1'b0;
       end else begin
-        side_q <= issue.side;
+        side_q <= issue_q.side;
       end
     end
 
@@ -251,7 +264,7 @@ module bht_estimator
     end else if (flush_i) begin
       ctl_q <= '0;
     end else begin
-      ctl_q[0] <= issue;
+      ctl_q[0] <= issue_q;
       for (int stage = 1; stage <= StageOut; stage++) begin
         ctl_q[stage] <= ctl_q[stage-1];
       end
@@ -439,25 +452,14 @@ module bht_estimator
   end
 
   // output
-  always_ff @(posedge clk_i) begin
-    if (stage_valid[StageGrade]) begin
-      lane_q[StageGrade+1] <= '{
-          track: fit_q[StageGrade],
-          stub_id: stub_id_q[StageGrade],
-          sector: '0,
-          cand: '0
-      };
-    end
-    for (int stage = StageGrade + 2; stage <= StageOut; stage++) begin
-      if (stage_valid[stage-1]) lane_q[stage] <= lane_q[stage-1];
-    end
-  end
-
   always_comb begin
-    line_merge_track_o             = lane_q[StageOut];
+    line_merge_track_o = '{
+        track: fit_q[StageOut],
+        stub_id: stub_id_q[StageOut],
+        sector: 3'(2 * PipeIndex) + 3'(ctl_q[StageOut].side),
+        cand: ctl_q[StageOut].cand
+    };
     line_merge_track_o.track.valid = ctl_q[StageOut].fit;
-    line_merge_track_o.sector      = 3'(2 * PipeIndex) + 3'(ctl_q[StageOut].side);
-    line_merge_track_o.cand        = ctl_q[StageOut].cand;
   end
 
   assign line_reg_reject_o = ctl_q[StageOut].reject;

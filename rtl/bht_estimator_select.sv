@@ -53,14 +53,16 @@ module bht_estimator_select
   endfunction
 
   // Every radius difference is a multiple of 40, so the table holds G / 8 and the product is
-  // shifted three places less.
+  // shifted three places less. The table is indexed by layer first, so that synthesis makes one
+  // small ROM per layer. Indexed by the inner layer first, it would give two ROMs of 8 x 1,078
+  // bits, past the layout flow's limit of 4,096 bits per memory.
   function automatic logic [NumLayers-1:0][NumLayers-1:0][NumLayers-1:0][GainWidth-1:0]
       pair_gain_table();
     logic [NumLayers-1:0][NumLayers-1:0][NumLayers-1:0][GainWidth-1:0] table_r;
-    for (int inner = 0; inner < NumLayers; inner++) begin
-      for (int outer = 0; outer < NumLayers; outer++) begin
-        for (int layer = 0; layer < NumLayers; layer++) begin
-          table_r[inner][outer][layer] = GainWidth'(pair_gain(inner, outer, layer) >>> GainScale);
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      for (int inner = 0; inner < NumLayers; inner++) begin
+        for (int outer = 0; outer < NumLayers; outer++) begin
+          table_r[layer][inner][outer] = GainWidth'(pair_gain(inner, outer, layer) >>> GainScale);
         end
       end
     end
@@ -185,8 +187,8 @@ module bht_estimator_select
   // the register of the 21 gains for a few gate delays in the stage.
   always_comb begin
     for (int line = 0; line < Lines; line++) begin
-      gain[line] = PairGain[inner_s2[LineInner[line]]][outer_s2[LineOuter[line]]];
       for (int layer = 0; layer < NumLayers; layer++) begin
+        gain[line][layer] = PairGain[layer][inner_s2[LineInner[line]]][outer_s2[LineOuter[line]]];
         product[line][layer] = signed'(span_s2[line]) * signed'(gain[line][layer]);
       end
     end

@@ -24,9 +24,10 @@ module bht_associator_chk
   localparam int unsigned AgeMax = 2 ** AgeWidth - 1;
   localparam int unsigned ReadSpan = 2 * NumCands;
   localparam int unsigned HoldWrite = SlotDepth + LatAssoc - 2;
-  // The last readers are the candidate reads up to T + 2 NumCands - 1 and the merger's flag
-  // sample at T + LatEstimator (LatLine without the estimator), with T two cycles after hold_we.
-  localparam int unsigned ReadHold = ReadSpan + 1;
+  // The last readers are the candidate reads up to T + 2 NumCands (the estimator reads one
+  // cycle after the track line) and the merger's flag sample at T + LatEstimator (LatLine
+  // without the estimator), with T two cycles after hold_we.
+  localparam int unsigned ReadHold = ReadSpan + 2;
   localparam int unsigned SampleHold = ((LatEstimator > LatLine) ? LatEstimator : LatLine) + 2;
   localparam int unsigned HoldNeeded = (ReadHold > SampleHold) ? ReadHold : SampleHold;
 
@@ -95,7 +96,7 @@ module bht_associator_chk
     // stub slots stay put until every candidate has been read
     a_no_write_while_read :
     assert property (@(posedge clk_i) disable iff (!rst_ni || !run_q)
-      stub_we[parity] |-> !hold_seen_q[parity] || hold_age_q[parity] > AgeWidth'(ReadSpan + 1));
+      stub_we[parity] |-> !hold_seen_q[parity] || hold_age_q[parity] > AgeWidth'(ReadHold));
 
     // the next event of this parity writes from start + LatAssoc at the earliest
     a_write_not_early :

@@ -82,15 +82,14 @@ module bht_estimator_chk
     if (sched_track_i.start) min_layers_q[sched_track_i.index[0]] <= sched_track_cfg_i.min_layers;
   end
 
-  assign read_slot = sched_track_i.start ? '0 : age_q;
-  assign reading   = sched_track_i.start || (live_q && age_q < AgeWidth'(Slots));
+  assign read_slot = age_q - 1'b1;
+  assign reading   = live_q && age_q != '0 && age_q <= AgeWidth'(Slots);
 
-  // candidate i of side j read at start + 2i + j
+  // candidate i of side j read at start + 2i + j + 1, from the parity of its start
   a_read_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !run_q || flush_i)
     reading |-> line_sector_rd_cand_o[read_slot[0]] == CandIndexWidth'(read_slot >> 1)
-        && line_sector_rd_parity_o[read_slot[0]]
-            == (sched_track_i.start ? sched_track_i.index[0] : parity_q));
+        && line_sector_rd_parity_o[read_slot[0]] == parity_q);
 
   // results only at start + LatEstimator + slot
   assign emit_now = live_q && age_q >= AgeWidth'(LatEstimator)
