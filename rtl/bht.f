@@ -22,7 +22,10 @@ rtl/bht_estimator_select.sv
 rtl/bht_estimator_regress.sv
 rtl/bht_estimator.sv
 rtl/bht_event_seq.sv
+rtl/bht_merge_intake.sv
 rtl/bht_dup_remover.sv
+rtl/bht_merge_rank.sv
+rtl/bht_merge_output.sv
 rtl/bht_merger.sv
 rtl/bht_vertex.sv
 rtl/bht_egress.sv

@@ -545,4 +545,21 @@ package bht_pkg;
     return sum;
   endfunction
 
+  // track in the merger buffers, the valid bit kept apart
+  typedef struct packed {
+    logic signed [QptWidth-1:0] qpt;
+    logic signed [TrackPhiWidth-1:0] phi0;
+    logic signed [TanlWidth-1:0] tanl;
+    logic signed [Z0Width-1:0] z0;
+    logic [NumLayers-1:0] mask;
+    logic [QualityWidth-1:0] quality;
+    logic [CountWidth-1:0] count;
+  } merge_body_t;
+
+  typedef struct packed {
+    merge_body_t body;
+    logic [SectorIdWidth-1:0] sector;
+    logic [CandIndexWidth-1:0] cand;
+  } merge_ranked_t;
+
 endpackage

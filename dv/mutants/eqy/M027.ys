@@ -4,8 +4,8 @@
 # bits taken as zero in both copies, at four candidates per sector to keep the
 # proof short
 
-read_slang gold/rtl/bht_pkg.sv gold/rtl/bht_merger.sv -y gold/rtl --libext .sv --top bht_merger -G Candidates=4
-hierarchy -top bht_merger
+read_slang gold/rtl/bht_pkg.sv gold/rtl/bht_merge_output.sv -y gold/rtl --libext .sv --top bht_merge_output -G Candidates=4
+hierarchy -top bht_merge_output
 proc
 setundef -zero
 select -set cone w:out_q %ci1 c:* %i %ci*:-$dff[Q]:-$dffe[Q]:-$adff[Q]:-$adffe[Q]:-$aldff[Q]:-$aldffe[Q]:-$dffsr[Q]:-$dffsre[Q]:-$sdff[Q]:-$sdffe[Q]:-$sdffce[Q]
@@ -17,8 +17,8 @@ opt_clean
 rename cone gold
 design -stash gold
 
-read_slang gate/rtl/bht_pkg.sv gate/rtl/bht_merger.sv -y gate/rtl --libext .sv --top bht_merger -G Candidates=4
-hierarchy -top bht_merger
+read_slang gate/rtl/bht_pkg.sv gate/rtl/bht_merge_output.sv -y gate/rtl --libext .sv --top bht_merge_output -G Candidates=4
+hierarchy -top bht_merge_output
 proc
 setundef -zero
 select -set cone w:out_q %ci1 c:* %i %ci*:-$dff[Q]:-$dffe[Q]:-$adff[Q]:-$adffe[Q]:-$aldff[Q]:-$aldffe[Q]:-$dffsr[Q]:-$dffsre[Q]:-$sdff[Q]:-$sdffe[Q]:-$sdffce[Q]

@@ -3,8 +3,8 @@
 # compared as a function of the flops and ports it reads, with undefined bits taken
 # as zero in both copies
 
-read_slang gold/rtl/bht_pkg.sv gold/rtl/bht_merger.sv -y gold/rtl --libext .sv --top bht_merger
-hierarchy -top bht_merger
+read_slang gold/rtl/bht_pkg.sv gold/rtl/bht_merge_intake.sv -y gold/rtl --libext .sv --top bht_merge_intake
+hierarchy -top bht_merge_intake
 proc
 setundef -zero
 select -set cone w:read_body_s1 %ci1 c:* %i %ci*:-$dff[Q]:-$dffe[Q]:-$adff[Q]:-$adffe[Q]:-$aldff[Q]:-$aldffe[Q]:-$dffsr[Q]:-$dffsre[Q]:-$sdff[Q]:-$sdffe[Q]:-$sdffce[Q]
@@ -16,8 +16,8 @@ opt_clean
 rename cone gold
 design -stash gold
 
-read_slang gate/rtl/bht_pkg.sv gate/rtl/bht_merger.sv -y gate/rtl --libext .sv --top bht_merger
-hierarchy -top bht_merger
+read_slang gate/rtl/bht_pkg.sv gate/rtl/bht_merge_intake.sv -y gate/rtl --libext .sv --top bht_merge_intake
+hierarchy -top bht_merge_intake
 proc
 setundef -zero
 select -set cone w:read_body_s1 %ci1 c:* %i %ci*:-$dff[Q]:-$dffe[Q]:-$adff[Q]:-$adffe[Q]:-$aldff[Q]:-$aldffe[Q]:-$dffsr[Q]:-$dffsre[Q]:-$sdff[Q]:-$sdffe[Q]:-$sdffce[Q]

@@ -1,6 +1,9 @@
 rtl/bht_pkg.sv
 rtl/bht_event_seq.sv
+rtl/bht_merge_intake.sv
 rtl/bht_dup_remover.sv
+rtl/bht_merge_rank.sv
+rtl/bht_merge_output.sv
 rtl/bht_merger.sv
 rtl/bht_egress.sv
 rtl/bht_regfile.sv
