@@ -264,9 +264,9 @@ Size parameters
 ---------------
 
 Every size of the block is a parameter of ``bht_pkg``, and the record types,
-index widths and schedule offsets are derived from it. Six of them can be set
+index widths and schedule offsets are derived from it. Seven of them can be set
 at compile time. A package parameter cannot be overridden per instance, so
-each of the six takes its value from a macro that ``bht_pkg.sv`` defines with
+each of the seven takes its value from a macro that ``bht_pkg.sv`` defines with
 the full-size default unless the compile has already defined it. The file list
 ``rtl/bht_reduced.f`` defines the reduced set with ``+define+`` lines and then
 reads ``rtl/bht.f``. Verilator, slang and Yosys ``read_slang`` read it the same
@@ -318,6 +318,11 @@ elaboration checks.
      - 4
      - ``CandIndexWidth``, ``MaxTracks`` (128, 32), ``OutSlots`` (32, 8),
        ``OutFrameWords`` (34, 10) and the merger and output buffers
+   * - ``BHT_NUM_VERTEX_BINS``
+     - ``NumVertexBins``
+     - 256
+     - 32
+     - the bins of the vertex histogram and its search tree
 
 ``SectorFifoBound`` is a constant function of the package. It steps through
 the fill window and adds the copies of event N still waiting, 2 fewer per
@@ -354,10 +359,14 @@ because no testbench runs at the reduced size.
 Some sizes are fixed because a word or register format of the specification
 carries them. The 18 input links appear in the output header (one error bit
 per link) and in the register map, the eight sectors in the track word and the
-counters, and the seven layers in the layer mask. The vertex histogram keeps
-its 256 bins, because the header's vertex bin field is 8 bits wide and the
-histogrammer's result must fill it exactly. The port widths of ``bht_top`` do
-not change at the reduced size.
+counters, and the seven layers in the layer mask. The port widths of ``bht_top``
+do not change at the reduced size.
+
+The vertex bin field of the header keeps its 8 bits (``VertexBinWidth``) at
+every bin count. The reduced histogram has 32 bins of 64 z0 units, bin
+``(z0 + 1024) >> 6``, and reports the full-size bin at the centre of its peak
+bin, ``8 b + 4`` for peak bin b. The egress therefore computes each track's bin
+as at the full size and applies ``vertex_window`` in full-size bins.
 
 The reduced bin function keeps the fixed-point formats, so its columns span a
 quarter of the full q/pt range around zero and its rows a quarter of the phi0

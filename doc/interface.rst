@@ -599,6 +599,13 @@ The event is tagged when at least one track is kept. A track is primary when
 its own bin lies within ``vertex_window`` bins of the vertex bin. Without the
 histogrammer the event is untagged and every vertex flag is 0.
 
+At the reduced size of ``rtl/bht_reduced.f`` the histogram has 32 bins and a
+track adds its weight to bin ``(z0 + 1024) >> 6``. Saturation, window sums and
+the tie rule are as above over bins 0 to 31. The header carries ``8 b + 4`` for
+the peak bin b, which is the full-size bin at the centre of b, and a track is
+primary when ``|((z0 + 1024) >> 3) - (8 b + 4)| <= vertex_window``. An untagged
+event carries bin 0.
+
 Output links
 ------------
 

@@ -58,6 +58,16 @@ it with another value. The elaboration stops when ``FillCycles + 4`` exceeds
 the period, because the next start pulse would then clear the bank during the
 search.
 
+The parameter ``Bins`` sets the number of histogram bins. It defaults to
+``NumVertexBins``, 256 at the full size and 32 at the reduced size, and must be
+a power of two from 8 to 256. A track falls in bin ``(z0 + 1024) >> (11 - n)``
+for ``Bins`` = 2^n. With fewer than 256 bins the result carries the full-size
+bin at the centre of the peak bin b, ``b * 2^(8 - n) + 2^(7 - n)`` (``8 b + 4`` at
+32 bins), so the header field and the egress work in full-size bins at every
+size. The pipeline keeps its cycles at every bin count, because the search
+tree keeps its stages and only has fewer compare levels in each. The tables
+and figures below are those of the full size.
+
 Operation
 ---------
 

@@ -17,6 +17,9 @@
 `ifndef BHT_NUM_CANDS
 `define BHT_NUM_CANDS 16
 `endif
+`ifndef BHT_NUM_VERTEX_BINS
+`define BHT_NUM_VERTEX_BINS 256
+`endif
 
 package bht_pkg;
 
@@ -62,7 +65,7 @@ package bht_pkg;
   parameter int unsigned OutFrameWords = OutSlots + 2;
   parameter int unsigned MaxTracks = NumSectors * NumCands;
   parameter int unsigned CounterWidth = 16;
-  parameter int unsigned NumVertexBins = 256;
+  parameter int unsigned NumVertexBins = `BHT_NUM_VERTEX_BINS;
   parameter int unsigned NumWeights = 32;
 
   // fixed-point widths
@@ -99,7 +102,7 @@ package bht_pkg;
   parameter int unsigned LutIndexWidth = ModuleIdWidth + 1;
 
   // output word fields
-  parameter int unsigned VertexBinWidth = $clog2(NumVertexBins);
+  parameter int unsigned VertexBinWidth = 8;
   parameter int unsigned VertexWindowWidth = 8;
   parameter int unsigned TrailerEventTracksWidth = 8;
   parameter int unsigned TrailerLinkTracksWidth = 6;

@@ -4,4 +4,5 @@
 +define+BHT_NUM_COLS=8
 +define+BHT_NUM_ROWS=8
 +define+BHT_NUM_CANDS=4
++define+BHT_NUM_VERTEX_BINS=32
 -f rtl/bht.f

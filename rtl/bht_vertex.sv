@@ -38,9 +38,10 @@ module bht_vertex
   localparam int unsigned TreeStages = 3;
 
   localparam int unsigned ResultBinBits = $bits(vertex_egress_result_o[0].bin);
+  localparam int unsigned ScaleBits = ResultBinBits - BinBits;
 
-  if (BinBits != ResultBinBits || (1 << BinBits) != Bins) begin : g_bins_check
-    $error("bht_vertex: the bin count must be a power of two that fills the result bin field");
+  if (BinBits > ResultBinBits || BinBits < 3 || (1 << BinBits) != Bins) begin : g_bins_check
+    $error("bht_vertex: the bin count must be a power of two from 8 up to the result bin field");
   end
 
   if (Z0Width < BinBits) begin : g_z0_check
@@ -52,7 +53,7 @@ module bht_vertex
     logic [BinBits-1:0] bin;
   } best_t;
 
-  // bin (z0 + 1024) >> 3, where adding half the range flips the sign bit
+  // bin (z0 + 1024) >> (11 - BinBits), where adding half the range flips the sign bit
   // the low bits of z0 only select within a bin
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic [BinBits-1:0] bin_of(logic signed [Z0Width-1:0] z0);
@@ -68,6 +69,12 @@ module bht_vertex
     scaled = ScaledBits'(magnitude >> WeightShift);
     return (32'(scaled) > NumWeights - 1) ? WeightIndexBits'(NumWeights - 1) :
         WeightIndexBits'(scaled);
+  endfunction
+
+  // A histogram of fewer bins reports the full-size bin at the centre of its peak
+  // bin, so that the header field and the primary window in egress keep their scale.
+  function automatic logic [ResultBinBits-1:0] result_bin_of(logic [BinBits-1:0] bin);
+    return (ResultBinBits'(bin) << ScaleBits) | ResultBinBits'((1 << ScaleBits) / 2);
   endfunction
 
   // the upper entry wins only when strictly greater, so a tie goes to the lower bin
@@ -339,7 +346,7 @@ module bht_vertex
     end else if (search_valid_q[SearchStages] && !flush_i) begin
       result_q[search_parity_q] <= '{
           found: search_found_q,
-          bin: search_found_q ? best_d5.bin : '0,
+          bin: search_found_q ? result_bin_of(best_d5.bin) : '0,
           window: search_window_q
       };
     end

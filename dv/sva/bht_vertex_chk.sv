@@ -71,7 +71,7 @@ module bht_vertex_chk
       next = shadow_q;
       for (int lane = 0; lane < Lanes; lane++) begin
         if (merge_vertex_track_i[lane].valid) begin
-          bin = (int'(merge_vertex_track_i[lane].z0) + 1024) >>> 3;
+          bin = (int'(merge_vertex_track_i[lane].z0) + 1024) >>> (Z0Width - BinBits);
           magnitude = int'(merge_vertex_track_i[lane].qpt);
           if (magnitude < 0) magnitude = -magnitude;
           magnitude = magnitude >> 3;
@@ -129,10 +129,11 @@ module bht_vertex_chk
     end
   end
 
-  // no window sum above the winner, and none equal to it at a lower bin
+  // no window sum above the winner, and none equal to it at a lower bin; a histogram
+  // of fewer bins reports the full-size bin at the centre of its own
   always_comb begin
     int winner;
-    winner = int'(result_q[written_parity_q].bin);
+    winner = int'(result_q[written_parity_q].bin) >> (VertexBinWidth - BinBits);
     argmax_wrong = '0;
     for (int bin = 0; bin < Bins; bin++) begin
       if (snap_sum_q[bin] > snap_sum_q[winner]) argmax_wrong[0] = 1'b1;
