@@ -69,6 +69,27 @@ instance inside the merger, between the end of the intake and the rank start.
      - 3 each
      - ownership drops and duplicate removals in this cycle
 
+The merger instantiates four parts, each a module of its own so that each can
+be synthesized and laid out alone. Every register of the sections below lies
+in one part, and the parts are joined by wires only, so the cycles are those
+of a single module.
+
+.. list-table:: Merger parts
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``bht_merge_intake``
+     - intake sequencer and stage, track buffers, outcome bits, rank bases,
+       and the buffer read with the drop counts and the vertex lanes
+   * - ``bht_dup_remover``
+     - ownership rule and duplicate decision
+   * - ``bht_merge_rank``
+     - ranking sequencer, sector flags and summary, next-rank counters and the
+       rank stage
+   * - ``bht_merge_output``
+     - output buffers and the egress read port
+
 Intake
 ~~~~~~
 
