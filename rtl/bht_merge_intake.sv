@@ -292,7 +292,8 @@ module bht_merge_intake
   always_ff @(posedge clk_i) begin
     if (rank_intake_live_i) begin
       for (int lane = 0; lane < ReadLanes; lane++) begin
-        read_body_s1[lane] <= buffer_body_q[rank_intake_parity_i][ReadLanes*rank_intake_step_i+lane];
+        read_body_s1[lane] <=
+            buffer_body_q[rank_intake_parity_i][ReadLanes*rank_intake_step_i+lane];
       end
     end
   end

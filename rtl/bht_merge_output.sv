@@ -26,6 +26,7 @@ module bht_merge_output
   localparam int unsigned LinkWidth = $clog2(OutLinks);
   localparam int unsigned TallyWidth = $clog2(NumTracks + 1);
 
+  // rank stage, registered in bht_merge_rank
   logic [ReadLanes-1:0] rank_valid_s2;
   logic [ReadLanes-1:0][AddrWidth-1:0] rank_s2;
   merge_ranked_t [ReadLanes-1:0] rank_track_s2;

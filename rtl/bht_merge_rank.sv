@@ -37,7 +37,6 @@ module bht_merge_rank
   localparam int unsigned ReadLanes = OutLinks;
   localparam int unsigned RankCycles = NumTracks / ReadLanes;
   localparam int unsigned LinkWidth = $clog2(OutLinks);
-  localparam int unsigned LinkTracksWidth = TrailerLinkTracksWidth;
 
   // flags of the event in intake, held for its summary
   logic intake_clear;
@@ -97,8 +96,8 @@ module bht_merge_rank
     end else if (rank_start) begin
       summary_q[rank_parity].event_tracks <= 8'(intake_rank_total_i);
       for (int link = 0; link < OutLinks; link++) begin
-        summary_q[rank_parity].link_tracks[link] <=
-            LinkTracksWidth'((intake_rank_total_i + TallyWidth'(OutLinks - 1 - link)) >> LinkWidth);
+        summary_q[rank_parity].link_tracks[link] <= TrailerLinkTracksWidth'(
+            (intake_rank_total_i + TallyWidth'(OutLinks - 1 - link)) >> LinkWidth);
       end
       for (int sector = 0; sector < Sectors; sector++) begin
         summary_q[rank_parity].truncated[sector] <= intake_flags_q[sector].truncated;
