@@ -17,6 +17,9 @@
 `ifndef BHT_NUM_CANDS
 `define BHT_NUM_CANDS 16
 `endif
+`ifndef BHT_NUM_VERTEX_BINS
+`define BHT_NUM_VERTEX_BINS 256
+`endif
 
 package bht_pkg;
 
@@ -62,7 +65,7 @@ package bht_pkg;
   parameter int unsigned OutFrameWords = OutSlots + 2;
   parameter int unsigned MaxTracks = NumSectors * NumCands;
   parameter int unsigned CounterWidth = 16;
-  parameter int unsigned NumVertexBins = 256;
+  parameter int unsigned NumVertexBins = `BHT_NUM_VERTEX_BINS;
   parameter int unsigned NumWeights = 32;
 
   // fixed-point widths
@@ -99,7 +102,7 @@ package bht_pkg;
   parameter int unsigned LutIndexWidth = ModuleIdWidth + 1;
 
   // output word fields
-  parameter int unsigned VertexBinWidth = $clog2(NumVertexBins);
+  parameter int unsigned VertexBinWidth = 8;
   parameter int unsigned VertexWindowWidth = 8;
   parameter int unsigned TrailerEventTracksWidth = 8;
   parameter int unsigned TrailerLinkTracksWidth = 6;
@@ -577,5 +580,22 @@ package bht_pkg;
     logic [NumEtaSectors-2:0][TanlWidth+1:0] eta_lower;
     logic [NumEtaSectors-2:0][TanlWidth+1:0] eta_upper;
   } dist_bounds_t;
+
+  // track in the merger buffers, the valid bit kept apart
+  typedef struct packed {
+    logic signed [QptWidth-1:0] qpt;
+    logic signed [TrackPhiWidth-1:0] phi0;
+    logic signed [TanlWidth-1:0] tanl;
+    logic signed [Z0Width-1:0] z0;
+    logic [NumLayers-1:0] mask;
+    logic [QualityWidth-1:0] quality;
+    logic [CountWidth-1:0] count;
+  } merge_body_t;
+
+  typedef struct packed {
+    merge_body_t body;
+    logic [SectorIdWidth-1:0] sector;
+    logic [CandIndexWidth-1:0] cand;
+  } merge_ranked_t;
 
 endpackage
