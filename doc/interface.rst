@@ -95,8 +95,9 @@ first cycle out of reset is the third cycle with ``rst_ni`` high. In reset:
 * ``tx_valid_o`` is low and ``tx_ctrl_o`` and ``tx_data_o`` are zero. Low
   ``rst_ni`` clears them asynchronously, so an output frame stops in the cycle
   the reset arrives.
-* ``PREADY`` is low, so no APB transfer completes. An access that is pending
-  when reset ends completes in the first cycle out of reset.
+* ``PREADY`` is low, so no APB transfer completes. A register access that is
+  pending when reset ends completes in the first cycle out of reset, and a
+  pending table access takes that cycle as its first access cycle.
 * Input link words are ignored.
 * Every event in flight is dropped. The timer is unlocked, all registers
   return to their reset values and every counter is zero.
@@ -713,8 +714,12 @@ Access rules
 ~~~~~~~~~~~~
 
 * An access to a register completes in its first access cycle.
-* A table access waits, with ``PREADY`` low, for a free table cycle (below),
-  at most one period.
+* A table access waits, with ``PREADY`` low, for a free table cycle (below).
+  Let a be its first access cycle and f the first free cycle of its pair
+  after a. A table write completes at f + 1 and a table read at f + 2. The
+  table is busy for at most 32 cycles in a row, so f is at most a + 33. A
+  table write therefore takes from three to 35 access cycles and a table read
+  from four to 36.
 * ``PSLVERR`` is set, and the access has no effect, for an unmapped address,
   a write to a read-only register, and a write whose ``PSTRB`` is not
   ``0b1111``. A failed read returns zero.
@@ -889,7 +894,7 @@ cleared by reset, and completes at once. A
 high-word write writes the whole entry, the held low word and the new high
 word, in one free cycle, so a lookup sees the old entry or the new one and
 never a mix. A read takes the whole entry in one free cycle and returns the
-addressed half.
+addressed half one cycle later than a write would complete (see Access rules).
 
 A table write whose access completes at cycle c is used by every event with
 ``T0 >= c - D - 8`` and by no earlier event.

@@ -45,6 +45,8 @@ module bht_geom
   logic [LutAddrWidth-1:0] lut_addr;
   logic [WordWidth-1:0] lut_rdata;
   logic lut_ack_q;
+  logic lut_read_q;
+  logic [WordWidth-1:0] lut_rdata_q;
 
   assign stub_present = align_geom_lane_i.slot && align_geom_lane_i.valid &&
       align_geom_lane_i.word.valid;
@@ -73,14 +75,23 @@ module bht_geom
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lut_ack_q <= 1'b0;
+      lut_ack_q  <= 1'b0;
+      lut_read_q <= 1'b0;
     end else begin
-      lut_ack_q <= lut_config;
+      lut_ack_q  <= lut_config;
+      lut_read_q <= lut_config && !reg_geom_lut_i.write;
+    end
+  end
+
+  // the macro's access time leaves too little of the period for the register file
+  always_ff @(posedge clk_i) begin
+    if (lut_read_q) begin
+      lut_rdata_q <= lut_rdata;
     end
   end
 
   assign geom_reg_lut_ack_o   = lut_ack_q;
-  assign geom_reg_lut_rdata_o = lut_rdata;
+  assign geom_reg_lut_rdata_o = lut_rdata_q;
 
   // stage 1: table read
   logic valid_s1;

@@ -239,16 +239,15 @@ module bht_regfile
   logic access;
   logic error;
   logic table_op;
+  logic table_start;
   logic table_done;
   logic done;
   logic write_done;
 
-  logic req_q;
-  logic req_write_q;
+  lut_req_t lut_req_q;
   logic [PairIndexWidth-1:0] req_pair_q;
-  logic [EntryWidth-1:0] req_entry_q;
   logic req_high_q;
-  logic [WordWidth-1:0] req_wdata_q;
+  logic read_ready_q;
   logic [31:0] hold_q;
 
   assign access = psel_i & penable_i;
@@ -256,10 +255,11 @@ module bht_regfile
 
   // a low-word table write only fills the holding register
   assign table_op = hit_lut & ~error & ~(pwrite_i & ~lut_high);
-  assign table_done = req_q & geom_reg_lut_ack_i[req_pair_q];
+  assign table_start = access & table_op & ~lut_req_q.req & ~read_ready_q;
+  assign table_done = lut_req_q.req & geom_reg_lut_ack_i[req_pair_q];
 
   // the synchronized reset gates the response, so the first cycle out of reset completes
-  assign done = rst_ni & access & (~table_op | table_done);
+  assign done = rst_ni & access & (~table_op | (table_done & lut_req_q.write) | read_ready_q);
   assign write_done = done & pwrite_i & ~error;
 
   assign pready_o = done;
@@ -268,21 +268,33 @@ module bht_regfile
   // table requests, held until the pair acknowledges
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_q <= 1'b0;
+      lut_req_q <= '0;
     end else if (table_done) begin
-      req_q <= 1'b0;
-    end else if (access && table_op) begin
-      req_q <= 1'b1;
+      lut_req_q <= '0;
+    end else if (table_start) begin
+      lut_req_q <= '{
+          req: 1'b1,
+          write: pwrite_i,
+          pair: LutPairWidth'(lut_pair),
+          index: lut_entry,
+          wdata: {pwdata_i, hold_q}
+      };
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (access && table_op && !req_q) begin
-      req_write_q <= pwrite_i;
-      req_pair_q  <= PairIndexWidth'(lut_pair);
-      req_entry_q <= lut_entry;
-      req_high_q  <= lut_high;
-      req_wdata_q <= {pwdata_i, hold_q};
+    if (table_start) begin
+      req_pair_q <= PairIndexWidth'(lut_pair);
+      req_high_q <= lut_high;
+    end
+  end
+
+  // read data arrive one cycle after the acknowledge
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_ready_q <= 1'b0;
+    end else begin
+      read_ready_q <= table_done & ~lut_req_q.write;
     end
   end
 
@@ -294,13 +306,7 @@ module bht_regfile
     end
   end
 
-  assign reg_geom_lut_o = '{
-          req: req_q,
-          write: req_q & req_write_q,
-          pair: req_q ? 4'(req_pair_q) : '0,
-          index: req_q ? req_entry_q : '0,
-          wdata: req_q ? req_wdata_q : '0
-      };
+  assign reg_geom_lut_o = lut_req_q;
 
   // control actions
   logic ctrl_write;
@@ -322,17 +328,30 @@ module bht_regfile
   // staging and active sets
   cfg_t staging_q;
   cfg_t active_q;
+  cfg_t cfg_q;
   logic pending_q;
+  logic relock_sent_q;
+  logic staging_update;
+  cfg_t staging_updated;
   logic apply;
+  logic pending_held;
+  cfg_t staging_next;
+  cfg_t active_next;
+  logic pending_next;
+  logic locked_next;
+
+  assign staging_update = write_done & hit_stage;
+  assign staging_updated = stage_write(staging_q, stage_index, pwdata_i);
 
   // a commit left pending by a re-lock waits for the first period start after the next lock
   assign apply = align_reg_locked_i ? (pending_q & align_reg_period_start_i) : commit;
+  assign pending_held = commit | (pending_q & ~align_reg_period_start_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       staging_q <= CfgReset;
-    end else if (write_done && hit_stage) begin
-      staging_q <= stage_write(staging_q, stage_index, pwdata_i);
+    end else if (staging_update) begin
+      staging_q <= staging_updated;
     end
   end
 
@@ -348,11 +367,37 @@ module bht_regfile
     if (!rst_ni) begin
       pending_q <= 1'b0;
     end else if (align_reg_locked_i) begin
-      pending_q <= commit | (pending_q & ~align_reg_period_start_i);
+      pending_q <= pending_held;
     end
   end
 
-  assign reg_cfg_o = (align_reg_locked_i && pending_q) ? staging_q : active_q;
+  // set given to the units
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      relock_sent_q <= 1'b0;
+    end else begin
+      relock_sent_q <= reg_align_relock_o;
+    end
+  end
+
+  assign staging_next = staging_update ? staging_updated : staging_q;
+  assign active_next  = apply ? staging_q : active_q;
+  assign pending_next = align_reg_locked_i ? pending_held : pending_q;
+
+  // The set is chosen one cycle early, so that reg_cfg_o leaves a flop. The
+  // timer unlocks two cycles after the re-lock pulse, which is known here. A
+  // lock cannot be seen ahead, so the first locked cycle gets the active set,
+  // which is harmless because no period starts in that cycle.
+  assign locked_next  = align_reg_locked_i & ~relock_sent_q;
+
+  // No reset here, because a bit that resets to one would leave its flop through
+  // an inverter. The copy is loaded every cycle and holds CfgReset from the
+  // first clock edge in reset.
+  always_ff @(posedge clk_i) begin
+    cfg_q <= (locked_next && pending_next) ? staging_next : active_next;
+  end
+
+  assign reg_cfg_o = cfg_q;
 
   // status
   logic [EventIdWidth-1:0] event_id_q;
@@ -536,7 +581,7 @@ module bht_regfile
 
   // Every mapped read returns its window and an unmapped one selects none, so
   // only the table wait gates the data.
-  assign prdata_o = (rst_ni && access && !pwrite_i && (!read_select_q.lut || table_done)) ?
+  assign prdata_o = (rst_ni && access && !pwrite_i && (!read_select_q.lut || read_ready_q)) ?
       read_word : '0;
 
 endmodule

@@ -71,15 +71,12 @@ if {[llength $pin_outputs]} {
 # A path between two units is split at the boundary. The sending unit must
 # deliver by 3.0 ns after the clock edge, and the receiving unit has the rest
 # of the period. The launching flop and the wire at the top keep 0.2 ns of
-# hold margin. Two kinds of port move the boundary, each to where the
-# sending side ends. The table read data leave the SRAM macro of a geometry
-# unit without a register, and the register file only forwards them to
-# PRDATA, so their boundary lies at 6.0 ns. The distributor's pop outputs
+# hold margin. One kind of port moves the boundary to where the sending
+# side ends. The distributor's pop outputs
 # pass the intake FIFO's read multiplexers and the window's parity compare,
 # and the sector registers them within 6.5 ns, so their boundary lies at
 # 4.0 ns.
 set late_boundary {
-  geom_reg_lut_rdata_i 6.0 geom_reg_lut_rdata_o 6.0
   dist_sector_pop_valid_i 4.0 dist_sector_pop_index_i 4.0 dist_sector_pop_addr_i 4.0
   dist_sector_pop_stub_i 4.0 dist_sector_pop_valid_o 4.0 dist_sector_pop_index_o 4.0
   dist_sector_pop_addr_o 4.0 dist_sector_pop_stub_o 4.0

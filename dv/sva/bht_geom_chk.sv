@@ -5,18 +5,21 @@ module bht_geom_chk
 #(
     parameter int unsigned Latency = LatGeom
 ) (
-    input logic       clk_i,
-    input logic       rst_ni,
-    input logic       flush_i,
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic                       flush_i,
     // only the slot and valid bits are checked
     // verilator lint_off UNUSEDSIGNAL
-    input lane_slot_t align_geom_lane_i,
-    input geom_stub_t geom_dist_stub_o,
+    input lane_slot_t                 align_geom_lane_i,
+    input geom_stub_t                 geom_dist_stub_o,
     // verilator lint_on UNUSEDSIGNAL
-    input logic       geom_reg_bend_drop_o,
-    input logic       geom_reg_lut_ack_o,
-    input logic       lut_lookup,
-    input logic       lut_config
+    input logic                       geom_reg_bend_drop_o,
+    input logic                       geom_reg_lut_ack_o,
+    input logic       [WordWidth-1:0] geom_reg_lut_rdata_o,
+    input logic                       lut_lookup,
+    input logic                       lut_config,
+    input logic                       lut_read_q,
+    input logic       [WordWidth-1:0] lut_rdata
 );
 
   // every stub looked up leaves, kept or dropped, exactly Latency cycles later
@@ -52,6 +55,20 @@ module bht_geom_chk
 
   single_ack :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(geom_reg_lut_ack_o && lut_config));
+
+  read_acknowledged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lut_read_q |-> geom_reg_lut_ack_o);
+
+  read_data_registered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lut_read_q |=> geom_reg_lut_rdata_o == $past(
+      lut_rdata
+  ));
+
+  read_data_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !lut_read_q |=> $stable(
+      geom_reg_lut_rdata_o
+  ));
 
 endmodule
 // verilator lint_on SYNCASYNCNET

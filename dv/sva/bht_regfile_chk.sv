@@ -18,13 +18,20 @@ module bht_regfile_chk
     input logic align_reg_period_start_i,
     input logic align_reg_locked_i,
     input logic reg_align_relock_o,
+    input cfg_t reg_cfg_o,
     input lut_req_t reg_geom_lut_o,
     input logic [Pairs-1:0] geom_reg_lut_ack_i,
+    input logic [Pairs-1:0][WordWidth-1:0] geom_reg_lut_rdata_i,
 
-    input cfg_t active_q
+    input cfg_t staging_q,
+    input cfg_t active_q,
+    input logic pending_q,
+    input logic table_op
 );
 
   localparam int unsigned WaitWidth = $clog2(2 * Period);
+  localparam int unsigned TableWaitMax = StubCycles + 3;
+  localparam logic [4:0] LutPairFirst = AddrLutBase[15:11];
 
   // access cycles without a response
   logic [WaitWidth-1:0] wait_q;
@@ -52,9 +59,11 @@ module bht_regfile_chk
       prdata_o != '0 |-> pready_o && !pwrite_i && !pslverr_o)
   else $error("read data outside a successful read");
 
+  // a table access waits for at most the stub cycles of one event, the
+  // request, the acknowledge and the registered read data
   response_within_period :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(wait_q) <= Period)
-  else $error("access waited more than one period");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(wait_q) <= TableWaitMax)
+  else $error("access waited longer than the table bound");
 
   setup_then_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i && !penable_i |=> psel_i && penable_i)
@@ -80,6 +89,94 @@ module bht_regfile_chk
   ))
   else $error("table request dropped or changed before its acknowledge");
 
+  // table accesses
+  logic [LutPairWidth-1:0] access_pair;
+  logic [LutIndexWidth-1:0] access_entry;
+  logic [WordWidth-1:0] access_rdata;
+  logic request_acked;
+  logic waiting_q;
+
+  assign access_pair   = LutPairWidth'(paddr_i[15:11] - LutPairFirst);
+  assign access_entry  = paddr_i[10:3];
+  assign access_rdata  = geom_reg_lut_rdata_i[access_pair];
+  assign request_acked = reg_geom_lut_o.req && geom_reg_lut_ack_i[reg_geom_lut_o.pair];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q <= 1'b0;
+    end else begin
+      waiting_q <= psel_i && penable_i && !pready_o;
+    end
+  end
+
+  request_of_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reg_geom_lut_o.req |-> psel_i && penable_i && table_op &&
+      reg_geom_lut_o.write == pwrite_i && reg_geom_lut_o.pair == access_pair &&
+      reg_geom_lut_o.index == access_entry &&
+      (!pwrite_i || reg_geom_lut_o.wdata[63:32] == pwdata_i))
+  else $error("table request does not match the waiting access");
+
+  request_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      reg_geom_lut_o.req
+  ) |-> $past(
+      psel_i && penable_i && !waiting_q
+  ))
+  else $error("table request raised after the first access cycle");
+
+  request_stable_while_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      psel_i && penable_i && !pready_o && reg_geom_lut_o.req |=>
+      $stable(
+      reg_geom_lut_o
+  ) || $past(
+      request_acked
+  ))
+  else $error("table request changed while PREADY was low");
+
+  request_idle_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !reg_geom_lut_o.req |-> reg_geom_lut_o == '0)
+  else $error("idle table request carries fields");
+
+  write_done_at_ack :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      request_acked && reg_geom_lut_o.write |-> pready_o)
+  else $error("table write not completed in its acknowledge cycle");
+
+  read_waits_for_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      request_acked && !reg_geom_lut_o.write |-> !pready_o)
+  else $error("table read completed before its data were registered");
+
+  read_done_after_ack :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      request_acked && !reg_geom_lut_o.write |=>
+      pready_o && prdata_o == (paddr_i[2] ? access_rdata[63:32] : access_rdata[31:0]))
+  else $error("table read not completed with the registered data one cycle after its acknowledge");
+
+  // first cycle out of reset
+  logic out_of_reset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  register_access_after_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !out_of_reset_q && psel_i && penable_i && !table_op |-> pready_o)
+  else $error("register access in the first cycle out of reset not completed");
+
+  table_access_after_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !out_of_reset_q && psel_i && penable_i && table_op |=> reg_geom_lut_o.req)
+  else $error("table access in the first cycle out of reset not requested");
+
   relock_single_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) reg_align_relock_o |=> !reg_align_relock_o)
   else $error("relock pulse longer than a cycle");
@@ -91,6 +188,16 @@ module bht_regfile_chk
       align_reg_period_start_i || !align_reg_locked_i
   ))
   else $error("active set changed in the middle of an event");
+
+  // the registered set must match the choice that the period start and the unlocked timer see
+  cfg_at_period_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      align_reg_period_start_i |-> reg_cfg_o == (pending_q ? staging_q : active_q))
+  else $error("set given at a period start is not the committed one");
+
+  cfg_while_unlocked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !align_reg_locked_i |-> reg_cfg_o == active_q)
+  else $error("set given while unlocked is not the active set");
 
 endmodule
 

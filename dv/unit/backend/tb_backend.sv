@@ -1424,15 +1424,28 @@ module tb_backend;
   bit increments_on;
   bit saturate_run;
 
-  // geometry table stand-in: acknowledges after a random wait, never while busy
+  // geometry table stand-in: acknowledges in the first free cycle while locked and
+  // after a random wait while unlocked, and gives the read data one cycle later
+  bit lut_data_due;
+  bit lut_data_valid;
+  int lut_data_pair;
+  int lut_data_entry;
+
   always @(posedge clk) begin
     #1;
     lut_ack   = '0;
     lut_rdata = {NumPairs{64'hDEAD_BEEF_0BAD_F00D}};
+    lut_data_valid = lut_data_due;
+    if (lut_data_due) begin
+      lut_rdata[lut_data_pair] = lut_table[lut_data_pair][lut_data_entry];
+      lut_data_due = 1'b0;
+    end
     if (lut_req.req && !lut_busy) begin
-      if (lut_delay == 0) begin
+      if (lut_delay == 0 || locked) begin
         lut_ack[lut_req.pair] = 1'b1;
-        lut_rdata[lut_req.pair] = lut_table[lut_req.pair][lut_req.index];
+        lut_data_due = !lut_req.write;
+        lut_data_pair = int'(lut_req.pair);
+        lut_data_entry = int'(lut_req.index);
         lut_delay = $urandom_range(3);
       end else begin
         lut_delay--;
@@ -1440,10 +1453,17 @@ module tb_backend;
     end
   end
 
-  // timer and counter increments
+  // timer and counter increments; the timer unlocks two cycles after the
+  // re-lock pulse and starts its first period 19 cycles after a lock
   int period_phase;
+  int unlock_in;
   always @(posedge clk) begin
     #1;
+    if (unlock_in > 0) begin
+      unlock_in--;
+      if (unlock_in == 0) locked = 1'b0;
+    end
+    if (relock === 1'b1) unlock_in = 2;
     period_start = 1'b0;
     desc_valid = 1'b0;
     align_count = '0;
@@ -1458,7 +1478,7 @@ module tb_backend;
       period_start = (period_phase == 0);
       lut_busy = period_phase >= 2 && period_phase < 34;
     end else begin
-      period_phase = 35;
+      period_phase = 16;
       lut_busy = 1'b0;
     end
     if (period_phase == 5 && locked) begin
@@ -1504,7 +1524,8 @@ module tb_backend;
       kind = regfile_model::kind(a);
       error = (kind == 0) || (pwrite && (kind == 1 || pstrb != 4'hF));
       table_op = !error && (kind == 4 || (kind == 3 && !pwrite));
-      expect_ready = access && (!table_op || lut_ack[(((a&'hFFFC)-'h4000)/'h800)%16]);
+      expect_ready = access && (!table_op || (pwrite ? lut_ack[(((a&'hFFFC)-'h4000)/'h800)%16] :
+          lut_data_valid));
       clear = 0;
 
       if (pready !== expect_ready)
@@ -1678,7 +1699,9 @@ module tb_backend;
     locked = 0;
     increments_on = 0;
     saturate_run = 0;
-    period_phase = 35;
+    period_phase = 16;
+    unlock_in = 0;
+    lut_data_due = 0;
     lut_delay = 0;
     desc = '0;
     foreach (lut_table[p, i]) lut_table[p][i] = {$urandom, $urandom};
@@ -1742,9 +1765,17 @@ module tb_backend;
         data = {29'b0, $urandom_range(1) == 1 && n % 97 == 0, 1'b0, $urandom_range(1) == 1};
       apb(write, addr, data, strb);
       if (n % 7 == 0) repeat ($urandom_range(40)) @(posedge clk);
+      if (unlock_in > 0 || !locked) begin
+        repeat (30) @(posedge clk);
+        #1;
+        locked = 1;
+      end
     end
 
     apb(1, 16'h0008, 32'h2);
+    repeat (30) @(posedge clk);
+    #1;
+    locked = 1;
 
     // commits in consecutive periods
     for (int n = 0; n < 6; n++) begin
@@ -1756,9 +1787,8 @@ module tb_backend;
     // unlock with a commit pending
     apb(1, 16'h0108, $urandom);
     apb(1, 16'h0008, 32'h1);
-    @(posedge clk);
-    #1;
-    locked = 0;
+    apb(1, 16'h0008, 32'h2);
+    repeat (2) @(posedge clk);
     apb(0, 16'h000C, 0);
     apb(0, 16'h0208, 0);
 

@@ -45,7 +45,9 @@ module tb_geom;
     bit pending;
     bit served;
     longint ack_cycle;
+    bit read_due;
     logic [WordWidth-1:0] read_expected;
+    logic [WordWidth-1:0] data_expected;
     int foreign_cycles;
     int acks;
 
@@ -54,6 +56,7 @@ module tb_geom;
       request = '0;
       pending = 1'b0;
       served = 1'b0;
+      read_due = 1'b0;
       foreign_cycles = 0;
       acks = 0;
     endfunction
@@ -88,15 +91,18 @@ module tb_geom;
       end
     endfunction
 
+    // read data follow one cycle after the acknowledge and are held until the next read
     function void check(longint now, logic ack, logic [WordWidth-1:0] rdata);
       bit expected;
+      if (read_due && rdata !== data_expected) begin
+        $fatal(1, "cycle %0d: read gave %h, expected %h", now, rdata, data_expected);
+      end
+      read_due = 1'b0;
       expected = pending && served && now == ack_cycle;
       if (ack !== expected) $fatal(1, "cycle %0d: ack %b, expected %b", now, ack, expected);
       if (expected) begin
-        if (!request.write && rdata !== read_expected) begin
-          $fatal(1, "cycle %0d: read of entry %0d gave %h, expected %h", now, request.index, rdata,
-                 read_expected);
-        end
+        read_due = !request.write;
+        data_expected = read_expected;
         pending = 1'b0;
         acks++;
       end
