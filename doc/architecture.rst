@@ -424,21 +424,17 @@ the area table.
    * - unit outputs
      - period less boundary maximum, 0.0 ns minimum, 20 fF load
    * - boundary
-     - 3.0 ns, 4.0 ns for the distributor's pop ports, 6.0 ns for the
-       table read data of the geometry units
+     - 3.0 ns, 4.0 ns for the distributor's pop ports
    * - false paths
      - from ``rst_ni`` of the block and of each unit
 
 The block's pins are the link, egress and APB ports, and a unit run gives
 the unit ports wired to them the same delays. A path between two units is
 split at the boundary. The sending unit must deliver its output by the
-boundary, and the receiving unit has the rest of the period. Two kinds of port
-have a later boundary, because their data pass logic after the last flop. The
-distributor's pop outputs come through the intake FIFO's read multiplexers and
-the window's parity compare, and the table read data leave the geometry
-unit's SRAM macro unregistered and pass only the register file's read
-multiplexer on their way to ``PRDATA``. A path that runs from an input of a
-unit straight to one of its unit outputs continues in the next unit, so it is
+boundary, and the receiving unit has the rest of the period. The
+distributor's pop outputs have a later boundary, because they come through
+the intake FIFO's read multiplexers and the window's parity compare after the
+last flop. A path that runs from an input of a unit straight to one of its unit outputs continues in the next unit, so it is
 not timed in either run. The timing report counts these outputs and gives
 their worst delay through the unit, which is added to the figures of the
 units on either side.
@@ -522,11 +518,11 @@ block.
    * - ``bht_geom``
      - 9
      - 2,088
-     - 2,088
+     - 2,222
      - 527
-     - 527
+     - 592
      - SRAM
-     - 44,946
+     - 49,292
    * - ``bht_distributor``
      - 1
      - 725,117
@@ -666,19 +662,19 @@ block.
    * - ``bht_regfile``
      - 1
      - 15,162
-     - 15,162
+     - 14,380
      - 2,869
-     - 2,869
-     - 2,716
-     - 275,753
+     - 3,329
+     - 3,170
+     - 291,872
    * - all copies
      -
      - 3,471,871
-     - 2,999,245
+     - 2,999,669
      - 570,867
-     - 559,743
+     - 560,788
      -
-     - 55,897,554
+     - 55,952,787
 
 Storage counts the elastic buffers of the link receivers (six words of 68
 bits), the configuration slots (2,728 bits) and descriptor slots (497 bits)
@@ -747,14 +743,14 @@ flattening it into its parent.
      - 0.3 min, 0.1 GB
      - 1.0 min, 0.2 GB
    * - ``bht_geom``
-     - 0.358
+     - 1.907
      - -0.908
-     - 1.854
-     - 8.096
-     - 0.358
+     - 1.907
+     - 8.078
+     - 2.447
      - 129 of 129
      - 0.0 min, 0.1 GB
-     - 0.2 min, 0.1 GB
+     - 0.0 min, 0.1 GB
    * - ``bht_distributor``
      - 0.523
      - 0.190
@@ -810,20 +806,20 @@ flattening it into its parent.
      - 0.9 min, 0.1 GB
      - 0.5 min, 0.1 GB
    * - ``bht_regfile``
-     - 0.340
+     - 2.270
      - 0.190
-     - 8.230
-     - 4.809
-     - 1.482
-     - 2 of 533
-     - 0.6 min, 0.2 GB
-     - 1.0 min, 0.2 GB
+     - 8.144
+     - 4.612
+     - 2.432
+     - 533 of 533
+     - 0.4 min, 0.2 GB
+     - 0.5 min, 0.2 GB
 
-Every unit meets setup at 80 MHz. The register file's worst setup path runs
-from the table read data of a geometry unit to ``PRDATA`` with 0.340 ns to
-spare under the 6.0 ns boundary of that port, and the geometry unit delivers
-the data from its macro with 0.358 ns to spare. The worst path from an APB
-input starts at ``PADDR`` and ends at ``PREADY`` with 2.403 ns to spare. The
+Every unit meets setup at 80 MHz. The geometry unit registers its table read
+data, so its worst setup path runs from the macro's read port into the
+transform's second stage, with 1.907 ns to spare. The register file's worst
+setup path runs from ``PADDR`` to ``PSLVERR`` with 2.270 ns to spare under the
+pin budget, and ``PREADY`` and ``PRDATA`` keep 2.416 ns and 2.848 ns. The
 -0.051 ns from ``PADDR`` to ``PRDATA`` of the last full-top run was measured
 before the read select moved into the APB setup phase.
 
@@ -849,23 +845,17 @@ boundary, because its unit meets setup.
        sectors, and for 33 bits also from ``sched_fill_i`` (1.388 ns)
    * - ``bht_egress``, the read address of the merger's output buffer
      - slot counter, to the merger
-   * - ``bht_regfile``, ``reg_cfg_o`` and 77 bits of ``reg_geom_lut_o``
-     - the 454 bits of ``reg_cfg_o`` through a select on
-       ``align_reg_locked_i`` (1.002 ns), to the schedule and the ingress, and
-       the table request through logic, to the geometry units
    * - ``bht_estimator``, ten bits of the sector read select
      - from ``sched_track_i`` (0.437 ns), to the sectors
 
 A path from a unit input to a unit output is added up across its units. The
-lock flag leaves the ingress within 1.785 ns, the worst arrival of any
-ingress output, and reaches the schedule 1.002 ns later, inside the 3.0 ns
-that the schedule's inputs are timed with. The estimator's read select and
+estimator's read select and
 the distributor's window depend on schedule outputs that arrive within
 0.302 ns, so they reach the sectors by 0.739 ns and 1.690 ns.
 
 The Yosys and OpenROAD columns give the run time and peak memory of each
 unit, measured while other jobs shared the machine. The Yosys runs add up to
-69 minutes and the OpenROAD runs to 43 minutes, and no run needed more than
+69 minutes and the OpenROAD runs to 42 minutes, and no run needed more than
 1.5 GB.
 
 Not covered
@@ -1095,9 +1085,9 @@ and its access time is 5.22 ns, so only an output buffer and the wire follow.
 The path from the macro into the transform has 1.95 ns of slack. An earlier
 run, timed against an ideal port clock, missed the same path by 0.236 ns.
 Registering the read data inside the unit, at unchanged latency, gave the
-same slack after global routing, so the RTL was left as it was. A wider
-margin needs a register on the APB table read (one more wait state) or a
-different budget between the unit and the register file.
+same slack after global routing. The read data are now registered with one
+more wait state on the APB table read, and the unit has not been laid out
+again since.
 
 Cells and area count the standard cells of the final layout without fill,
 so they include the clock tree and the buffers of the timing repair. The

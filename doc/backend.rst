@@ -364,7 +364,10 @@ Configuration commit
 ~~~~~~~~~~~~~~~~~~~~
 
 The staging and active sets are held as ``cfg_t``. ``reg_cfg_o`` is the set
-that an event starting in this cycle uses.
+that an event starting in this cycle uses. It is a third copy, loaded one cycle
+ahead from the next values of the staging set, the active set and the pending
+flag, so that no path runs from an input of the register file to
+``reg_cfg_o``.
 
 .. list-table::
    :header-rows: 1
@@ -381,6 +384,12 @@ that an event starting in this cycle uses.
    * - unlocked
      - active set
      - active set loaded at the end of c
+
+The copy needs the timer state of the next cycle. A re-lock pulse unlocks the
+timer two cycles later, so the copy gives the active set from that cycle on.
+A lock cannot be seen ahead, so the first locked cycle still gets the active
+set, even with a commit pending. No event starts in that cycle, because the
+first period start comes 19 cycles after the lock.
 
 While locked, a period start with a commit pending loads the active set from
 the staging set at the end of that cycle and clears the pending flag. A staging
@@ -403,12 +412,13 @@ Geometry table access
 
 A low-word write stores the word in the holding register and completes at
 once. A high-word write or a read of either half registers a request on
-``reg_geom_lut_o`` in the first access cycle. The request is held until
-``geom_reg_lut_ack_i`` of its pair, and the access completes in the ack cycle,
-with the addressed half of ``geom_reg_lut_rdata_i`` on ``PRDATA`` for a read.
-An access therefore waits at least two cycles. The table unit serves the
-request in a free cycle and acknowledges it one cycle later, which gives the
-table timing of the interface specification.
+``reg_geom_lut_o`` in the first access cycle. The request leaves flops, is
+zero while idle and is held unchanged until ``geom_reg_lut_ack_i`` of its
+pair. A write completes in the acknowledge cycle. A read completes one cycle
+later, with the addressed half of the registered ``geom_reg_lut_rdata_i`` on
+``PRDATA``. A write therefore waits at least two cycles and a read at least
+three. The table unit serves the request in a free cycle and acknowledges it
+one cycle later, which gives the table timing of the interface specification.
 
 Counters
 ~~~~~~~~
@@ -468,7 +478,7 @@ Storage
    * - merger output buffers
      - 2 x 128 x 68 flops
    * - register file sets and counters
-     - 2 x 454 + 113 x 16 flops
+     - 3 x 454 + 113 x 16 flops
 
 Checks and tests
 ----------------
@@ -477,10 +487,17 @@ The bound checkers assert that no two kept tracks share a rank, that ranks
 stay below the track count, that tracks arrive only in the intake window with
 the sector and candidate of their cycle, the frame timing, null slots and
 vertex fields of the output links, the APB response rules, a table response
-within one period, and that the active set changes only at a period start or
-while unlocked, and that the egress reads the same summary for the trailer as
-for the header. For the duplicate remover they assert that every written
-entry gets exactly one outcome, that a track with duplicates that none of them
+within the bound of the access rules, and that the active set changes only at
+a period start or while unlocked, and that the egress reads the same summary
+for the trailer as for the header. For the table access they assert that the
+request matches the waiting access, is raised once in its first access cycle,
+stays unchanged while ``PREADY`` is low until its acknowledge and is zero
+while idle, that a write completes in its acknowledge cycle and a read one
+cycle later with the registered data, and that an access in the first cycle
+out of reset completes (register) or raises its request (table). For
+``reg_cfg_o`` they assert that it equals the committed choice at every period
+start and the active set while unlocked. For the duplicate remover they assert
+that every written entry gets exactly one outcome, that a track with duplicates that none of them
 beats is kept, that a dominant track and its duplicate are never both kept,
 that the kept set equals the rule of the interface specification evaluated
 over the duplicate pairs seen at the compare stage, that only tracks at most
@@ -521,11 +538,14 @@ a model written from the interface specification.
    * - flush in the middle of a frame, restart after it
      - idle links checked from the cycle after the flush
    * - commit and staging write at a period start, commits in consecutive
-       periods, commit pending across an unlock
+       periods, commit pending across a re-lock, re-locks under traffic
      - configuration compared at every period start while locked, and in
-       every cycle while unlocked
+       every cycle while unlocked, with a timer stand-in that unlocks two
+       cycles after the re-lock pulse and starts its first period 19 cycles
+       after a lock
    * - table access with a busy table, held low word
-     - ``PREADY`` and request compared every cycle
+     - ``PREADY``, request and read data compared every cycle, with a table
+       stand-in that gives the read data one cycle after the acknowledge
    * - counter saturation and clear
      - counter reads after a saturating run
    * - reset in the middle of a frame, with a register access waiting

@@ -47,9 +47,13 @@ Ports
    * - ``reg_geom_lut_i``
      - in
      - table request, held by the register file until acknowledged
-   * - ``geom_reg_lut_ack_o``, ``geom_reg_lut_rdata_o``
+   * - ``geom_reg_lut_ack_o``
      - out
-     - acknowledge and read data, in the cycle after the table access
+     - acknowledge, in the cycle after the table access
+   * - ``geom_reg_lut_rdata_o``
+     - out
+     - entry of the last table read, registered, from the cycle after its
+       acknowledge until the next table read
 
 The parameters are ``PairIndex``, ``LutDepth`` (256) and ``Latency``
 (``LatGeom``).
@@ -88,10 +92,13 @@ in a cycle whose lane slot is low, when its ``pair`` field equals
 ``PairIndex``. These are the four cycles between the stub cycles of two events
 and every cycle while the timer is unlocked, so a request is served at most 32
 cycles after it is raised. A write stores the whole ``wdata`` word and a read
-takes the whole entry. The acknowledge follows one cycle after the access, with
-the read data, and the register file completes its APB access in that cycle.
-The request is still held in the acknowledge cycle, so that cycle is never used
-for a second access.
+takes the whole entry. The acknowledge follows one cycle after the access. The
+macro's read data are registered in the acknowledge cycle of a read and reach
+``geom_reg_lut_rdata_o`` one cycle later, because the macro's access time
+leaves too little of the period for the register file's read multiplexer. The
+register file completes a write in the acknowledge cycle and a read one cycle
+after it. The request is still held in the acknowledge cycle, so that cycle is
+never used for a second access.
 
 A write served in a free cycle a completes at c = a + 1. The events whose stub
 cycles follow a are those with ``T0 + OfsLaneFirst > a``, which is
@@ -278,6 +285,9 @@ Assertions
    * - ``bht_geom_chk``
      - table requests are served only in free cycles, never with a lookup, and
        acknowledged exactly once, one cycle later
+   * - ``bht_geom_chk``
+     - the read data are the macro output of a read's acknowledge cycle,
+       registered, and are held until the next read
    * - ``bht_sector_fifo_chk``
      - no overflow and no underflow, at most two pops per cycle
    * - ``bht_distributor_chk``
@@ -302,7 +312,8 @@ event is fully drained, the truncation flag at the last window cycle and the
 truncation counts of every event. The configuration input carries random
 values outside the cycles that promise it. The geometry testbench
 (``dv/unit/geom``) checks the lookup arithmetic against a model and against
-hand-computed cases, and the cycle of every table access and acknowledge.
+hand-computed cases, the cycle of every table access and acknowledge, and
+the read data in the cycle after each read's acknowledge.
 
 .. list-table::
    :header-rows: 1

@@ -737,7 +737,10 @@ their checkers start after the first three clock edges.
        ``kept_or_dropped``). A table access takes a free cycle, never one
        with a lookup, and is acknowledged once, one cycle later
        (``config_in_free_cycle``, ``one_table_access``, ``ack_after_access``,
-       ``single_ack``).
+       ``single_ack``). A table read is acknowledged, its read data are the
+       macro output of the acknowledge cycle, registered, and are held until
+       the next read (``read_acknowledged``, ``read_data_registered``,
+       ``read_data_held``).
    * - ``bht_distributor_chk``
      - unit ``distributor``, ``dist_conservation`` (without
        ``membership_rule``), ``bank_exclusive`` (``window_count_in_range``
@@ -859,13 +862,25 @@ their checkers start after the first three clock edges.
      - unit ``backend``
      - ``PSLVERR`` comes only with ``PREADY``, ``PREADY`` only in an access
        phase, read data only with a successful read, and every access
-       completes within one period (``error_with_ready``,
+       completes within 35 waiting cycles (``error_with_ready``,
        ``ready_in_access``, ``read_data_only_on_read``,
        ``response_within_period``). The master keeps the APB rules
        (``setup_then_access``, ``access_held``). A table request is held
-       unchanged until its acknowledge (``request_held``), the re-lock pulse
-       lasts one cycle (``relock_single_cycle``), and the active set changes
-       only at a period start or while unlocked (``commit_at_boundary``).
+       unchanged until its acknowledge (``request_held``), matches the
+       waiting access (``request_of_access``), is raised once, in the first
+       access cycle (``request_once``), stays unchanged while ``PREADY`` is
+       low (``request_stable_while_waiting``) and is zero while idle
+       (``request_idle_zero``). A table write completes in its acknowledge
+       cycle and a table read one cycle later with the registered data
+       (``write_done_at_ack``, ``read_waits_for_data``,
+       ``read_done_after_ack``). An access in the first cycle out of reset
+       completes or raises its table request
+       (``register_access_after_reset``, ``table_access_after_reset``). The
+       re-lock pulse lasts one cycle (``relock_single_cycle``), the active
+       set changes only at a period start or while unlocked
+       (``commit_at_boundary``), and ``reg_cfg_o`` is the committed choice at
+       every period start and the active set while unlocked
+       (``cfg_at_period_start``, ``cfg_while_unlocked``).
    * - ``bht_ram_1p_chk``
      - none
      - Every access lies inside the array (``address_in_range``).
