@@ -71,19 +71,9 @@ if {[llength $pin_outputs]} {
 # A path between two units is split at the boundary. The sending unit must
 # deliver by 3.0 ns after the clock edge, and the receiving unit has the rest
 # of the period. The launching flop and the wire at the top keep 0.2 ns of
-# hold margin. One kind of port moves the boundary to where the sending side
-# ends. The table read data leave the SRAM macro of a geometry unit without a
-# register, and the register file only forwards them to PRDATA, so their
-# boundary lies at 6.0 ns.
-set late_boundary {
-  geom_reg_lut_rdata_i 6.0 geom_reg_lut_rdata_o 6.0
-}
+# hold margin.
+set boundary 3.0
 foreach port [concat $unit_inputs $unit_outputs] {
-  regsub {\[.*} [get_name $port] {} base
-  set boundary 3.0
-  if {[dict exists $late_boundary $base]} {
-    set boundary [dict get $late_boundary $base]
-  }
   if {[get_property $port direction] eq "input"} {
     set_input_delay -clock $port_clock -max $boundary $port
     set_input_delay -clock $port_clock -min 0.2 $port
