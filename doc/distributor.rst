@@ -344,6 +344,58 @@ Assertions
      - at the last window cycle every accepted copy of the event has been
        popped and the truncation flag matches the count
 
+Area and timing
+---------------
+
+Each module of the distributor was mapped on its own to the IHP SG13G2 cells
+and timed at 80 MHz at the slow corner, before placement, with
+``make synth-unit UNIT=<module>`` (build 1-1, full size). The FIFO was run
+with ``Width`` = 64, the entry width that the distributor gives it. The
+figures are those of one copy. Slack is the worst setup slack, with the
+inputs arriving and the outputs required at the 3.0 ns boundary of the
+constraints.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Copies
+     - Cells
+     - Flops
+     - Setup slack (ns)
+   * - ``bht_sector_fifo``
+     - 8
+     - 32,015
+     - 7,072
+     - 2.425
+   * - ``bht_dist_intake``
+     - 1
+     - 777
+     - 130
+     - 2.273
+   * - ``bht_dist_lane``
+     - 9
+     - 6,132
+     - 422
+     - 2.447
+   * - ``bht_dist_accept``
+     - 1
+     - 1,672
+     - 104
+     - 0.465
+   * - ``bht_dist_pop``
+     - 1
+     - 2,338
+     - 1,133
+     - 1.017
+
+Every output of ``bht_dist_pop`` that reaches a sector leaves a flop. Its
+other outputs (the pop counts to the FIFOs and the window state for the
+checker) stay inside the distributor. The outputs of ``bht_dist_accept`` are
+the FIFO write ports, which the FIFO registers in its banks and head
+registers, and its worst slack lies on the path from the membership flops
+through the write offsets to that boundary.
+
 Verification
 ------------
 

@@ -10,8 +10,8 @@ and cleared while the peak finder builds the candidate list, and one period
 after that the associator reads the list and the stored stubs.
 
 All offsets below are counted from the event's period start T0 and use the
-schedule constants of ``bht_pkg`` (``OfsFill`` = 52, ``OfsScan`` = 94,
-``OfsPeakDone`` = 134, ``OfsAssoc`` = 136 in the default build). Event n has
+schedule constants of ``bht_pkg`` (``OfsFill`` = 53, ``OfsScan`` = 95,
+``OfsPeakDone`` = 135, ``OfsAssoc`` = 137 in the default build). Event n has
 the schedule index n mod 4, and its parity is bit 0 of that index.
 
 .. list-table:: Units
@@ -80,10 +80,10 @@ vote in a column is its row decoded into a one-hot row vector. A vote ORs the st
 saturating increment per lane, so a bin hit by both stubs of a cycle takes
 both votes in the same update.
 
-The bank is bit 0 of the pop index. The last pop of event n (T0 + 87) lands at
-the edge ending T0 + 93, one cycle before the scan of that bank starts, and the
-first pop of event n + 2 into the same bank lands at T0 + 130, after the scan
-ends at T0 + 125. A bank is therefore never voted and scanned in the same
+The bank is bit 0 of the pop index. The last pop of event n (T0 + 88) lands at
+the edge ending T0 + 94, one cycle before the scan of that bank starts, and the
+first pop of event n + 2 into the same bank lands at T0 + 131, after the scan
+ends at T0 + 126. A bank is therefore never voted and scanned in the same
 cycle.
 
 Scan and clear
@@ -117,8 +117,8 @@ can hold 16 peaks, which fit in a single update. Peaks beyond the 16th set the
 overflow flag of the event.
 
 Row 0 of an event starts a new list in the buffer of its parity, so the list
-of event n is written from T0 + 99 and is complete at T0 + 131. It is stable
-from T0 + ``OfsPeakDone`` until event n + 2 starts its list at T0 + 171, which
+of event n is written from T0 + 100 and is complete at T0 + 132. It is stable
+from T0 + ``OfsPeakDone`` until event n + 2 starts its list at T0 + 172, which
 is later than T0 + 72 + ``OfsScan``.
 
 .. list-table:: Peak finder outputs
@@ -132,7 +132,7 @@ is later than T0 + 72 + ``OfsScan``.
    * - ``peak_assoc_flags_o[p]``
      - truncation and overflow flags of the same event
    * - ``peak_reg_overflow_o``
-     - one-cycle pulse at T0 + 131 for every event with an overflow
+     - one-cycle pulse at T0 + 132 for every event with an overflow
 
 The truncation flag is sampled from ``dist_sector_truncated_i`` in the last
 cycle of the fill window (pop address 35) and is moved next to the list at the
@@ -165,11 +165,11 @@ The store has two lane memories (``bht_ram_1r1w``, depth 144, one
 included, at address ``36 index + addr``. The associator reads both lanes at
 the same address and gets the data in the next cycle.
 
-Four slots are needed because the associator reads event n from T0 + 136 to
-T0 + 171, while the fill of event n + 3 already writes from T0 + 160. The write
+Four slots are needed because the associator reads event n from T0 + 137 to
+T0 + 172, while the fill of event n + 3 already writes from T0 + 161. The write
 enable is the pop of the same cycle, so the first write of event n + 3 comes at
 3 x 36 + ``OfsFill``. With four slots, the next write to the slot of event n is
-event n + 4 at T0 + 196, 25 cycles after the last read.
+event n + 4 at T0 + 197, 25 cycles after the last read.
 
 Checks
 ------
