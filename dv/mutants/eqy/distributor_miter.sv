@@ -25,6 +25,9 @@ module distributor_miter
     logic [NumSectors-1:0][3:0] trunc_count;
   } outputs_t;
 
+  // the fill window at the fixed delay of the schedule for these sizes
+  localparam int unsigned FillDelay = IntakeCycles - (Cap + NumLanes - 1) / NumLanes + LatDistPop;
+
   outputs_t gold;
   outputs_t gate;
 
@@ -43,7 +46,8 @@ module distributor_miter
       .Cap         (Cap),
       .FifoDepth   (FifoDepth),
       .IntakeCycles(IntakeCycles),
-      .WindowCycles(WindowCycles)
+      .WindowCycles(WindowCycles),
+      .FillDelay   (FillDelay)
   ) u_gold (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_n),
@@ -65,7 +69,8 @@ module distributor_miter
       .Cap         (Cap),
       .FifoDepth   (FifoDepth),
       .IntakeCycles(IntakeCycles),
-      .WindowCycles(WindowCycles)
+      .WindowCycles(WindowCycles),
+      .FillDelay   (FillDelay)
   ) u_gate (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_n),
