@@ -482,35 +482,35 @@ block.
    * - ``bht_ingress``
      - 1
      - 70,658
-     - 70,658
+     - 70,769
      - 13,439
-     - 13,439
+     - 13,532
      - 7,344
-     - 1,376,602
+     - 1,381,354
    * - \ \ ``bht_link_rx``
      - 18
      - 2,980
-     - 2,980
+     - 2,978
      - 523
      - 523
      - 408
-     - 57,188
+     - 57,179
    * - \ \ ``bht_link_align``
      - 1
      - 16,035
-     - 16,035
+     - 16,179
      - 3,755
-     - 3,755
+     - 3,847
      -
-     - 327,293
+     - 332,156
    * - \ \ ``bht_event_timer``
      - 1
      - 986
-     - 986
+     - 985
      - 270
-     - 270
+     - 271
      -
-     - 19,932
+     - 19,981
    * - ``bht_schedule``
      - 1
      - 29,525
@@ -586,27 +586,27 @@ block.
    * - ``bht_estimator``
      - 4
      - 65,572
-     - 105,514
+     - 105,428
      - 8,636
-     - 11,035
+     - 10,915
      -
-     - 1,573,932
+     - 1,566,126
    * - \ \ ``bht_estimator_regress``
      - 4
      - 39,665
-     - 36,304
+     - 36,430
      - 2,824
-     - 2,722
+     - 2,723
      -
-     - 492,433
+     - 493,308
    * - \ \ ``bht_estimator_select``
      - 4
      - 8,776
-     - 52,222
+     - 52,286
      - 1,986
-     - 4,582
+     - 4,586
      -
-     - 735,024
+     - 734,999
    * - \ \ ``bht_event_seq``
      - 4
      -
@@ -658,11 +658,11 @@ block.
    * - ``bht_egress``
      - 1
      - 6,528
-     - 6,528
+     - 6,483
      - 413
-     - 413
+     - 418
      -
-     - 98,371
+     - 98,228
    * - ``bht_regfile``
      - 1
      - 15,162
@@ -674,11 +674,11 @@ block.
    * - all copies
      -
      - 3,471,871
-     - 2,999,245
+     - 2,998,967
      - 570,867
-     - 559,743
+     - 559,361
      -
-     - 55,897,554
+     - 55,870,939
 
 Storage counts the elastic buffers of the link receivers (six words of 68
 bits), the configuration slots (2,728 bits) and descriptor slots (497 bits)
@@ -693,7 +693,7 @@ four bin functions, the associator pipeline and the three row copies of the
 peak finder. A bin function registers four column bases and P, 3P, 5P and 7P
 after its third stage, and every column forms its own offset from them by
 wiring, so no bin function holds a register of 32 column offsets. An
-estimator pipeline holds 11,035 flops, 4,582 of them in the select stage,
+estimator pipeline holds 10,915 flops, 4,586 of them in the select stage,
 which carries the three lines of the first estimate. The schedule keeps one
 configuration and one descriptor per slot and a single phase counter, and
 most of its other flops are the copies of the fields that each unit reads at its
@@ -729,14 +729,14 @@ flattening it into its parent.
      - 0.0 min, 0.0 GB
      - 0.0 min, 0.1 GB
    * - ``bht_ingress``
-     - 0.965
+     - 1.537
      - 0.159
-     - 6.635
-     - 2.900
-     - 0.965
-     - 726 of 843
-     - 3.9 min, 0.2 GB
-     - 5.2 min, 0.4 GB
+     - 6.810
+     - 3.075
+     - 1.537
+     - 820 of 843
+     - 4.6 min, 0.2 GB
+     - 2.4 min, 0.4 GB
    * - ``bht_schedule``
      - 2.274
      - 0.190
@@ -774,14 +774,14 @@ flattening it into its parent.
      - 19.5 min, 1.2 GB
      - 6.0 min, 1.3 GB
    * - ``bht_estimator``
-     - 1.999
+     - 2.401
      - 0.190
-     - 3.603
-     - 6.522
-     - 1.999
-     - 131 of 143
-     - 3.3 min, 0.5 GB
-     - 1.8 min, 0.5 GB
+     - 3.611
+     - 6.628
+     - 2.401
+     - 141 of 143
+     - 17.6 min, 0.5 GB
+     - 17.3 min, 0.5 GB
    * - ``bht_merger``
      - 2.391
      - 0.190
@@ -801,14 +801,14 @@ flattening it into its parent.
      - 6.2 min, 0.5 GB
      - 4.2 min, 0.4 GB
    * - ``bht_egress``
-     - 1.675
-     - 0.197
+     - 2.424
+     - 0.195
      - 8.436
-     - 6.425
-     - 1.675
-     - 1 of 6
-     - 0.9 min, 0.1 GB
-     - 0.5 min, 0.1 GB
+     - 6.431
+     - 2.424
+     - 6 of 6
+     - 1.0 min, 0.1 GB
+     - 0.4 min, 0.1 GB
    * - ``bht_regfile``
      - 0.340
      - 0.190
@@ -833,40 +833,37 @@ arrives 0.2 ns after an ideal clock edge. Hold is repaired by the layout flow
 after clock tree synthesis.
 
 A unit output counts as registered when its worst path starts at a flop or
-macro and passes at most one buffer or inverter. The outputs that do not are
-listed below with the unit they feed. Each of them still arrives by its
-boundary, because its unit meets setup.
+macro and passes at most one buffer or inverter. An output without a timing
+path is a constant and is counted apart. The 23 such bits of the ingress are
+bits of the lanes' link numbers that are 0 for both links of their pair, and
+the two of the estimator are the upper bits of its sector number, which
+``PipeIndex`` fixes. The outputs that are not registered are listed below with the unit they feed.
+Each of them still arrives by its boundary, because its unit meets setup.
 
 .. list-table:: Unit outputs that are not registered
    :header-rows: 1
 
    * - Unit and outputs
      - Path
-   * - ``bht_ingress``, 94 bits, the latest in ``align_reg_count_o``
-     - event counts and status, to the register file and the schedule
    * - ``bht_distributor``, the pop outputs
      - the FIFO's read multiplexers and the window's parity compare, to the
        sectors, and for 33 bits also from ``sched_fill_i`` (1.388 ns)
-   * - ``bht_egress``, the read address of the merger's output buffer
-     - slot counter, to the merger
    * - ``bht_regfile``, ``reg_cfg_o`` and 77 bits of ``reg_geom_lut_o``
      - the 454 bits of ``reg_cfg_o`` through a select on
        ``align_reg_locked_i`` (1.002 ns), to the schedule and the ingress, and
        the table request through logic, to the geometry units
-   * - ``bht_estimator``, ten bits of the sector read select
-     - from ``sched_track_i`` (0.437 ns), to the sectors
 
 A path from a unit input to a unit output is added up across its units. The
-lock flag leaves the ingress within 1.785 ns, the worst arrival of any
-ingress output, and reaches the schedule 1.002 ns later, inside the 3.0 ns
-that the schedule's inputs are timed with. The estimator's read select and
-the distributor's window depend on schedule outputs that arrive within
-0.302 ns, so they reach the sectors by 0.739 ns and 1.690 ns.
+lock flag leaves the ingress from a flop within 1.213 ns, the worst arrival
+of any ingress output, and reaches the schedule 1.002 ns later, inside the
+3.0 ns that the schedule's inputs are timed with. The distributor's window
+depends on schedule outputs that arrive within 0.302 ns, so it reaches the
+sectors by 1.690 ns.
 
 The Yosys and OpenROAD columns give the run time and peak memory of each
-unit, measured while other jobs shared the machine. The Yosys runs add up to
-69 minutes and the OpenROAD runs to 43 minutes, and no run needed more than
-1.5 GB.
+unit, measured while other jobs shared the machine. The Yosys runs in the
+table add up to 68 minutes and the OpenROAD runs to 53 minutes, and no run
+needed more than 1.5 GB.
 
 Not covered
 ~~~~~~~~~~~
@@ -912,16 +909,16 @@ The cell counts below are those of ``make synth-unit`` at full size.
      - Reason
    * - ``bht_link_rx``
      - full
-     - 2,980 cells, one of 18 receivers of the ingress
+     - 2,978 cells, one of 18 receivers of the ingress
    * - ``bht_event_timer``
      - full
-     - 986 cells, part of the ingress
+     - 985 cells, part of the ingress
    * - ``bht_link_align``
      - full
-     - 16,035 cells, part of the ingress
+     - 16,179 cells, part of the ingress
    * - ``bht_egress``
      - full
-     - 6,528 cells
+     - 6,483 cells
    * - ``bht_regfile``
      - full
      - 15,162 cells
@@ -1076,7 +1073,9 @@ Results
      - 0
 
 The link receiver took 21 minutes and the event timer 17 minutes on three
-threads of a shared machine, and neither needed more than 0.9 GB. The stub
+threads of a shared machine, and neither needed more than 0.9 GB. The event
+timer and egress layouts were made before the period start and the egress
+read slot came from flops, and have not been made again. The stub
 store took 10 minutes on two threads and 0.7 GB. Its utilization counts the
 macros, and most of its cells are hold buffers on the macro inputs. Its
 worst setup path runs from the read port of a macro to

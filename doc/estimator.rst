@@ -396,22 +396,23 @@ design. Hold timing and the fast corner are not checked.
      - Flops
      - Area (um2)
    * - ``bht_estimator``
-     - 105,514
-     - 11,035
-     - 1,573,932
+     - 105,428
+     - 10,915
+     - 1,566,126
    * - ``bht_estimator_select``
-     - 52,222
-     - 4,582
-     - 735,024
+     - 52,286
+     - 4,586
+     - 734,999
    * - ``bht_estimator_regress``
-     - 36,304
-     - 2,722
-     - 492,433
+     - 36,430
+     - 2,723
+     - 493,308
 
 The three lines of the first estimate triple the offset products of stage 3
 and the distances of stage 4, which makes the selection the largest module of
-the pipe. The worst setup slack is 1.999 ns, from the read sequencer to the
-read address outputs, and 3.603 ns between registers. Before the cost stage
+the pipe. The worst setup slack is 2.401 ns, from the read address register
+to the read address outputs, and 3.611 ns between registers. Every output
+that is not a constant leaves from a register. Before the cost stage
 and the trims below, the pipe had 104,955 cells and 11,060 flops, and the
 selection 51,572 cells and 4,628 flops.
 

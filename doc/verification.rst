@@ -705,7 +705,8 @@ their checkers start after the first three clock edges.
        one period after that header and then exactly one period apart
        (``start_locked``, ``first_start_phase``, ``start_spacing``), and the
        period phase follows them (``phase_before_first_start``,
-       ``phase_after_start``).
+       ``phase_after_start``). The period start flop, set a cycle ahead,
+       agrees with the phase (``start_at_phase_zero``).
    * - ``bht_link_align_chk``
      - unit ``ingress``
      - Headers, trailers and event descriptors are read at fixed offsets
@@ -716,7 +717,10 @@ their checkers start after the first three clock edges.
        follows the slot pattern of the period, is valid only in a slot and
        carries the link of that slot (``assert_lane_slot``,
        ``assert_lane_valid_in_slot``, ``assert_lane_link``). The lanes are
-       idle after a flush (``assert_lanes_idle_after_flush``).
+       idle after a flush (``assert_lanes_idle_after_flush``). The counter
+       increments come only with the descriptor and decode its link status
+       and resynchronization flag (``assert_count_with_desc``,
+       ``assert_count_status``, ``assert_count_resync``).
    * - ``bht_schedule_chk``
      - ``bank_exclusive``, ``latency_bound`` and ``latency_bound_line``
        (without ``period_spacing``, ``due_spacing``, ``newest_number`` and
@@ -795,14 +799,15 @@ their checkers start after the first three clock edges.
        rewritten while the estimator reads it or earlier than ``LatAssoc``
        after the start, and its bins and flags are complete one cycle before
        the track start and are held through the last candidate read and
-       the merger's flag sample, the larger of 2 ``NumCands`` + 1 and
+       the merger's flag sample, the larger of 2 ``NumCands`` + 2 and
        ``LatEstimator`` + 2 cycles (``a_no_write_while_read``,
        ``a_write_not_early``, ``a_hold_timing``, ``a_hold_lifetime``).
    * - ``bht_estimator_chk``
      - unit ``estimator``
-     - Candidates are read in schedule order, and a track or a reject, never
-       both, leaves only in the slot of its candidate, ``LatEstimator``
-       cycles later, with its sector and candidate number
+     - Candidates are read in schedule order, each one cycle after its step
+       of the read sequencer, and a track or a reject, never both, leaves
+       only in the slot of its candidate, ``LatEstimator`` cycles after the
+       step, with its sector and candidate number
        (``a_read_order``, ``a_fixed_latency``, ``a_reject_timing``). The
        control outputs are never unknown out of reset
        (``a_known_control``). A track has at least two and at least
@@ -812,7 +817,8 @@ their checkers start after the first three clock edges.
    * - ``bht_track_line_chk``
      - unit ``track_line``
      - The read order, slot timing and reject timing of the estimator
-       checker, for the track line of the builds without the estimator
+       checker, for the track line of the builds without the estimator,
+       which reads each candidate in the cycle of its step
        (``a_read_order``, ``a_fixed_latency``, ``a_reject_timing``).
    * - ``bht_merger_chk``
      - unit ``backend``
@@ -851,7 +857,8 @@ their checkers start after the first three clock edges.
        header and trailer carry their kinds and empty slots are null words
        (``header_kind``, ``trailer_kind``, ``empty_slot_is_zero``). The
        trailer reads the summary that the header read
-       (``summary_held_to_trailer``). The header carries the event's vertex
+       (``summary_held_to_trailer``), and slot i of the merger is read i + 1
+       cycles after the start (``read_slot_in_step``). The header carries the event's vertex
        tag and bin, and every track's vertex flag follows the distance of
        its z0 bin to the vertex bin (``header_vertex``,
        ``track_vertex_flag``).

@@ -33,9 +33,11 @@ set registered 0
 set logic 0
 set through 0
 set through_worst 0.0
+set untimed 0
 foreach port $unit_outputs {
   set path_end [lindex [find_timing_paths -to [get_ports $port] -path_delay max] 0]
   if {$path_end eq ""} {
+    incr untimed
     continue
   }
   set start [get_property $path_end startpoint]
@@ -53,7 +55,7 @@ foreach port $unit_outputs {
   }
 }
 puts $report "outputs [llength $unit_outputs] unit output bits: $registered from a flop,\
-  $logic through logic, $through from an input"
+  $logic through logic, $through from an input, $untimed with no timing path"
 puts $report "through [format %.3f $through_worst] ns worst from an input to a unit output"
 
 # A path from an input to a unit output continues in the next unit, so it is

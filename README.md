@@ -171,14 +171,14 @@ simulation's latency checker measures.
 
 Every unit of build 1-1 is mapped on its own to the IHP SG13G2 cells and
 timed at 80 MHz at the slow corner after OpenROAD's `repair_design`, before
-placement. In total the units hold 2,999,245 cells, 559,743 flops and
+placement. In total the units hold 2,998,967 cells, 559,361 flops and
 55.9 mm2 of standard cells (SRAM macros and resizer buffers not counted),
 against 4,066,528 cells in the last whole-block run. The total adds up runs of
 `make synth-unit` for the units changed since the last `make synth` (sector,
-estimator, merger, schedule and vertex histogrammer) to the earlier figures of
-the others. Every unit met setup in those runs; the worst slack is 0.340 ns
-in the register file (table read data to `PRDATA`), and the estimator with
-its cost stage has 1.999 ns. The per-unit table is in the Synthesis and
+estimator, merger, schedule, vertex histogrammer, ingress and egress) to the
+earlier figures of the others. Every unit met setup in those runs; the worst slack is 0.340 ns
+in the register file (table read data to `PRDATA`), and the estimator has
+2.401 ns. The per-unit table is in the Synthesis and
 timing section of `doc/architecture.rst`. Hold is negative before placement in the geometry
 unit (-0.908 ns) and the sector (-0.889 ns), where SRAM macro inputs meet the
 macros' 1.0 ns hold time at the slow corner; hold is left to the layout flow.
@@ -202,7 +202,9 @@ no DRC violation and no negative slack at either corner at 80 MHz:
 | `bht_geom` (one SRAM macro) | 4,442 | 73,013 | 65.8% | 0.020 / 2.013 | 0.221 / 0.099 | 0 | 0 |
 | `bht_stub_store` (four SRAM macros) | 1,858 | 18,320 | 70.2% | 0.524 / 4.495 | 0.827 / 0.516 | 0 | 0 |
 
-The link aligner and the register file were in detailed routing after two
+The event timer and egress layouts were made before the outputs of the
+ingress and the egress read slot came from flops, and have not been made
+again. The link aligner and the register file were in detailed routing after two
 hours on two threads of the loaded machine and have no result yet. The peak
 finder's run was stopped, because it had been started with a pop boundary
 that the constraints no longer give. The reduced accumulator had over 5,000
