@@ -412,7 +412,15 @@ The three lines of the first estimate triple the offset products of stage 3
 and the distances of stage 4, which makes the selection the largest module of
 the pipe. The worst setup slack is 2.401 ns, from the read address register
 to the read address outputs, and 3.611 ns between registers. Every output
-that is not a constant leaves from a register. Before the cost stage
+that is not a constant leaves from a register.
+
+The layout flow's synthesis step, run for ``bht_estimator`` at the reduced size
+as ``make pnr`` runs a unit listed in ``PNR_REDUCED``, takes the pair gain
+table as 14 ROMs of 8 x 154 bits and the pattern tables of the regression as
+ROMs of at most 128 x 25 bits. All of them are under the flow's limit of
+4,096 bits per memory, and all are constant tables that are mapped to gates.
+The step gave 279,058 cells, 131,557 of them ``sg13g2_buf_1``, and 10,406
+flops. The layout itself has not been run. Before the cost stage
 and the trims below, the pipe had 104,955 cells and 11,060 flops, and the
 selection 51,572 cells and 4,628 flops.
 
