@@ -14,7 +14,11 @@ events by slot and phase and carries each configuration field to its last
 user, and the bin function with four column bases. It read the requirements,
 the architecture and interface documents and the unit documents, but not the
 RTL or the testbench, and it recomputed the estimator cases with the
-arithmetic of the interface specification. Each row
+arithmetic of the interface specification. A review of the registered unit boundaries
+(the intake FIFO's head registers, the registered pop ports, the registered
+table read data and configuration outputs, and the ingress counts taken from
+flops) added X1 to X5. It worked each change cycle by cycle against the
+schedule offsets and the access rules of the interface specification. Each row
 gives the failing case, its severity, the fix now in the
 specification or the reason for none, and the test or run that covers it.
 Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
@@ -398,3 +402,60 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
        the pipeline registers describes the four column bases.
      - ``make synth-unit`` of each changed unit; the document read against
        the unit documents
+   * - X1
+     - With the oldest FIFO entries held in head registers that are refilled
+       from the banks, an entry written into an empty FIFO reaches a head
+       register one cycle later than it could be read from the banks. When
+       72 copies reach one sector in the last 8 stub cycles, the fill window
+       finds no entry in its first cycle, and the last copy is still in the
+       FIFO when the window closes.
+     - data loss
+     - A write that finds a head register free goes into it directly, and
+       the bank read pointer skips the writes copied that way. An entry can
+       be popped in the cycle after its write, as from the banks alone.
+     - ``hough_fill`` (72 copies in the last 8 stub cycles), unit
+       ``distributor``, the head register assertions of
+       ``bht_sector_fifo_chk``, and the proof ``formal.dist_conservation``
+   * - X2
+     - With registered pop ports the sectors see every pop one cycle after the
+       pop decision. Kept on the old window, the last vote of a window would
+       reach the bins in the cycle in which the scan reads them (R2).
+     - data corruption
+     - The pop decision runs one cycle ahead of the ports, from the intake
+       start delayed by ``FillDelay - 1``. ``LatDistPop`` grows from 4 to 5,
+       every later offset moves by one cycle, and L becomes 315 cycles with
+       the estimator and 298 without.
+     - ``latency`` and ``full_occupancy`` against the model's figures,
+       ``hough_fill`` (a row-0 track completed by the window's last copy),
+       and the proof ``formal.bank_exclusive``
+   * - X3
+     - With the table read data registered in the geometry unit, a read
+       completed in the acknowledge cycle returns the data of the previous
+       table read.
+     - data corruption
+     - A table read completes one cycle after its acknowledge, and the access
+       rules give the bounds (a write in 3 to 35 access cycles, a read in 4
+       to 36).
+     - ``apb`` and ``geometry``, unit ``geom``, and the read completion
+       assertions of ``bht_regfile_chk`` and ``bht_geom_chk``
+   * - X4
+     - ``reg_cfg_o`` is chosen one cycle early so that it leaves from a flop,
+       but the lock flag that selects the active set cannot be seen a cycle
+       ahead. An event whose period started in the first locked cycle would
+       take the set of the cycle before.
+     - lesser
+     - No period starts in that cycle, because the first period start comes
+       19 cycles after the lock. The unlock is predicted from the register
+       file's own re-lock pulse, two cycles ahead.
+     - ``config_traffic``, ``relock`` and the ``reg_cfg_o`` assertions of
+       ``bht_regfile_chk`` (the committed set at every period start, the
+       active set while unlocked)
+   * - X5
+     - With the ingress counts registered one stage earlier, a re-lock in the
+       cycle between the descriptor stage and the registered output would
+       count an event that the re-lock drops.
+     - lesser
+     - The registered event-done and status bits are set only when no flush
+       is asserted in that cycle, as the descriptor output was before.
+     - ``relock`` and ``counters``, and the count assertions of
+       ``bht_link_align_chk``
