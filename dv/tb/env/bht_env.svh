@@ -30,6 +30,8 @@ class bht_env;
   // own latency check
   longint t0_of_id[int];
   int checked_events;
+  int first_latency;
+  bit [15:0] first_latency_id;
   int latency_min = 1 << 30;
   int latency_max;
   int monitor_seen;
@@ -56,7 +58,10 @@ class bht_env;
     gen = new(detector);
     active = new();
     coverage = new(model, this.estimator_en, this.vertex_en);
-    latency = this.estimator_en ? LatencyEstimator : LatencyLine;
+    latency = model.latency();
+    if (latency > MaxLatency)
+      fail($sformatf("the model's latency of %0d cycles exceeds the limit of %0d", latency,
+                     MaxLatency));
     reset_from.push_back(1);
     reset_to.push_back(5);
   endfunction
@@ -190,6 +195,8 @@ class bht_env;
     item.done = 1;
   endfunction
 
+  // the monitor keeps only whole frames that start together on the four links, so the last
+  // word of an event is the trailer 33 cycles after the header
   function void check_latency(bht_out_event ev);
     int value;
     longint trailer = ev.start_cycle + OutFrameWords - 1;
@@ -198,13 +205,30 @@ class bht_env;
     checked_events++;
     if (value < latency_min) latency_min = value;
     if (value > latency_max) latency_max = value;
-    if (value != latency || value > MaxLatency)
+    if (checked_events == 1) begin
+      first_latency = value;
+      first_latency_id = ev.id;
+    end
+
+    if (value != latency)
       fail($sformatf(
-           "event %0d trailer at cycle %0d, %0d cycles after its period start, expected %0d",
+           "latency mismatch: event %0d trailer at cycle %0d, %0d cycles after its period start, specified %0d",
            ev.id,
            trailer,
            value,
            latency
+           ));
+    if (value != first_latency)
+      fail($sformatf(
+           "latency not constant: event %0d took %0d cycles, event %0d took %0d",
+           ev.id,
+           value,
+           first_latency_id,
+           first_latency
+           ));
+    if (value > MaxLatency)
+      fail($sformatf(
+           "latency over the limit: event %0d took %0d cycles, limit %0d", ev.id, value, MaxLatency
            ));
   endfunction
 
@@ -363,6 +387,9 @@ class bht_env;
   endfunction
 
   task finish();
+    if (t0_of_id.size() > 0 && checked_events == 0)
+      fail($sformatf("no event latency-checked, although %0d events were sent with output expected",
+                     t0_of_id.size()));
     $display(
         "summary: %0d cycles, %0d output frames checked against the model, %0d words, %0d events latency-checked (%0d to %0d cycles)",
         cycle, scoreboard.frames_checked, scoreboard.words_checked, checked_events,

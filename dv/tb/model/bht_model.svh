@@ -10,10 +10,15 @@ localparam bit ReducedSize = bht_pkg::StubsPerFrame == 6 && bht_pkg::SkewBudget 
 localparam bit FullSize = bht_pkg::StubsPerFrame == 16 && bht_pkg::SkewBudget == 8 &&
     bht_pkg::NumCols == 32 && bht_pkg::NumRows == 32 && bht_pkg::NumCands == 16;
 
-// latency of each build as the package's schedule sums it; the latency test holds it to the
-// bound of the specification
-localparam int unsigned LatencyEstimator = bht_pkg::latency(1'b1);
-localparam int unsigned LatencyLine = bht_pkg::latency(1'b0);
+// latency L of the specification by size and build, typed here and never taken from the package
+localparam int unsigned SpecLatencyFullEstimator = 314;
+localparam int unsigned SpecLatencyFullLine = 297;
+localparam int unsigned SpecLatencyReducedEstimator = 166;
+localparam int unsigned SpecLatencyReducedLine = 149;
+
+localparam int unsigned LatencyEstimator =
+    ReducedSize ? SpecLatencyReducedEstimator : SpecLatencyFullEstimator;
+localparam int unsigned LatencyLine = ReducedSize ? SpecLatencyReducedLine : SpecLatencyFullLine;
 
 class bht_out_frame;
   int link;
@@ -121,6 +126,8 @@ class bht_model;
   bht_model_event history[$];
 
   function new(bit estimator, bit vertex);
+    if (!FullSize && !ReducedSize)
+      $fatal(1, "the model knows the latency of the full and the reduced size only");
     estimator_en = estimator;
     vertex_en = vertex;
     engine = new(estimator_en, vertex_en);
