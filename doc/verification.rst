@@ -46,10 +46,12 @@ checkers of ``dv/sva`` are bound through ``dv/tb/files.f``.
      - Compares every output word of every link with the model's frames cycle
        by cycle. A word on a link where the model expects none, or a missing
        word, is an error.
-   * - Latency checker
-     - Checks that every trailer leaves at T0 + L, with T0 taken from the
-       testbench's own schedule and L from the build (314 with the estimator,
-       297 without).
+   * - Latency checker (``bht_env``)
+     - Measures every event from its period start T0, taken from the
+       testbench's own schedule, to the cycle of its trailer. The figure must
+       equal the model's L, equal that of every other event of the run and be
+       at most 320 cycles. A test that sends events with output expected fails
+       when no event was measured.
    * - Detector and event generator (``bht_detector``, ``bht_event_gen``)
      - A seven-layer barrel at the nominal radii, tiled in phi and z, with
        modules spread over the 18 links. From it the testbench computes the
@@ -63,6 +65,20 @@ generator against the specification before the design is run. In a loopback
 run ``+MODEL_ESTIMATOR`` and ``+MODEL_VERTEX`` select the build that the model
 and the tests assume, so the targets of a build can be measured on the model
 before its units exist.
+
+Latency figures
+~~~~~~~~~~~~~~~
+
+The model holds L for each build and size as four constants of its own
+(``SpecLatencyFullEstimator`` and its siblings at the top of
+``dv/tb/model/bht_model.svh``), typed as literals and never computed from
+``bht_pkg``. The full-size figures are those of the Latency table of the
+interface specification. The reduced-size figures are those of the
+architecture document (Size parameters) until the specification gives them.
+The model's frames, its ``BUILD`` value and the latency checker all use these
+constants, so a design whose schedule moves away from the specification fails
+in every test. A change of L in the specification must change the constants
+with it.
 
 Detector
 ~~~~~~~~
@@ -200,8 +216,8 @@ specification gives the bin function, the bend filter and the bin centres at
 the full size only. The model uses them at the reduced size with the column
 value 2c - 7 in place of 2c - 31, the centre row 4 in place of 16 and the
 bend filter offset 112 in place of 496, which keeps the fixed-point formats.
-The expected latency there is the one computed by ``latency()`` in
-``bht_pkg``, 166 cycles, or 149 without the estimator. The event generator then
+The model expects a latency of 166 cycles there, or 149 without the
+estimator (see Latency figures). The event generator then
 draws tracks within the q/pt range of the 8 columns and within three rows of a
 phi origin, so that they reach the array.
 
@@ -1424,6 +1440,33 @@ a copy of the RTL, never to the source tree. Its proof must fail on the copy.
    * - F09
      - every copy takes the local phi of phi sector 0
      - ``dist_conservation``
+
+The testbench has its own table of deliberate test bugs,
+``dv/tb/bugs/bugs.tsv``, in the same form with a test and the error message
+that the test must print in place of the proof. A row whose line is ``-`` adds
+that file to the copy's file list. ``dv/tb/bugs/run.sh`` copies the tree,
+applies the rows of each bug, builds the testbench of build 1-1 on the copy
+and runs the row's test. It runs outside ``make ci``, because every bug needs
+its own build of ``tb_top``. A bug counts as caught only when its test fails
+with the row's message, so a build error, a time-out or another error is not
+a catch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bug
+     - Fault
+     - Test
+   * - T01
+     - one more register stage on the four output links, and one more cycle
+       in ``latency()``, so the design and its ``BUILD`` value agree on a
+       latency one cycle longer than the specification's
+     - ``latency``
+
+On the RTL of this landing ``dv/tb/bugs/run.sh`` reported T01 caught. The
+``latency`` test measured 315 cycles for each of its 60 events against the
+specified 314 and failed with a latency mismatch on every one of them, and the
+scoreboard found the output words one cycle behind the model's frames.
 
 Results
 ~~~~~~~
