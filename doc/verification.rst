@@ -219,7 +219,12 @@ bend filter offset 112 in place of 496, which keeps the fixed-point formats.
 The model expects a latency of 166 cycles there, or 149 without the
 estimator (see Latency figures). The event generator then
 draws tracks within the q/pt range of the 8 columns and within three rows of a
-phi origin, so that they reach the array.
+phi origin, so that they reach the array. Where ``bht_pkg`` sets 32 vertex
+bins (``NumVertexBins``), the model fills and searches 32 bins and reports the
+full-size bin at the centre of the peak bin, as the interface specification
+gives for the reduced size. That mapping has been checked only on a
+hand-worked event, because the RTL of this landing keeps 256 bins at every
+size.
 
 ``make reduced`` builds the testbench of build 1-1 from that file list into
 ``build/tb/reduced/sim``, with every bound checker, and runs ``smoke``,

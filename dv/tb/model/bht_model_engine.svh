@@ -11,6 +11,8 @@ class bht_model_engine;
   localparam int StubSlots = int'(bht_pkg::StubsPerFrame);
   localparam int Slots = int'(bht_pkg::OutSlots);
   localparam int OutWords = int'(bht_pkg::OutFrameWords);
+  localparam int VertexBins = int'(bht_pkg::NumVertexBins);
+  localparam int VertexShift = $clog2(256 / VertexBins);
 
   bit estimator_en;
   bit vertex_en;
@@ -46,6 +48,8 @@ class bht_model_engine;
     int count;
     longint sum_r;
     longint sum_r2;
+    if (VertexBins != 256 && !(ReducedSize && VertexBins == 32))
+      $fatal(1, "the model knows a vertex histogram of 256 bins, or of 32 at the reduced size");
     estimator_en = estimator;
     vertex_en = vertex;
     radius = '{400, 600, 840, 1120, 1440, 1800, 2160};
@@ -553,18 +557,22 @@ class bht_model_engine;
     vertex_tagged = 1'b1;
     foreach (kept[i]) begin
       magnitude = abs_value(kept[i].qpt) >> 3;
-      index = vertex_bin_of(kept[i].z0);
+      index = vertex_bin_of(kept[i].z0) >> VertexShift;
       histogram[index] += cfg.vertex_weight[magnitude>31?31 : magnitude];
       if (histogram[index] > 65535) histogram[index] = 65535;
     end
     best = -1;
-    for (int bin = 0; bin < 256; bin++) begin
-      window = histogram[bin] + (bin > 0 ? histogram[bin-1] : 0) + (bin < 255 ? histogram[bin+1] : 0);
+    for (int bin = 0; bin < VertexBins; bin++) begin
+      window = histogram[bin] + (bin > 0 ? histogram[bin-1] : 0) +
+          (bin < VertexBins - 1 ? histogram[bin+1] : 0);
       if (window > best) begin
         best = window;
         vertex_bin = bin;
       end
     end
+
+    // a coarse histogram reports the full-size bin at the centre of its peak bin
+    vertex_bin = (vertex_bin << VertexShift) + ((1 << VertexShift) >> 1);
     foreach (kept[i])
     kept[i].primary = abs_value(vertex_bin_of(kept[i].z0) - vertex_bin) <= cfg.vertex_window;
   endfunction
