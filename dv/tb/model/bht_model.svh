@@ -11,10 +11,10 @@ localparam bit FullSize = bht_pkg::StubsPerFrame == 16 && bht_pkg::SkewBudget ==
     bht_pkg::NumCols == 32 && bht_pkg::NumRows == 32 && bht_pkg::NumCands == 16;
 
 // latency L of the specification by size and build, typed here and never taken from the package
-localparam int unsigned SpecLatencyFullEstimator = 314;
-localparam int unsigned SpecLatencyFullLine = 297;
-localparam int unsigned SpecLatencyReducedEstimator = 166;
-localparam int unsigned SpecLatencyReducedLine = 149;
+localparam int unsigned SpecLatencyFullEstimator = 315;
+localparam int unsigned SpecLatencyFullLine = 298;
+localparam int unsigned SpecLatencyReducedEstimator = 167;
+localparam int unsigned SpecLatencyReducedLine = 150;
 
 localparam int unsigned LatencyEstimator =
     ReducedSize ? SpecLatencyReducedEstimator : SpecLatencyFullEstimator;

@@ -459,7 +459,8 @@ class regfile_model;
     a = addr & 'hFFFC;
     case (a)
       'h0: return 32'h4248_5401;
-      'h4: return {16'(bht_pkg::latency(1'b0)), 8'd8, 8'd0};
+      // L of the specification without the estimator
+      'h4: return {16'd298, 8'd8, 8'd0};
       'h8: return '0;
       'hC: return {16'(last_event_id), 14'b0, pending, locked};
       'h840: return 32'(bend_count);
