@@ -54,15 +54,18 @@ endef
 .PHONY: ci lint elab test coverage formal mutants tools rtl-files
 
 # lint, elab, the simulations, the proofs and the mutants share the cores, the
-# long elaboration and testbench builds start first, and the coverage report
-# and the test summary come last
+# long elaboration and testbench builds start first, and the mutants fill the
+# cores at the end; the coverage report is made as soon as the last test has
+# run and is printed after the mutant table, before the test summary
 ci: tools rtl-files
 	@rm -rf $(BUILD)/test $(BUILD)/coverage $(BUILD)/mutants && mkdir -p $(BUILD)/test $(BUILD)/coverage
 	@status=0; \
 	$(MAKE) -k -j$(NPROC) --output-sync=target CHECKED=1 $(BUILDS:%=elab-%) test-runs $(BUILDS:%=lint-%) \
-	  elab-reduced lint-reduced formal-runs mutant-runs || status=1; \
+	  elab-reduced lint-reduced formal-runs coverage-saved mutant-runs || status=1; \
 	$(MAKE) mutant-summary || status=1; \
-	$(MAKE) coverage-report || status=1; \
+	if [[ -f $(BUILD)/coverage/report.rc ]]; then \
+	  cat $(BUILD)/coverage/report.txt; [[ $$(cat $(BUILD)/coverage/report.rc) == 0 ]] || status=1; \
+	else echo "error: the coverage report was not made"; status=1; fi; \
 	$(MAKE) test-summary SUMMARY_RUNS="$(RUNS) $(FORMAL_RUNS)" || status=1; \
 	exit $$status
 
@@ -199,10 +202,14 @@ $(foreach seed,$(SEEDS),unit.$(1).$(seed)): unit.$(1).%: $(BUILD)/unit/$(1)/sim
 endef
 
 # module inlining is off for tb_top, so the eight sectors share one copy of
-# their code, which nearly halves the C++ that has to be compiled
+# their code, which nearly halves the C++ that has to be compiled; every C++
+# file of tb_top loads a precompiled header of about 120 MB, which costs
+# about as much as compiling a small class, so the six hundred files are
+# concatenated into a few dozen
+TOP_OUTPUT_GROUPS ?= 32
 define top_rules
 $(BUILD)/tb/$(1)/sim: FORCE
-	$$(call sim_build,$$(@D),tb_top,$(TOP_BUILD_JOBS),-fno-inline -f dv/tb/files.f \
+	$$(call sim_build,$$(@D),tb_top,$(TOP_BUILD_JOBS),-fno-inline --output-groups $(TOP_OUTPUT_GROUPS) -f dv/tb/files.f \
 	  -GEstimatorEnable=$(call estimator,$(1)) -GVertexEnable=$(call vertex,$(1)))
 endef
 
@@ -255,6 +262,12 @@ coverage: tools
 coverage-report:
 	@[[ -n "$(COVERAGE_FLAGS)" ]] || { echo "error: the testbenches were built without coverage"; exit 1; }
 	@dv/coverage/report.sh $(BUILD)/coverage $(RUNS)
+
+# make ci keeps the report and its exit code for later
+.PHONY: coverage-saved
+coverage-saved: test-runs
+	@rc=0; $(MAKE) coverage-report > $(BUILD)/coverage/report.txt 2>&1 || rc=$$?; \
+	echo $$rc > $(BUILD)/coverage/report.rc
 
 # proofs, counted with the tests; dv/formal/formal.mk names them in FORMAL_RUNS
 # and each writes a result in $(BUILD)/test as run_sim does
