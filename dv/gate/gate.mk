@@ -20,120 +20,147 @@ reduced: tools
 	@$(MAKE) -j$(words $(REDUCED_RUNS)) $(REDUCED_RUNS) || true
 	@$(MAKE) test-summary SUMMARY_RUNS="$(REDUCED_RUNS)"
 
-# gate level
+# gate level, one unit of build 1-1 at a time
 
 GATE_DIR := $(BUILD)/gate
 GATE_LIB_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref
 GATE_STDCELL_LIB := $(GATE_LIB_DIR)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+GATE_CELL_MODELS := $(GATE_LIB_DIR)/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
+  $(GATE_LIB_DIR)/sg13g2_stdcell/verilog/sg13g2_udp.v
 GATE_SRAM_MODELS := $(SRAM_VERILOG) \
   $(SRAM_DIR)/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
   $(SRAM_DIR)/verilog/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v
-GATE_RTL := $(shell grep -v '^\s*\(#\|$$\)' rtl/bht.f)
-GATE_TB := $(wildcard dv/tb/*.sv dv/tb/*/*.svh)
+GATE_NETLISTS := $(SYNTH_OUT)
+GATE_UNITS ?= $(SYNTH_UNITS)
 GATE_TEST := smoke
-GATE_RUN := top.gate.$(firstword $(foreach test,$(TOP_TESTS),\
+GATE_TEST_LINE := $(firstword $(foreach test,$(TOP_TESTS),\
   $(if $(filter $(lastword $(subst @, ,$(test))),$(GATE_TEST)),$(firstword $(subst @, ,$(test))))))
 GATE_TIMEOUT ?= 3600
-GATE_ENV := STDCELL_LIB=$(GATE_STDCELL_LIB) SRAM_LIB_SLOW="$(SRAM_LIB_SLOW)" GATE_DIR=$(GATE_DIR) \
-  CLOCK_PERIOD=$$(sed -n 's/^set clock_period //p' syn/bht.sdc) TMPDIR=/tmp
+GATE_SVA := $(shell grep '^dv/sva/' dv/tb/files.f)
+GATE_TB := $(shell grep -v '^\(-f\|dv/sva/\)' dv/tb/files.f)
 
-.PHONY: gate gate-tools gate-test gate-reset gate-report $(GATE_RUN)
+# the checker bound to the unit itself looks at its internals, which a netlist does not have
+gate_checker = $(shell grep -l '^bind $(1) ' $(GATE_SVA))
+
+# outputs that may stay unknown after reset, because they carry data that is used only
+# under a valid bit or after the first event has loaded it; the valid bit of a port written
+# as <output>:msb must still be known
+GATE_DATA_bht_schedule := sched_geom_cfg_o sched_dist_in_cfg_o sched_fill_cfg_o sched_scan_cfg_o \
+  sched_assoc_cfg_o sched_assoc_desc_o sched_track_cfg_o sched_merge_cfg_o sched_rank_cfg_o \
+  sched_egress_desc_o
+GATE_DATA_bht_geom := geom_dist_stub_o:msb geom_reg_lut_rdata_o
+GATE_DATA_bht_ingress := align_sched_desc_o
+
+GATE_ENV = GATE_UNIT=$(1) GATE_UNIT_DIR=$(GATE_DIR)/$(1) GATE_NETLIST=$(GATE_NETLISTS)/$(1)/netlist.v \
+  STDCELL_LIB=$(GATE_STDCELL_LIB) SRAM_LIB_SLOW="$(SRAM_LIB_SLOW)" TMPDIR=/tmp
+
+.PHONY: gate gate-tools gate-report $(GATE_UNITS:%=gate-test.%) $(GATE_UNITS:%=gate-reset.%)
 
 gate-tools:
-	@for tool in yosys verilator iverilog vvp timeout /usr/bin/time; do \
+	@for tool in yosys verilator iverilog vvp timeout jq /usr/bin/time; do \
 	  command -v $$tool > /dev/null || { echo "error: $$tool is not on PATH"; exit 1; }; \
 	done
 	@[[ -n "$(PDK_ROOT)" ]] || { echo "error: PDK_ROOT is not set"; exit 1; }
-	@for file in $(GATE_STDCELL_LIB) $(SRAM_LIB_SLOW) $(GATE_SRAM_MODELS) $(GATE_RTL); do \
+	@for file in $(GATE_STDCELL_LIB) $(SRAM_LIB_SLOW) $(GATE_CELL_MODELS) $(GATE_SRAM_MODELS); do \
 	  [[ -f $$file ]] || { echo "error: $$file not found"; exit 1; }; \
 	done
-	@[[ "$(GATE_RUN)" != top.gate. ]] || { echo "error: $(GATE_TEST) is not in dv/tb/tests.list"; exit 1; }
+	@[[ "$(SYNTH_BUILD)" == 1-1 ]] || { echo "error: gate runs build 1-1 only"; exit 1; }
+	@[[ -n "$(GATE_TEST_LINE)" ]] || { echo "error: $(GATE_TEST) is not in dv/tb/tests.list"; exit 1; }
 
-# the whole reduced block, flat, in SG13G2 cells with the SRAM macros as black boxes
-$(GATE_DIR)/netlist.v: $(GATE_RTL) rtl/bht_reduced.f dv/gate/synth.tcl syn/bht.sdc | gate-tools
+# the netlist flat in the liberty functions of its cells, for Verilator
+# the unit netlist comes from the rule of make synth-unit, which runs again where it is missing or
+# older than the RTL
+$(GATE_DIR)/%/cells.time: $(GATE_NETLISTS)/%/netlist.v dv/gate/cells.tcl | gate-tools
 	@mkdir -p $(@D)
-	@echo "gate: yosys synthesis, log in $(@D)/synth.log"
-	@$(GATE_ENV) /usr/bin/time -f '%e %M' -o $(@D)/synth.time \
-	  yosys -q -l $(@D)/synth.log -c dv/gate/synth.tcl > /dev/null 2>&1 \
-	  || { rm -f $@; tail -n 25 $(@D)/synth.log; echo "error: gate synthesis failed, log in $(@D)/synth.log"; exit 1; }
-
-# the netlist in Yosys's own format, which the next step reads in a third of the memory that
-# parsing the Verilog takes
-$(GATE_DIR)/netlist.il: $(GATE_DIR)/netlist.v
-	@echo "gate: yosys netlist read, log in $(@D)/read.log"
-	@/usr/bin/time -f '%e %M' -o $(@D)/read.time \
-	  yosys -q -l $(@D)/read.log -p "read_liberty -lib $(GATE_STDCELL_LIB); \
-	    $(foreach lib,$(SRAM_LIB_SLOW),read_liberty -lib $(lib);) read_verilog $<; \
-	    hierarchy -check -top bht_top; select bht_top; write_rtlil -selected $@" > /dev/null 2>&1 \
-	  || { rm -f $@; tail -n 25 $(@D)/read.log; echo "error: gate netlist read failed, log in $(@D)/read.log"; exit 1; }
-
-# the same netlist flat in the cells' Liberty functions, for Icarus, and mapped to simple gates,
-# for Verilator
-$(GATE_DIR)/netlist_flat.v: $(GATE_DIR)/netlist.il dv/gate/cells.tcl
-	@echo "gate: yosys cell functions, log in $(@D)/cells.log"
-	@$(GATE_ENV) /usr/bin/time -f '%e %M' -o $(@D)/cells.time \
+	@echo "gate $*: yosys cell functions, log in $(@D)/cells.log"
+	@$(call GATE_ENV,$*) /usr/bin/time -f '%e %M' -o $@.part \
 	  yosys -q -l $(@D)/cells.log -c dv/gate/cells.tcl > /dev/null 2>&1 \
-	  || { rm -f $@ $(@D)/netlist_sim.v; tail -n 25 $(@D)/cells.log; echo "error: gate cell functions failed, log in $(@D)/cells.log"; exit 1; }
-	@[[ -s $(@D)/netlist_sim.v ]] || { echo "error: gate: $(@D)/netlist_sim.v not written"; exit 1; }
+	  || { tail -n 25 $(@D)/cells.log; echo "error: gate $* cell functions failed, log in $(@D)/cells.log"; exit 1; }
+	@mv $@.part $@
 
-$(GATE_DIR)/netlist_sim.v: $(GATE_DIR)/netlist_flat.v
+# the unit's module name over the netlist where its parameters are those of the synthesis and
+# over the renamed RTL elsewhere
+$(GATE_DIR)/%/wrapper.sv: rtl/%.sv dv/gate/wrapper.awk syn/synth.mk
+	@mkdir -p $(@D)
+	@awk -v unit=$* -v params="$(params_$*)" -f dv/gate/wrapper.awk $< > $@ || { rm -f $@; exit 1; }
+	@sed 's/^module $*\b/module $*_rtl/' $< > $(@D)/$*_rtl.sv
 
-# the class testbench around the netlist, without the bound checkers and without coverage; the
-# C++ of the netlist runs to hundreds of megabytes, so it is compiled at -O1 and without the cache
-$(BUILD)/tb/gate/sim: COVERAGE_FLAGS :=
-$(BUILD)/tb/gate/sim: $(GATE_DIR)/netlist_sim.v dv/gate/bht_top.sv $(GATE_TB) | gate-tools
-	@echo "gate: verilator build of tb_top, log in $(@D)/build.log"
-	@rm -rf $(@D) && mkdir -p $(@D)
-	@/usr/bin/time -f '%e %M' -o $(GATE_DIR)/verilator.time \
-	  $(VERILATOR_SIM) -Wno-lint -Wno-style -DFUNCTIONAL $(REDUCED_DEFINES) \
-	  rtl/bht_pkg.sv dv/gate/bht_top.sv $(GATE_DIR)/netlist_sim.v $(GATE_SRAM_MODELS) \
-	  +incdir+dv/tb dv/tb/bht_tb_pkg.sv dv/tb/tb_top.sv --top-module tb_top -Mdir $(@D) -o sim \
-	  > $(@D)/build.log 2>&1 \
-	  || { tail -n 25 $(@D)/build.log; echo "error: gate verilator run failed, log in $(@D)/build.log"; exit 1; }
-	@/usr/bin/time -f '%e %M' -o $(GATE_DIR)/compile.time \
-	  env MAKEFLAGS= make -j$(TOP_BUILD_JOBS) -C $(@D) -f Vtb_top.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
-	  >> $(@D)/build.log 2>&1 \
-	  || { rm -f $@; tail -n 25 $(@D)/build.log; echo "error: gate testbench build failed, log in $(@D)/build.log"; exit 1; }
+# the class testbench with one unit in gates, without coverage and without the unit's own checker
+gate_files = $(filter-out rtl/$(1).sv,$(RTL)) $(filter-out $(call gate_checker,$(1)),$(GATE_SVA)) \
+  $(GATE_DIR)/$(1)/wrapper.sv $(GATE_DIR)/$(1)/$(1)_rtl.sv $(GATE_DIR)/$(1)/$(1)_gate.v \
+  $(GATE_SRAM_MODELS) $(GATE_TB)
 
-$(eval $(call top_run_rule,gate,$(lastword $(subst ., ,$(GATE_RUN)))))
+define gate_rules
+$(BUILD)/tb/gate-$(1)/sim: COVERAGE_FLAGS :=
+$(BUILD)/tb/gate-$(1)/sim: $(GATE_DIR)/$(1)/cells.time $(GATE_DIR)/$(1)/wrapper.sv $(RTL) $(GATE_SVA) \
+  $(wildcard dv/tb/*.sv dv/tb/*/*.svh) | gate-tools
+	@echo "gate $(1): verilator build of tb_top, log in $$(@D)/build.log"
+	@rm -rf $$(@D) && mkdir -p $$(@D)
+	@/usr/bin/time -f '%e %M' -o $(GATE_DIR)/$(1)/verilator.time \
+	  $$(VERILATOR_SIM) -Wno-lint -Wno-style -DFUNCTIONAL -fno-inline -GEstimatorEnable=1 -GVertexEnable=1 \
+	  $$(call gate_files,$(1)) --top-module tb_top -Mdir $$(@D) -o sim > $$(@D)/build.log 2>&1 \
+	  || { tail -n 25 $$(@D)/build.log; echo "error: gate $(1) verilator run failed, log in $$(@D)/build.log"; exit 1; }
+	@/usr/bin/time -f '%e %M' -o $(GATE_DIR)/$(1)/compile.time \
+	  env MAKEFLAGS= nice -n 5 make -j$(TOP_BUILD_JOBS) -C $$(@D) -f Vtb_top.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
+	  >> $$(@D)/build.log 2>&1 \
+	  || { rm -f $$@; tail -n 25 $$(@D)/build.log; echo "error: gate $(1) testbench build failed, log in $$(@D)/build.log"; exit 1; }
 
-gate-test: gate-tools
+$(call top_run_rule,gate-$(1),$(GATE_TEST_LINE))
+
+# the run must pass and must have used the netlist
+gate-test.$(1): gate-tools
 	@mkdir -p $(BUILD)/test
-	@$(MAKE) TEST_TIMEOUT=$(GATE_TIMEOUT) $(GATE_RUN)
-	@grep -q '^PASS' $(BUILD)/test/$(GATE_RUN)
+	@$(MAKE) TEST_TIMEOUT=$(GATE_TIMEOUT) COVERAGE_FLAGS= top.gate-$(1).$(GATE_TEST_LINE)
+	@grep -q '^PASS' $(BUILD)/test/top.gate-$(1).$(GATE_TEST_LINE)
+	@grep -q '^gate: .* runs the netlist' $(BUILD)/test/top.gate-$(1).$(GATE_TEST_LINE).log \
+	  || { echo "error: gate $(1): the testbench did not run the netlist"; exit 1; }
 
-# reset from X in Icarus on the cell functions; the PDK's cell models took 13.8 GB in iverilog
-gate-reset: $(GATE_DIR)/netlist_flat.v | gate-tools
-	@echo "gate: icarus reset check, log in $(GATE_DIR)/reset.log"
-	@/usr/bin/time -f '%e %M' -o $(GATE_DIR)/reset_build.time \
-	  iverilog -g2012 -DFUNCTIONAL -s gate_reset_tb -o $(GATE_DIR)/reset.vvp \
-	  dv/gate/gate_reset_tb.sv $(GATE_DIR)/netlist_flat.v $(GATE_SRAM_MODELS) \
-	  > $(GATE_DIR)/reset_build.log 2>&1 \
-	  || { tail -n 25 $(GATE_DIR)/reset_build.log; echo "error: icarus build failed, log in $(GATE_DIR)/reset_build.log"; exit 1; }
-	@rc=0; /usr/bin/time -f '%e %M' -o $(GATE_DIR)/reset.time \
-	  timeout $(GATE_TIMEOUT) vvp -n $(GATE_DIR)/reset.vvp > $(GATE_DIR)/reset.log 2>&1 || rc=$$?; \
-	  grep '^gate reset' $(GATE_DIR)/reset.log | tail -n 12; \
-	  if [[ $$rc == 0 ]] && grep -qx 'GATE RESET PASSED' $(GATE_DIR)/reset.log; then echo "PASS   gate reset from X"; \
-	  else echo "FAIL   gate reset from X (exit $$rc, see $(GATE_DIR)/reset.log)"; exit 1; fi
+# reset from X in Icarus on the PDK's cell models; outputs other than those of GATE_DATA must
+# be known in every cycle after reset
+gate-reset.$(1): $(GATE_NETLISTS)/$(1)/netlist.v dv/gate/gate_reset_tb.sv dv/gate/ports.awk | gate-tools
+	@mkdir -p $(GATE_DIR)/$(1)
+	@awk -v unit=$(1) -v data="$(GATE_DATA_$(1))" -f dv/gate/ports.awk $(GATE_NETLISTS)/$(1)/netlist.v \
+	  > $(GATE_DIR)/$(1)/ports.svh || { echo "error: gate $(1): no port list"; exit 1; }
+	@echo "gate $(1): icarus reset check, log in $(GATE_DIR)/$(1)/reset.log"
+	@/usr/bin/time -f '%e %M' -o $(GATE_DIR)/$(1)/reset_build.time \
+	  iverilog -g2012 -gno-specify -DFUNCTIONAL -s gate_reset_tb -I$(GATE_DIR)/$(1) -o $(GATE_DIR)/$(1)/reset.vvp \
+	  dv/gate/gate_reset_tb.sv $(GATE_NETLISTS)/$(1)/netlist.v $(GATE_CELL_MODELS) $(GATE_SRAM_MODELS) \
+	  > $(GATE_DIR)/$(1)/reset_build.log 2>&1 \
+	  || { tail -n 25 $(GATE_DIR)/$(1)/reset_build.log; echo "error: gate $(1) icarus build failed, log in $(GATE_DIR)/$(1)/reset_build.log"; exit 1; }
+	@rc=0; /usr/bin/time -f '%e %M' -o $(GATE_DIR)/$(1)/reset.time \
+	  timeout $(GATE_TIMEOUT) vvp -n $(GATE_DIR)/$(1)/reset.vvp > $(GATE_DIR)/$(1)/reset.log 2>&1 || rc=$$$$?; \
+	  grep '^gate reset' $(GATE_DIR)/$(1)/reset.log | tail -n 12; \
+	  if [[ $$$$rc == 0 ]] && grep -qx 'GATE RESET PASSED' $(GATE_DIR)/$(1)/reset.log; then \
+	    echo "PASS   gate $(1) reset from X" | tee $(GATE_DIR)/$(1)/reset.result; \
+	  else echo "FAIL   gate $(1) reset from X (exit $$$$rc, see $(GATE_DIR)/$(1)/reset.log)" | tee $(GATE_DIR)/$(1)/reset.result; exit 1; fi
+endef
 
-# cells, run times and peak memory; every figure must be found
+$(foreach unit,$(GATE_UNITS),$(eval $(call gate_rules,$(unit))))
+
+# one row per unit: cells, peak memory of the Verilator steps and the two results
 gate-report:
-	@awk '/^ +[0-9]+ +[0-9.E+]+ +cells$$/ && !cells { cells = $$1 } /Chip area/ && !area { area = $$NF } \
-	  END { if (!cells) { print "error: gate: no cell count in $(GATE_DIR)/stat.txt"; exit 1 } \
-	    printf "gate netlist: %s cells, %s um2 of cells\n", cells, area }' $(GATE_DIR)/stat.txt
-	@for stat in cells sim; do \
-	  awk -v stat=$$stat '/^ +[0-9]+ +cells$$/ && !cells { cells = $$1 } \
-	    END { if (!cells) { print "error: gate: no cell count in " stat "_stat.txt"; exit 1 } \
-	      printf "gate %s netlist: %s cells\n", stat, cells }' $(GATE_DIR)/$${stat}_stat.txt; \
-	done
-	@for step in synth read cells reset_build reset verilator compile; do \
-	  [[ -s $(GATE_DIR)/$$step.time ]] || { echo "error: gate: no run time for $$step"; exit 1; }; \
-	  tail -n 1 $(GATE_DIR)/$$step.time | awk -v step=$$step '{ printf "gate %s: %d s, %.1f GB\n", step, $$1, $$2 / 1048576 }'; \
-	done
-	@[[ -s $(BUILD)/test/$(GATE_RUN) ]] || { echo "error: gate: no result of $(GATE_RUN)"; exit 1; }
-	@awk 'NR == 1 { result = $$0 } NR == 3 { printf "gate test: %s, %d s\n", result, $$1 }' $(BUILD)/test/$(GATE_RUN)
+	@status=0; \
+	printf '%-16s %8s %8s %11s %11s %-6s %-6s\n' unit cells gates verilator compile test reset; \
+	for unit in $(GATE_UNITS); do \
+	  dir=$(GATE_DIR)/$$unit; test=$(BUILD)/test/top.gate-$$unit.$(GATE_TEST_LINE); \
+	  cells=$$(jq '.design.num_cells' $(GATE_NETLISTS)/$$unit/stat.json 2> /dev/null); \
+	  gates=$$(awk '/^ +[0-9]+ +cells$$/ { print $$1; exit }' $$dir/cells_stat.txt 2> /dev/null); \
+	  verilator=$$(awk '{ printf "%d s %.1f GB", $$1, $$2 / 1048576 }' $$dir/verilator.time 2> /dev/null); \
+	  compile=$$(awk '{ printf "%d s %.1f GB", $$1, $$2 / 1048576 }' $$dir/compile.time 2> /dev/null); \
+	  result=$$(head -n 1 $$test 2> /dev/null | awk '{ print $$1 }'); \
+	  reset=$$(awk '{ print $$1 }' $$dir/reset.result 2> /dev/null); \
+	  printf '%-16s %8s %8s %11s %11s %-6s %-6s\n' $$unit "$${cells:-none}" "$${gates:-none}" \
+	    "$${verilator:-none}" "$${compile:-none}" "$${result:-none}" "$${reset:-none}"; \
+	  [[ "$$result" == PASS && "$$reset" == PASS ]] || status=1; \
+	done; \
+	exit $$status
 
+# every unit in turn, so that one large testbench build runs at a time
 gate: gate-tools
-	@$(MAKE) $(GATE_DIR)/netlist.v
-	@status=0; $(MAKE) gate-test || status=1; $(MAKE) gate-reset || status=1; \
-	  $(MAKE) gate-report || status=1; exit $$status
+	@status=0; \
+	for unit in $(GATE_UNITS); do \
+	  $(MAKE) gate-test.$$unit || status=1; \
+	  $(MAKE) gate-reset.$$unit || status=1; \
+	done; \
+	$(MAKE) gate-report || status=1; \
+	exit $$status

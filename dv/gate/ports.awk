@@ -1,0 +1,71 @@
+# awk -v unit=<module> -v data="<output> ..." -f dv/gate/ports.awk netlist.v
+# declarations and instance of one unit of a Yosys netlist for dv/gate/gate_reset_tb.sv; the
+# outputs named in data are reported but not counted, and a name written as <output>:msb keeps
+# its top bit, the valid field of a struct, counted
+
+BEGIN {
+  count = split(data, names, / +/)
+  for (i = 1; i <= count; i++) {
+    if (sub(/:msb$/, "", names[i])) keep_msb[names[i]] = 1
+    is_data[names[i]] = 1
+  }
+  count = 0
+}
+
+$1 == "module" && index($2, unit "(") == 1 {
+  body = 1
+}
+
+body && ($1 == "input" || $1 == "output") {
+  name = $NF
+  sub(/;$/, "", name)
+  range = NF == 3 ? $2 " " : ""
+  if ($1 == "input") {
+    print "logic " range name ";"
+    if (name != "clk_i" && name != "rst_ni") inputs = inputs (inputs == "" ? "" : ", ") name
+  } else {
+    print "wire " range name ";"
+    outputs[++count] = name
+    msb[name] = NF == 3 ? substr($2, 2, index($2, ":") - 2) : 0
+  }
+}
+
+body && $1 == "endmodule" {
+  body = 0
+  found = 1
+}
+
+END {
+  if (!found || count == 0) {
+    print "error: no ports of module " unit > "/dev/stderr"
+    exit 1
+  }
+
+  print ""
+  print unit " u_unit (.*);"
+  print ""
+  print "task automatic set_inputs(logic value);"
+  if (inputs != "") print "  {" inputs "} = {$bits({" inputs "}){value}};"
+  print "endtask"
+  print ""
+  print "function automatic int unknown_outputs(bit verbose);"
+  print "  int ports = 0;"
+  for (i = 1; i <= count; i++) {
+    name = outputs[i]
+    if (name in keep_msb) name = name "[" msb[name] "]"
+    else if (name in is_data) continue
+    print "  if ((^" name ") === 1'bx) begin"
+    print "    ports++;"
+    print "    if (verbose) $display(\"gate reset: %0d unknown bits in " name "\", unknown_bits(" name "));"
+    print "  end"
+  }
+  print "  return ports;"
+  print "endfunction"
+  print ""
+  print "task automatic report_data_outputs;"
+  for (i = 1; i <= count; i++) {
+    if (!(outputs[i] in is_data)) continue
+    print "  $display(\"gate reset: %0d unknown bits in data output " outputs[i] "\", unknown_bits(" outputs[i] "));"
+  }
+  print "endtask"
+}

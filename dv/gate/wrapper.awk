@@ -1,0 +1,48 @@
+# awk -v unit=<module> -v params="<name>=<value> ..." -f dv/gate/wrapper.awk rtl/<module>.sv
+# keeps the header of the module and puts the netlist where the parameters match those it was
+# synthesized with, and the renamed RTL elsewhere
+
+$1 == "module" && $2 ~ "^" unit "($|[ (])" {
+  header = 1
+}
+
+header {
+  print
+  line = $0
+  sub(/=.*/, "", line)
+  if (line ~ /^ *parameter /) {
+    count = split(line, words, /[ ,]+/)
+    name = words[count] == "" ? words[count - 1] : words[count]
+    rtl_params = rtl_params (rtl_params == "" ? "" : ", ") "." name "(" name ")"
+  }
+  if ($0 ~ /^\);/) {
+    header = 0
+    found = 1
+  }
+}
+
+END {
+  if (!found) {
+    print "error: no header of module " unit > "/dev/stderr"
+    exit 1
+  }
+
+  condition = ""
+  count = split(params, pairs, / +/)
+  for (i = 1; i <= count; i++) {
+    if (pairs[i] == "") continue
+    split(pairs[i], pair, "=")
+    condition = condition (condition == "" ? "" : " && ") "(" pair[1] " == " pair[2] ")"
+  }
+  if (condition == "") condition = "1'b1"
+
+  print ""
+  print "  if (" condition ") begin : g_gate"
+  print "    initial $display(\"gate: %m runs the netlist\");"
+  print "    " unit "_gate u_gate (.*);"
+  print "  end else begin : g_rtl"
+  print "    " unit "_rtl" (rtl_params == "" ? "" : " #(" rtl_params ")") " u_rtl (.*);"
+  print "  end"
+  print ""
+  print "endmodule"
+}
