@@ -43,13 +43,15 @@ GATE_TB := $(shell grep -v '^\(-f\|dv/sva/\)' dv/tb/files.f)
 gate_checker = $(shell grep -l '^bind $(1) ' $(GATE_SVA))
 
 # outputs that may stay unknown after reset, because they carry data that is used only
-# under a valid bit or after the first event has loaded it; the valid bit of a port written
-# as <output>:msb must still be known
+# under a valid bit or after the first event has loaded it; an output written as <output>:<n>
+# is n structs, and the valid field on top of each must still be known
 GATE_DATA_bht_schedule := sched_geom_cfg_o sched_dist_in_cfg_o sched_fill_cfg_o sched_scan_cfg_o \
   sched_assoc_cfg_o sched_assoc_desc_o sched_track_cfg_o sched_merge_cfg_o sched_rank_cfg_o \
   sched_egress_desc_o
-GATE_DATA_bht_geom := geom_dist_stub_o:msb geom_reg_lut_rdata_o
+GATE_DATA_bht_geom := geom_dist_stub_o:1 geom_reg_lut_rdata_o
 GATE_DATA_bht_ingress := align_sched_desc_o
+GATE_DATA_bht_estimator := line_merge_track_o:1
+GATE_DATA_bht_merger := merge_vertex_track_o:4
 
 GATE_ENV = GATE_UNIT=$(1) GATE_UNIT_DIR=$(GATE_DIR)/$(1) GATE_NETLIST=$(GATE_NETLISTS)/$(1)/netlist.v \
   STDCELL_LIB=$(GATE_STDCELL_LIB) SRAM_LIB_SLOW="$(SRAM_LIB_SLOW)" TMPDIR=/tmp
@@ -101,7 +103,7 @@ $(BUILD)/tb/gate-$(1)/sim: $(GATE_DIR)/$(1)/cells.time $(GATE_DIR)/$(1)/wrapper.
 	  $$(call gate_files,$(1)) --top-module tb_top -Mdir $$(@D) -o sim > $$(@D)/build.log 2>&1 \
 	  || { tail -n 25 $$(@D)/build.log; echo "error: gate $(1) verilator run failed, log in $$(@D)/build.log"; exit 1; }
 	@/usr/bin/time -f '%e %M' -o $(GATE_DIR)/$(1)/compile.time \
-	  env MAKEFLAGS= nice -n 5 make -j$(TOP_BUILD_JOBS) -C $$(@D) -f Vtb_top.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
+	  env MAKEFLAGS= nice -n 5 make -j$(TOP_BUILD_JOBS) -C $$(@D) -f Vtb_top.mk OBJCACHE=ccache OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
 	  >> $$(@D)/build.log 2>&1 \
 	  || { rm -f $$@; tail -n 25 $$(@D)/build.log; echo "error: gate $(1) testbench build failed, log in $$(@D)/build.log"; exit 1; }
 

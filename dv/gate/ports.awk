@@ -1,13 +1,14 @@
 # awk -v unit=<module> -v data="<output> ..." -f dv/gate/ports.awk netlist.v
 # declarations and instance of one unit of a Yosys netlist for dv/gate/gate_reset_tb.sv; the
-# outputs named in data are reported but not counted, and a name written as <output>:msb keeps
-# its top bit, the valid field of a struct, counted
+# outputs named in data are reported but not counted, and one written as <output>:<n>, an array
+# of n structs, keeps the top bit of each, its valid field, counted
 
 BEGIN {
   count = split(data, names, / +/)
   for (i = 1; i <= count; i++) {
-    if (sub(/:msb$/, "", names[i])) keep_msb[names[i]] = 1
-    is_data[names[i]] = 1
+    split(names[i], part, ":")
+    if (part[2] != "") elements[part[1]] = part[2]
+    is_data[part[1]] = 1
   }
   count = 0
 }
@@ -26,7 +27,7 @@ body && ($1 == "input" || $1 == "output") {
   } else {
     print "wire " range name ";"
     outputs[++count] = name
-    msb[name] = NF == 3 ? substr($2, 2, index($2, ":") - 2) : 0
+    width[name] = NF == 3 ? substr($2, 2, index($2, ":") - 2) + 1 : 1
   }
 }
 
@@ -52,8 +53,15 @@ END {
   print "  int ports = 0;"
   for (i = 1; i <= count; i++) {
     name = outputs[i]
-    if (name in keep_msb) name = name "[" msb[name] "]"
-    else if (name in is_data) continue
+    if (name in elements) {
+      bits = ""
+      for (j = 1; j <= elements[name]; j++) {
+        bits = bits (bits == "" ? "" : ", ") name "[" j * width[name] / elements[name] - 1 "]"
+      }
+      name = "{" bits "}"
+    } else if (name in is_data) {
+      continue
+    }
     print "  if ((^" name ") === 1'bx) begin"
     print "    ports++;"
     print "    if (verbose) $display(\"gate reset: %0d unknown bits in " name "\", unknown_bits(" name "));"
