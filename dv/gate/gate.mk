@@ -52,6 +52,7 @@ GATE_DATA_bht_geom := geom_dist_stub_o:1 geom_reg_lut_rdata_o
 GATE_DATA_bht_ingress := align_sched_desc_o
 GATE_DATA_bht_estimator := line_merge_track_o:1
 GATE_DATA_bht_merger := merge_vertex_track_o:4
+GATE_DATA_bht_distributor := dist_sector_pop_stub_o:16
 
 GATE_ENV = GATE_UNIT=$(1) GATE_UNIT_DIR=$(GATE_DIR)/$(1) GATE_NETLIST=$(GATE_NETLISTS)/$(1)/netlist.v \
   STDCELL_LIB=$(GATE_STDCELL_LIB) SRAM_LIB_SLOW="$(SRAM_LIB_SLOW)" TMPDIR=/tmp
