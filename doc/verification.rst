@@ -1545,118 +1545,259 @@ unchanged), and M022 of ``bht_track_line``, whose two branches return
 Gate level
 ----------
 
-``make gate`` maps the whole reduced block of build 1-1 to the SG13G2 cells
-with Yosys, flat and at the slow corner, by the steps of ``syn/synth.tcl``
-(``dv/gate/synth.tcl``). The SRAM macros stay black boxes and take the PDK's
-functional models in simulation. Yosys then reads the netlist again, first
-into its own format (``netlist.il``), because its Verilog parser needs about
-10 GB for 1.34 million cells, and the flattened gates would not fit beside
-what it leaves behind. A second Yosys run reads that with each cell's function from the Liberty file,
-flattens the cells into gates and writes two simulation netlists
-(``dv/gate/cells.tcl``):
+The gate-level checks run unit by unit. Even at the reduced size the whole
+block maps to about 1.3 million cells, whose cell functions do not fit
+Verilator in the memory of this machine, so the block is not run in gates as
+a whole. Each unit of build 1-1 (the units of ``SYNTH_UNITS`` in
+``syn/synth.mk``) is mapped at full size by the rule of ``make synth-unit``
+(``syn/synth.tcl``), with its SRAM macros as instances, and ``make gate`` then
+checks every netlist twice:
 
-* ``netlist_flat.v`` keeps the gates of every cell function, for Icarus.
-* ``netlist_sim.v`` has the logic between the flops mapped by abc to gates of
-  one expression each (AND, OR, XOR, MUX, AOI, OAI and their inversions), with
-  the flops unchanged, for Verilator.
+* ``smoke`` on the class testbench in Verilator, with the netlist in place of
+  the unit's RTL and the rest of the block in RTL.
+* Reset from X in Icarus on the netlist alone.
 
-The second netlist is needed for memory. Verilator takes about 5 kB per net,
-and the cell functions give about two nets per cell, which for 1.34 million
-cells comes to about 14 GB. With one-expression gates there is about one net
-per cell (6,545 gates for the 6,119 cells of ``bht_egress``). The mapping
-runs in ten groups, by the last digit of each cell's instance name, so that
-Yosys never holds two copies of the whole logic. The mapping keeps the function of
-the logic, so the Verilator run checks the function of the synthesized netlist
-but not its gate structure, which only Icarus sees. For ``bht_egress`` alone,
-``equiv_simple`` and ``equiv_induct`` of Yosys proved the two netlists
-equivalent at all 6,335 flops and outputs (run by hand).
+For Verilator, Yosys reads the netlist with the function of every cell from
+the Liberty file of the slow corner, flattens it and writes it out
+(``dv/gate/cells.tcl``). Flops become Yosys flops with their asynchronous
+reset, and the logic between them is written as the gates of the cell
+functions, with no remapping or optimization. The SRAM macros take the PDK's
+behavioural models (``FUNCTIONAL``). A wrapper made from the header of the
+unit's RTL (``dv/gate/wrapper.awk``) keeps the module name, parameters and
+ports. It places the netlist where the instance's parameters are those of the
+synthesis and the unit's RTL, renamed, elsewhere. Pair 0 of ``bht_geom`` and
+pipe 0 of ``bht_estimator`` therefore run in gates while the other copies stay
+RTL. ``bht_sector`` has no parameter, so all eight sectors would run the
+netlist. The netlist prints a line when the simulation starts, and the run
+fails without it. The bound checker of the unit itself looks at its internal
+signals and is left out of that unit's build (``bht_schedule_chk``,
+``bht_geom_chk``, ``bht_distributor_chk``, ``bht_estimator_chk``,
+``bht_merger_chk``, ``bht_vertex_chk``, ``bht_egress_chk`` and
+``bht_regfile_chk``). The checkers of modules inside a unit have nothing to
+bind to in its gate copies. Coverage counters are off, and the C++ is
+compiled at ``-O1`` with two jobs.
 
-The netlist is checked in two ways:
+The reset check runs the netlist in Icarus on the PDK's own cell models
+(``sg13g2_stdcell.v`` and ``sg13g2_udp.v``, ``-gno-specify``) and SRAM models,
+in ``dv/gate/gate_reset_tb.sv``, with the port declarations and the output
+checks written from the netlist by ``dv/gate/ports.awk``. Nothing is
+initialized. ``rst_ni`` is unknown for 2 cycles and low for 8, and the other
+inputs are unknown until the middle of reset and zero after it. From the cycle
+in which ``rst_ni`` rises and for 400 cycles, every output of the unit must be
+0 or 1 in every cycle, except the data outputs below, whose unknown bits are
+only counted. An output given as a number of structs keeps the valid field at
+the top of each struct checked. The inputs stay idle, so no event starts. The
+check shows that reset alone brings every control output to a known value.
+For the block, this covers the output links' valid and ctrl (``bht_egress``)
+and ``PREADY`` and ``PSLVERR`` (``bht_regfile``).
 
-* ``smoke`` on the class testbench built with Verilator against
-  ``netlist_sim.v``, with ``dv/gate/bht_top.sv`` standing in for ``bht_top``
-  around it. The bound checkers and the coverage counters are left out of this
-  build, and its C++ is compiled at ``-O1`` with two jobs.
-* Reset from X in Icarus on ``netlist_flat.v`` (``dv/gate/gate_reset_tb.sv``).
-  Nothing is initialized. ``rst_ni`` is unknown for 2 cycles and low for 8,
-  and the link and APB inputs are unknown for the first half of that. From the
-  cycle in which ``rst_ni`` rises to the end of the run, every output link's
-  valid and ctrl, ``PREADY`` and ``PSLVERR`` must be 0 or 1 in every cycle.
-  The run reads three registers and sends 12 events of null stubs on all 18
-  links, and it ends when the last of them has had time to leave. The first 40
-  valid output words with unknown data bits are listed with their frame and
-  position, and the unknown bits of all headers, track words and trailers are
-  printed at the end.
+.. list-table:: Data outputs that may stay unknown after reset (``GATE_DATA`` in ``dv/gate/gate.mk``)
+   :header-rows: 1
 
-The gates of a cell function spread an unknown value at least as far as the
-PDK's cell models do, because a multiplexer built of AND and OR gives X on an
-unknown select even when both inputs agree. The reset check was first run on
-the PDK's cell models with ``-gno-specify``, where iverilog took 13.8 GB, more
-than the machine can give beside its other jobs.
+   * - Unit
+     - Outputs
+     - Reason
+   * - ``bht_ingress``
+     - ``align_sched_desc_o``
+     - event descriptor, used under ``align_sched_desc_valid_o``
+   * - ``bht_schedule``
+     - the configuration copies (``sched_*_cfg_o``) and descriptors
+       (``sched_*_desc_o``)
+     - loaded at the first period start and used under the stage strobes
+   * - ``bht_geom``
+     - ``geom_dist_stub_o`` except its valid field, ``geom_reg_lut_rdata_o``
+     - stub fields under valid, and the table's read data, which is unknown
+       until the table is written
+   * - ``bht_estimator``
+     - ``line_merge_track_o`` except its valid field
+     - track fields under valid
+   * - ``bht_distributor``
+     - ``dist_sector_pop_stub_o`` except the valid field of each of its 16
+       lanes
+     - stub fields under valid
+   * - ``bht_merger``
+     - ``merge_vertex_track_o`` except the valid field of each lane
+     - track fields under valid
 
-Every step stops with an error when a tool, a PDK file or a result is
-missing. ``make gate-report`` prints the cell counts, the wall time and peak
-memory of each step and the result of ``smoke``. ``make gate`` runs outside
-``make ci``.
+``make gate`` runs every unit in turn, so that one large testbench build runs
+at a time, and ``make gate-test.<unit>`` and ``make gate-reset.<unit>`` run one
+check. A netlist that is missing or older than the RTL is made again by the
+synthesis rule, and a unit whose synthesis fails fails ``make gate``.
+``make gate-report`` prints one row per unit with the cells, the gates of the
+cell functions, the time and peak memory of the Verilator and compiler steps
+and both results, and fails unless every unit has passed both checks.
+``make gate`` runs outside ``make ci``.
 
 Results
 ~~~~~~~
 
-The runs below were made on the 8-core machine of this workplace while other
-builds and layouts kept it at a load of about 35, so the wall times are
-several times those of an idle machine.
+The runs below were made at this tree's RTL while other builds and layouts
+kept the 8-core machine at a load of 20 to 45. The RTL of the ingress,
+geometry unit, distributor, estimator, merger, vertex histogrammer, egress and
+register file was being changed on other branches at the time, so their rows
+are of the RTL before those changes and must be run again on the merged tree.
+Cells are those of the synthesized netlist (``make synth-unit``), gates those
+of its cell functions.
 
 .. list-table::
    :header-rows: 1
 
-   * - Step
-     - Result
-     - Wall time (s)
-     - Peak memory (GB)
-   * - Synthesis
-     - 1,341,373 cells, of them 242,521 flops and 9 SRAM macros, and
-       24.2 mm2 of standard cells; ``check -mapped`` clean
-     - 4,681
-     - 5.1
-   * - Icarus build, PDK cell models
-     - built
-     - 176
-     - 13.8
-   * - Icarus reset from X, PDK cell models
-     - passed: every control output known in each of the 437 cycles after
-       reset, the three register reads completed, 556 output words and 56
-       frame headers seen
-     - 380
-     - 5.3
-   * - Cell functions (``dv/gate/cells.tcl``)
-     - not yet run
-     -
-     -
-   * - Icarus reset from X, cell functions
-     - not yet run
-     -
-     -
-   * - Verilator testbench on the netlist, ``smoke``
-     - not yet run
-     -
-     -
+   * - Unit
+     - Cells
+     - Simulator and cell models
+     - Test
+     - Outcome
+     - Make target
+   * - ``bht_reset_sync``
+     - 3 (4 gates)
+     - Verilator, Liberty functions
+     - ``smoke``
+     - not run, testbench build still compiling at the close of this session
+     - ``make gate-test.bht_reset_sync``
+   * - ``bht_reset_sync``
+     - 3 (4 gates)
+     - Icarus, PDK cell models
+     - reset from X
+     - passed
+     - ``make gate-reset.bht_reset_sync``
+   * - ``bht_ingress``
+     - 70,658
+     - Verilator, Liberty functions
+     - ``smoke``
+     - not run
+     - ``make gate-test.bht_ingress``
+   * - ``bht_ingress``
+     - 70,658
+     - Icarus, PDK cell models
+     - reset from X
+     - passed
+     - ``make gate-reset.bht_ingress``
+   * - ``bht_schedule``
+     - 7,954 (23,787 gates)
+     - Verilator, Liberty functions
+     - ``smoke``
+     - passed, 27 of 27 tracks found, every word matched the model
+     - ``make gate-test.bht_schedule``
+   * - ``bht_schedule``
+     - 7,954 (23,787 gates)
+     - Icarus, PDK cell models
+     - reset from X
+     - passed
+     - ``make gate-reset.bht_schedule``
+   * - ``bht_geom``
+     - 2,088
+     - Verilator, Liberty functions
+     - ``smoke``
+     - not run
+     - ``make gate-test.bht_geom``
+   * - ``bht_geom``
+     - 2,088
+     - Icarus, PDK cell models
+     - reset from X
+     - passed
+     - ``make gate-reset.bht_geom``
+   * - ``bht_distributor``
+     - 294,549
+     - Verilator, Liberty functions
+     - ``smoke``
+     - not run
+     - ``make gate-test.bht_distributor``
+   * - ``bht_distributor``
+     - 294,549
+     - Icarus, PDK cell models
+     - reset from X
+     - passed
+     - ``make gate-reset.bht_distributor``
+   * - ``bht_sector``
+     - 229,181 (722,477 gates)
+     - Verilator, Liberty functions
+     - ``smoke``
+     - not run, Verilator ran out of memory (see below)
+     - ``make gate-test.bht_sector``
+   * - ``bht_sector``
+     - 229,181 (722,477 gates)
+     - Icarus, PDK cell models
+     - reset from X
+     - passed
+     - ``make gate-reset.bht_sector``
+   * - ``bht_estimator``
+     - 105,514
+     - Verilator, Liberty functions
+     - ``smoke``
+     - not run
+     - ``make gate-test.bht_estimator``
+   * - ``bht_estimator``
+     - 105,514
+     - Icarus, PDK cell models
+     - reset from X
+     - passed
+     - ``make gate-reset.bht_estimator``
+   * - ``bht_merger``
+     - 267,251
+     - Verilator, Liberty functions
+     - ``smoke``
+     - not run
+     - ``make gate-test.bht_merger``
+   * - ``bht_merger``
+     - 267,251
+     - Icarus, PDK cell models
+     - reset from X
+     - passed
+     - ``make gate-reset.bht_merger``
+   * - ``bht_vertex``
+     - 70,140
+     - Verilator, Liberty functions
+     - ``smoke``
+     - not run
+     - ``make gate-test.bht_vertex``
+   * - ``bht_vertex``
+     - 70,140
+     - Icarus, PDK cell models
+     - reset from X
+     - passed
+     - ``make gate-reset.bht_vertex``
+   * - ``bht_egress``
+     - 6,528
+     - Verilator, Liberty functions
+     - ``smoke``
+     - not run
+     - ``make gate-test.bht_egress``
+   * - ``bht_egress``
+     - 6,528
+     - Icarus, PDK cell models
+     - reset from X
+     - passed
+     - ``make gate-reset.bht_egress``
+   * - ``bht_regfile``
+     - 15,171
+     - Verilator, Liberty functions
+     - ``smoke``
+     - not run
+     - ``make gate-test.bht_regfile``
+   * - ``bht_regfile``
+     - 15,171
+     - Icarus, PDK cell models
+     - reset from X
+     - passed
+     - ``make gate-reset.bht_regfile``
 
-In the reset run on the PDK's cell models, 88 of the 556 output words that
-were valid carried unknown data bits. That run did not record where they sat.
-The same reset sequence on the RTL in Verilator, started from three random
-initial states (seeds 1 to 3, run by hand), gave the same 556 valid words bit
-for bit, of which 448 are empty track slots. No valid output word of the RTL
-therefore depends on a value left from before reset, and the unknown bits
-most likely come from the pessimism of X in the gates, where an unknown value
-reaches a gate by paths whose effects cancel, not from data that the design
-sends unwritten. Where they sit will show in the next
-reset run on the cell functions, which lists every such word.
+Every unit's netlist passed the reset check. Of the ``smoke`` runs only that
+of ``bht_schedule`` has been made, so release 1.0 still misses, for the other
+units, the sign-off step in which a synthesized netlist passes a top-level
+test. On the loaded machine one testbench build took 73 minutes (6 minutes
+in Verilator at 1.1 GB, the rest compiling 561 C++ files with two jobs), and
+only the builds of ``bht_schedule``, ``bht_reset_sync`` and ``bht_sector``
+were started.
 
-The steps after synthesis have not yet been run on the whole block, so
-``smoke`` has not passed on the netlist and release 1.0 still misses that part
-of sign-off. The method was tried by hand on the netlist of ``bht_geom`` alone
-(full size, pair 3, 2,096 cells and its table macro): the unit testbench of
-``dv/unit/geom`` built against its ``netlist_sim.v`` passed on seeds 1 and 2.
+The build with the netlist of ``bht_sector`` did not finish. Its cell
+functions come to 722,477 gates (Yosys took 4.7 GB to write them), and the
+Verilator step grew to 10.8 GB in 18 minutes and was then stopped by the
+kernel, because the machine had no memory left. All eight sectors run the
+netlist in that build, because the wrapper cannot tell the copies apart
+without a parameter.
+
+The units whose ``smoke`` run is missing are run with
+``make gate-test.<unit>`` on the merged tree, one at a time.
 
 Runs
 ----
