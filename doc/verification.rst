@@ -1790,8 +1790,8 @@ only the builds of ``bht_schedule``, ``bht_reset_sync`` and ``bht_sector``
 were started.
 
 The build with the netlist of ``bht_sector`` did not finish. Its cell
-functions come to 722,477 gates (Yosys took 4.7 GB to write them), and the
-Verilator step grew to 10.8 GB in 18 minutes and was then stopped by the
+functions come to 722,477 gates (Yosys took 4.5 GB to write them), and the
+Verilator step grew to 10.3 GB in 18 minutes and was then stopped by the
 kernel, because the machine had no memory left. All eight sectors run the
 netlist in that build, because the wrapper cannot tell the copies apart
 without a parameter.

@@ -146,12 +146,12 @@ gate-report:
 	printf '%-16s %8s %8s %11s %11s %-6s %-6s\n' unit cells gates verilator compile test reset; \
 	for unit in $(GATE_UNITS); do \
 	  dir=$(GATE_DIR)/$$unit; test=$(BUILD)/test/top.gate-$$unit.$(GATE_TEST_LINE); \
-	  cells=$$(jq '.design.num_cells' $(GATE_NETLISTS)/$$unit/stat.json 2> /dev/null); \
-	  gates=$$(awk '/^ +[0-9]+ +cells$$/ { print $$1; exit }' $$dir/cells_stat.txt 2> /dev/null); \
-	  verilator=$$(awk '{ printf "%d s %.1f GB", $$1, $$2 / 1048576 }' $$dir/verilator.time 2> /dev/null); \
-	  compile=$$(awk '{ printf "%d s %.1f GB", $$1, $$2 / 1048576 }' $$dir/compile.time 2> /dev/null); \
-	  result=$$(head -n 1 $$test 2> /dev/null | awk '{ print $$1 }'); \
-	  reset=$$(awk '{ print $$1 }' $$dir/reset.result 2> /dev/null); \
+	  cells=$$(jq '.design.num_cells' $(GATE_NETLISTS)/$$unit/stat.json 2> /dev/null || true); \
+	  gates=$$(awk '/^ +[0-9]+ +cells$$/ { print $$1; exit }' $$dir/cells_stat.txt 2> /dev/null || true); \
+	  verilator=$$(tail -qn 1 $$dir/verilator.time 2> /dev/null | awk '{ printf "%d s %.1f GB", $$1, $$2 / 1048576 }' || true); \
+	  compile=$$(tail -qn 1 $$dir/compile.time 2> /dev/null | awk '{ printf "%d s %.1f GB", $$1, $$2 / 1048576 }' || true); \
+	  result=$$(head -qn 1 $$test 2> /dev/null | awk '{ print $$1 }' || true); \
+	  reset=$$(awk '{ print $$1 }' $$dir/reset.result 2> /dev/null || true); \
 	  printf '%-16s %8s %8s %11s %11s %-6s %-6s\n' $$unit "$${cells:-none}" "$${gates:-none}" \
 	    "$${verilator:-none}" "$${compile:-none}" "$${result:-none}" "$${reset:-none}"; \
 	  [[ "$$result" == PASS && "$$reset" == PASS ]] || status=1; \
