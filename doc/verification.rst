@@ -1608,13 +1608,13 @@ and ``PREADY`` and ``PSLVERR`` (``bht_regfile``).
      - ``geom_dist_stub_o`` except its valid field, ``geom_reg_lut_rdata_o``
      - stub fields under valid, and the table's read data, which is unknown
        until the table is written
-   * - ``bht_estimator``
-     - ``line_merge_track_o`` except its valid field
-     - track fields under valid
    * - ``bht_distributor``
      - ``dist_sector_pop_stub_o`` except the valid field of each of its 16
        lanes
      - stub fields under valid
+   * - ``bht_estimator``
+     - ``line_merge_track_o`` except its valid field
+     - track fields under valid
    * - ``bht_merger``
      - ``merge_vertex_track_o`` except the valid field of each lane
      - track fields under valid
