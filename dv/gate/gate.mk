@@ -48,11 +48,11 @@ gate_checker = $(shell grep -l '^bind $(1) ' $(GATE_SVA))
 GATE_DATA_bht_schedule := sched_geom_cfg_o sched_dist_in_cfg_o sched_fill_cfg_o sched_scan_cfg_o \
   sched_assoc_cfg_o sched_assoc_desc_o sched_track_cfg_o sched_merge_cfg_o sched_rank_cfg_o \
   sched_egress_desc_o
-GATE_DATA_bht_geom := geom_dist_stub_o:1 geom_reg_lut_rdata_o
 GATE_DATA_bht_ingress := align_sched_desc_o
+GATE_DATA_bht_geom := geom_dist_stub_o:1 geom_reg_lut_rdata_o
+GATE_DATA_bht_distributor := dist_sector_pop_stub_o:16
 GATE_DATA_bht_estimator := line_merge_track_o:1
 GATE_DATA_bht_merger := merge_vertex_track_o:4
-GATE_DATA_bht_distributor := dist_sector_pop_stub_o:16
 
 GATE_ENV = GATE_UNIT=$(1) GATE_UNIT_DIR=$(GATE_DIR)/$(1) GATE_NETLIST=$(GATE_NETLISTS)/$(1)/netlist.v \
   STDCELL_LIB=$(GATE_STDCELL_LIB) SRAM_LIB_SLOW="$(SRAM_LIB_SLOW)" TMPDIR=/tmp
@@ -70,9 +70,8 @@ gate-tools:
 	@[[ "$(SYNTH_BUILD)" == 1-1 ]] || { echo "error: gate runs build 1-1 only"; exit 1; }
 	@[[ -n "$(GATE_TEST_LINE)" ]] || { echo "error: $(GATE_TEST) is not in dv/tb/tests.list"; exit 1; }
 
-# the netlist flat in the liberty functions of its cells, for Verilator
-# the unit netlist comes from the rule of make synth-unit, which runs again where it is missing or
-# older than the RTL
+# the netlist of make synth-unit, made again where it is missing or older than the RTL, flat in
+# the liberty functions of its cells for Verilator
 $(GATE_DIR)/%/cells.time: $(GATE_NETLISTS)/%/netlist.v dv/gate/cells.tcl | gate-tools
 	@mkdir -p $(@D)
 	@echo "gate $*: yosys cell functions, log in $(@D)/cells.log"
