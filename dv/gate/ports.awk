@@ -27,6 +27,7 @@ body && ($1 == "input" || $1 == "output") {
   } else {
     print "wire " range name ";"
     outputs[++count] = name
+    is_output[name] = 1
     width[name] = NF == 3 ? substr($2, 2, index($2, ":") - 2) + 1 : 1
   }
 }
@@ -40,6 +41,12 @@ END {
   if (!found || count == 0) {
     print "error: no ports of module " unit > "/dev/stderr"
     exit 1
+  }
+  for (name in is_data) {
+    if (!(name in is_output)) {
+      print "error: " unit " has no output " name > "/dev/stderr"
+      exit 1
+    }
   }
 
   print ""
