@@ -1652,7 +1652,7 @@ of its cell functions.
      - 3 (4 gates)
      - Verilator, Liberty functions
      - ``smoke``
-     - not run, testbench build still compiling at the close of this session
+     - passed, 27 of 27 tracks found, every word matched the model
      - ``make gate-test.bht_reset_sync``
    * - ``bht_reset_sync``
      - 3 (4 gates)
@@ -1757,13 +1757,13 @@ of its cell functions.
      - passed
      - ``make gate-reset.bht_vertex``
    * - ``bht_egress``
-     - 6,528
+     - 6,528 (13,816 gates)
      - Verilator, Liberty functions
      - ``smoke``
      - not run
      - ``make gate-test.bht_egress``
    * - ``bht_egress``
-     - 6,528
+     - 6,528 (13,816 gates)
      - Icarus, PDK cell models
      - reset from X
      - passed
@@ -1781,13 +1781,15 @@ of its cell functions.
      - passed
      - ``make gate-reset.bht_regfile``
 
-Every unit's netlist passed the reset check. Of the ``smoke`` runs only that
-of ``bht_schedule`` has been made, so release 1.0 still misses, for the other
-units, the sign-off step in which a synthesized netlist passes a top-level
-test. On the loaded machine one testbench build took 73 minutes (6 minutes
-in Verilator at 1.1 GB, the rest compiling 561 C++ files with two jobs), and
-only the builds of ``bht_schedule``, ``bht_reset_sync`` and ``bht_sector``
-were started.
+Every unit's netlist passed the reset check. Of the ``smoke`` runs only those
+of ``bht_reset_sync`` and ``bht_schedule`` have been made, so release 1.0
+still misses, for the other units, the sign-off step in which a synthesized
+netlist passes a top-level test. On the loaded machine one testbench build
+took 35 to 73 minutes (5 to 6 minutes in Verilator at 1.1 GB, the rest
+compiling 561 C++ files with two jobs), and only the builds of
+``bht_reset_sync``, ``bht_schedule``, ``bht_sector`` and ``bht_egress`` were
+started. The build of ``bht_egress`` had not finished when these results
+were recorded.
 
 The build with the netlist of ``bht_sector`` did not finish. Its cell
 functions come to 722,477 gates (Yosys took 4.5 GB to write them), and the
