@@ -1785,7 +1785,7 @@ Every unit's netlist passed the reset check. Of the ``smoke`` runs only those
 of ``bht_reset_sync`` and ``bht_schedule`` have been made, so release 1.0
 still misses, for the other units, the sign-off step in which a synthesized
 netlist passes a top-level test. On the loaded machine one testbench build
-took 35 to 73 minutes (5 to 6 minutes in Verilator at 1.1 GB, the rest
+took 35 to 73 minutes (5 to 6 minutes in Verilator at about 1 GB, the rest
 compiling 561 C++ files with two jobs), and only the builds of
 ``bht_reset_sync``, ``bht_schedule``, ``bht_sector`` and ``bht_egress`` were
 started. The build of ``bht_egress`` had not finished when these results
