@@ -1632,7 +1632,7 @@ Results
 ~~~~~~~
 
 The runs below were made at this tree's RTL while other builds and layouts
-kept the 8-core machine at a load of 20 to 45. The RTL of the ingress,
+kept the 8-core machine at a load of 20 to 50. The RTL of the ingress,
 geometry unit, distributor, estimator, merger, vertex histogrammer, egress and
 register file was being changed on other branches at the time, so their rows
 are of the RTL before those changes and must be run again on the merged tree.
