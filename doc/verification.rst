@@ -1760,7 +1760,7 @@ of its cell functions.
      - 6,528 (13,816 gates)
      - Verilator, Liberty functions
      - ``smoke``
-     - not run
+     - passed, 27 of 27 tracks found, every word matched the model
      - ``make gate-test.bht_egress``
    * - ``bht_egress``
      - 6,528 (13,816 gates)
@@ -1782,14 +1782,13 @@ of its cell functions.
      - ``make gate-reset.bht_regfile``
 
 Every unit's netlist passed the reset check. Of the ``smoke`` runs only those
-of ``bht_reset_sync`` and ``bht_schedule`` have been made, so release 1.0
-still misses, for the other units, the sign-off step in which a synthesized
-netlist passes a top-level test. On the loaded machine one testbench build
-took 35 to 73 minutes (5 to 6 minutes in Verilator at about 1 GB, the rest
-compiling 561 C++ files with two jobs), and only the builds of
-``bht_reset_sync``, ``bht_schedule``, ``bht_sector`` and ``bht_egress`` were
-started. The build of ``bht_egress`` had not finished when these results
-were recorded.
+of ``bht_reset_sync``, ``bht_schedule`` and ``bht_egress`` have been made, so
+release 1.0 still misses, for the other units, the sign-off step in which a
+synthesized netlist passes a top-level test. On the loaded machine one
+testbench build took 20 to 73 minutes (3 to 6 minutes in Verilator at about
+1 GB, the rest compiling 561 C++ files with two jobs), so only these three
+builds, that of ``bht_sector`` and that of ``bht_geom`` were started. The
+build of ``bht_geom`` had not finished when these results were recorded.
 
 The build with the netlist of ``bht_sector`` did not finish. Its cell
 functions come to 722,477 gates (Yosys took 4.5 GB to write them), and the
