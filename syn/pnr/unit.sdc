@@ -40,11 +40,3 @@ set store_inputs [get_ports -quiet store_assoc_rd_data_i*]
 if {[llength $store_inputs]} {
   set_input_delay -clock $port_clock -max $store_boundary $store_inputs
 }
-
-# Inside a sector the distributor's pop ports reach the stub store, the
-# accumulator and the peak finder unregistered, so these take the 4.0 ns
-# boundary of the pop ports too.
-set pop_inputs [get_ports -quiet {dist_store_pop_* dist_acc_pop_* dist_peak_pop_*}]
-if {[llength $pop_inputs]} {
-  set_input_delay -clock $port_clock -max 4.0 $pop_inputs
-}
