@@ -16,6 +16,13 @@ export SYNTH_ARGS = -noabc
 export CORNERS = slow fast
 
 export PLACE_DENSITY ?= 0.6
+
+# the platform derates every layer by only 5%, so the router crowds Metal2 over the bin plane's flop pins
+ifeq ($(UNIT),bht_accumulator)
+export FASTROUTE_TCL =
+export ROUTING_LAYER_ADJUSTMENT = 0.5
+endif
+
 export HOLD_SLACK_MARGIN = 0.2
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(pnr_config_dir)cts_repair.tcl
