@@ -885,9 +885,10 @@ SG13G2 platform. Every run reads the same flow configuration
 applies ``syn/bht.sdc``), and is timed at the slow and fast corners with a
 hold repair margin of 0.2 ns. ``PNR_UNITS`` names the units and
 ``PNR_REDUCED`` those that are read at the reduced size of
-``rtl/bht_reduced.f``. Each unit runs in ``$(BUILD)/pnr/<unit>`` with
-``PNR_CORES`` threads. The flow takes from a quarter of an hour to over an
-hour per unit, so it runs outside ``make ci``.
+``rtl/bht_reduced.f``. Each unit runs in ``$(BUILD)/pnr/<unit>``, with its
+log in ``flow.log`` there, on ``PNR_CORES`` threads, and ``make pnr-<unit>``
+runs one unit alone. The flow takes from a quarter of an hour to several
+hours per unit, so it runs outside ``make ci``.
 
 Units
 ~~~~~
@@ -899,41 +900,124 @@ stays below about 40,000 cells, or else at the reduced size, where its size
 parameters make it smaller. The link receiver, the link aligner and the event
 timer are the parts of the ingress. The stub store, the accumulator, the peak
 finder and the associator are the parts of the sector, the intake FIFO is a
-part of the distributor, and the duplicate remover is a part of the merger.
-A part is read with the parameters that its parent gives it, where they
-differ from its defaults (``PNR_PARAMS_<unit>`` in ``syn/pnr/config.mk``).
-The cell counts below are those of ``make synth-unit`` at full size.
+part of the distributor, the duplicate remover is a part of the merger, and
+the line selection and the regression are parts of the track estimator. A
+part is read with the parameters that its parent gives it, where they differ
+from its defaults (``PNR_PARAMS_<unit>`` in ``syn/pnr/config.mk``). The
+schedule takes an ``EstimatorEnable`` of 1 and the intake FIFO an entry width
+of 64 bits.
 
-.. list-table:: Units laid out by ``make pnr``
+The table gives every unit and part of the default build with the size at
+which ``make pnr`` reads it and the state of its layout. The cell counts are
+those of ``make synth-unit`` at full size unless a reduced figure is given,
+which is the flow's own synthesis at the reduced size.
+
+.. list-table:: Units and parts of the default build, ``make pnr``
    :header-rows: 1
 
-   * - Unit
+   * - Unit or part
      - Size
-     - Reason
+     - Cells
+     - State
    * - ``bht_link_rx``
      - full
-     - 2,980 cells, one of 18 receivers of the ingress
+     - 2,980
+     - laid out
    * - ``bht_event_timer``
      - full
-     - 986 cells, part of the ingress
+     - 986
+     - laid out before the change of its RTL,
+       to be run again after it
    * - ``bht_link_align``
      - full
-     - 16,035 cells, part of the ingress
+     - 16,035
+     - not started, waiting for the change of
+       its RTL
    * - ``bht_egress``
      - full
-     - 6,528 cells
+     - 6,528
+     - laid out before the change of its RTL,
+       to be run again after it
    * - ``bht_regfile``
      - full
-     - 15,162 cells
+     - 15,162
+     - not started, waiting for the change of
+       its RTL
    * - ``bht_geom``
      - full
-     - 2,088 cells and one SRAM macro
-   * - ``bht_peak_finder``
+     - 2,088 and one macro
+     - laid out before the change of its RTL,
+       to be run again after it
+   * - ``bht_schedule``
      - full
-     - 14,203 cells, part of the sector
+     - 7,956
+     - queued
+   * - ``bht_sector_fifo``
+     - reduced
+     - 28,745, reduced 18,255
+     - an earlier run missed setup after clock tree
+       synthesis by 2.044 ns at the slow corner on
+       ``head_data_o``, from the head pointer through
+       the read multiplexers, and was stopped. The next run waits for the
+       change of its RTL
    * - ``bht_stub_store``
      - full
-     - 23 cells and four SRAM macros, part of the sector
+     - 23 and four macros
+     - laid out
+   * - ``bht_accumulator``
+     - reduced
+     - 116,727, reduced 15,618
+     - running
+   * - ``bht_peak_finder``
+     - full
+     - 14,203
+     - running
+   * - ``bht_associator``
+     - reduced
+     - 98,228
+     - queued
+   * - ``bht_estimator_regress``
+     - full
+     - 36,304
+     - running
+   * - ``bht_estimator_select``
+     - full
+     - 52,222
+     - not started. It is past 40,000 cells and the
+       reduced size does not change it, so it needs
+       several hours alone on the shared machine
+   * - ``bht_estimator``
+     - reduced
+     - 105,514 with its parts
+     - not started. At the reduced size the flow's
+       synthesis stopped at an array of 8 x 1,225 bits
+       in the estimator's own logic, past its 4,096-bit
+       limit for flop memories. The next run waits
+       for the change of its RTL
+   * - ``bht_dup_remover``
+     - reduced
+     - 126,614
+     - queued
+   * - ``bht_vertex``
+     - full
+     - 70,140
+     - not started. The 256 bins are fixed by the
+       header's vertex bin field, so there is no reduced
+       size, and the run waits for the change of its
+       RTL
+   * - ``bht_distributor`` outside the FIFOs
+     - 
+     - 57,291
+     - not in ``PNR_UNITS``, because this logic is no
+       module of its own
+   * - ``bht_merger`` outside the duplicate remover
+     - 
+     - 140,567
+     - not in ``PNR_UNITS``, as for the distributor
+   * - ``bht_reset_sync``
+     - 
+     - 3
+     - not in ``PNR_UNITS``, two flops
 
 Flow configuration
 ~~~~~~~~~~~~~~~~~~
@@ -943,6 +1027,20 @@ The core is sized for 40 percent utilization and placed at a density of
 the decap cells break rule M1.b of the kit's DRC deck. The flow finds no
 numeric clock period in the constraints, so the configuration gives the
 mapping period (12.5 ns) from ``syn/bht.sdc``.
+
+The platform's global routing script derates the capacity of every routing
+layer (Metal2 to Metal5) by 5 percent only. In the accumulator, whose bin
+plane is a dense array of flops with their enable and vote logic, the pins
+take much of Metal2, so the global router finds room there that the detailed
+router does not. The earlier run of the accumulator at the reduced size routed
+globally without overflow, with Metal4 and Metal5 almost unused, and still had
+5,627 violations after an hour of detailed routing, most of them Metal2
+spacing and shorts. The accumulator therefore skips the platform script and
+takes the flow's own derating of 0.5 on every routing layer
+(``ROUTING_LAYER_ADJUSTMENT``). In its global routing by ``make pnr`` Metal2
+and Metal3 then carry 36 and 34 percent of their derated capacity, and Metal4
+and Metal5 about 6 percent each, with no overflow. The other units keep the
+platform setting.
 
 After clock tree synthesis the flow repairs setup and hold without the stock
 limit of new buffers (a fifth of the instances), because a small unit with
@@ -996,9 +1094,9 @@ for a unit on its own, all in ``syn/pnr/unit.sdc``:
   associator registers them after one lookup of the link status. Their
   boundary lies at 7.0 ns, after the macros' access time of about 5.4 ns at
   the slow corner.
-* Inside a sector the distributor's pop outputs reach the stub store, the
-  accumulator and the peak finder without a register, so the pop inputs of
-  these parts take the 4.0 ns boundary of the pop ports.
+
+The pop inputs of the stub store, the accumulator and the peak finder come
+from flops of the distributor and take the 3.0 ns boundary of any unit input.
 
 Report
 ~~~~~~
@@ -1012,7 +1110,8 @@ of macros and the size. A signal net with two or more pins and no wire
 counts as unrouted. Every supply pin of a macro must be connected, and the
 power grid of ``VDD`` and ``VSS`` must reach every instance. The target fails
 when a file, metric or figure is missing or not a number, a slack is
-negative, or a DRC violation or an unrouted net is left.
+negative, or a DRC violation or an unrouted net is left. A unit without a
+finished run has no metrics, so it fails the target.
 
 Results
 ~~~~~~~
@@ -1029,6 +1128,7 @@ Results
      - Hold slow / fast (ns)
      - DRC
      - Unrouted
+     - Run time
    * - ``bht_link_rx``
      - full
      - 3,843
@@ -1038,6 +1138,7 @@ Results
      - 0.263 / 0.014
      - 0
      - 0
+     - 21 min, 3 threads
    * - ``bht_event_timer``
      - full
      - 1,664
@@ -1047,6 +1148,7 @@ Results
      - 0.223 / 0.163
      - 0
      - 0
+     - 17 min, 3 threads
    * - ``bht_egress``
      - full
      - 6,755
@@ -1056,6 +1158,7 @@ Results
      - 0.296 / 0.150
      - 0
      - 0
+     - not recorded
    * - ``bht_geom``
      - full
      - 4,442
@@ -1065,6 +1168,7 @@ Results
      - 0.221 / 0.099
      - 0
      - 0
+     - not recorded, 2 threads
    * - ``bht_stub_store``
      - full
      - 1,858
@@ -1074,20 +1178,24 @@ Results
      - 0.827 / 0.516
      - 0
      - 0
+     - 10 min, 2 threads
 
-The link receiver took 21 minutes and the event timer 17 minutes on three
-threads of a shared machine, and neither needed more than 0.9 GB. The stub
-store took 10 minutes on two threads and 0.7 GB. Its utilization counts the
-macros, and most of its cells are hold buffers on the macro inputs. Its
-worst setup path runs from the read port of a macro to
-``store_assoc_rd_data_o``, which it reaches 6.40 ns after the clock edge. The runs of
-``bht_link_align``, ``bht_regfile`` and ``bht_peak_finder`` were started
-before the store and pop boundaries were added. After more than two hours
-on two threads of the loaded machine they were in detailed routing and have
-no result.
+Cells and area count the standard cells of the final layout without fill,
+so they include the clock tree and the buffers of the timing repair. The
+flow's mapping buffers nets that ``make synth`` leaves to the resizer, and the
+hold repair adds buffers on ports against the pessimistic port clock, so a
+unit has more cells here than in the synthesis table. Every run in the table
+has every net routed, no DRC violation left by the router, and no negative
+slack. Run time is the wall-clock time of ``make pnr-<unit>`` on a machine
+shared with other jobs, with the threads given by ``PNR_CORES``.
 
-The geometry unit ran with its macro on two threads of the loaded machine.
-Its worst setup path runs from the macro's read port to
+The link receiver and the event timer needed no more than 0.9 GB and the stub
+store 0.7 GB. The stub store's utilization counts the macros, and most of its
+cells are hold buffers on the macro inputs. Its worst setup path runs from
+the read port of a macro to ``store_assoc_rd_data_o``, which it reaches
+6.40 ns after the clock edge.
+
+The geometry unit's worst setup path runs from the macro's read port to
 ``geom_reg_lut_rdata_o``, the table read data for the register file, with
 0.020 ns to spare against the 6.0 ns boundary. The macro's clock arrives at
 0.54 ns, of which 0.33 ns are delay buffers that balance it with the flops,
@@ -1099,85 +1207,13 @@ same slack after global routing, so the RTL was left as it was. A wider
 margin needs a register on the APB table read (one more wait state) or a
 different budget between the unit and the register file.
 
-Cells and area count the standard cells of the final layout without fill,
-so they include the clock tree and the buffers of the timing repair. The
-flow's mapping buffers nets that ``make synth`` leaves to the resizer, and the
-hold repair adds buffers on ports against the pessimistic port clock, so a
-unit has more cells here than in the synthesis table. Every run above has
-every net routed, no DRC violation left by the router, and no negative slack.
-
-Not laid out
-~~~~~~~~~~~~
-
-The units and parts below have no layout. Cell counts are those of
-``make synth-unit`` at full size unless a reduced figure is given, which is
-the flow's own synthesis at the reduced size.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit or part
-     - Cells
-     - State
-   * - ``bht_accumulator`` (sector)
-     - 116,727, reduced 15,618
-     - at the reduced size it was placed, routed globally without overflow
-       and showed no negative slack after global routing. After an hour of
-       detailed routing on two threads it still had 5,627 violations, most of
-       them Metal2 spacing and shorts, and the run had not ended. The global
-       router had left Metal4 and Metal5 almost unused.
-   * - ``bht_associator`` (sector)
-     - 98,228
-     - queued for the reduced size, not started
-   * - ``bht_sector_fifo`` (distributor)
-     - 28,745
-     - at the reduced size (44 entries of 64 bits, 18,255 cells) it missed
-       setup after clock tree synthesis and its repair by 2.044 ns at the
-       slow corner, on 128 endpoints of ``head_data_o``. The path runs from
-       the head pointer through the read multiplexers to the port, which is
-       timed with the 3.0 ns boundary of a unit output. The run was stopped
-       in global routing to free the machine, because routing cannot recover
-       2 ns.
-   * - ``bht_dup_remover`` (merger)
-     - 126,614
-     - queued for the reduced size (4 candidates per sector), not started
-   * - ``bht_schedule``
-     - 7,956
-     - below 40,000 cells at full size, queued, not started
-   * - ``bht_estimator_regress`` (estimator)
-     - 36,304
-     - below 40,000 cells at full size and unchanged by the reduced size, not
-       started, because it would have taken over an hour on the shared machine
-   * - ``bht_estimator_select`` (estimator)
-     - 52,222
-     - past 40,000 cells, and the reduced size does not change it
-   * - ``bht_estimator``
-     - 105,514 with its parts
-     - at the reduced size the flow's synthesis stops at an array of
-       8 x 1,225 bits (9,800 bits) in the estimator's own logic, past its
-       4,096-bit limit for flop memories
-   * - ``bht_distributor``
-     - 287,251, of which 57,291 outside the eight FIFOs
-     - the logic outside the FIFOs is past 40,000 cells and is no module of
-       its own
-   * - ``bht_merger``
-     - 267,251, of which 140,567 outside the duplicate remover
-     - as for the distributor
-   * - ``bht_vertex``
-     - 70,140
-     - the 256 bins are fixed by the header's vertex bin field, so there is
-       no reduced size, and it has no part of its own but ``bht_event_seq``
-   * - ``bht_reset_sync``
-     - 3
-     - two flops, not run
-
-A part without a result needs nothing more than its name in ``PNR_UNITS``
-and, for the reduced size, in ``PNR_REDUCED``. The schedule
-and the intake FIFO take the parameters that their parents give them
-(``EstimatorEnable`` of 1, and an entry width of 64 bits). The logic of the
-distributor and the merger outside their parts, the track estimator and the
-vertex histogrammer need a split into further modules, a smaller reduced
-size or a bin count parameter before they can be laid out.
+The accumulator, the peak finder and the regression were started together on
+two threads each and had not finished when these results were written. Their
+logs are ``$(BUILD)/pnr/<unit>/flow.log``. The repair after clock tree
+synthesis added 2,492 hold buffers to the accumulator, which had 18,667 cells
+after global routing, with a worst setup and hold slack of 0.341 and
+0.204 ns at the slow corner. The same repair added 3,599 hold buffers to the
+peak finder.
 
 Memories
 --------
