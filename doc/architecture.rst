@@ -922,7 +922,7 @@ which is the flow's own synthesis at the reduced size.
    * - ``bht_link_rx``
      - full
      - 2,980
-     - laid out
+     - laid out, queued to run again
    * - ``bht_event_timer``
      - full
      - 986
@@ -951,7 +951,8 @@ which is the flow's own synthesis at the reduced size.
    * - ``bht_schedule``
      - full
      - 7,956
-     - queued
+     - queued, starts when one of the
+       three runs ends
    * - ``bht_sector_fifo``
      - reduced
      - 28,745, reduced 18,255
@@ -967,19 +968,20 @@ which is the flow's own synthesis at the reduced size.
    * - ``bht_accumulator``
      - reduced
      - 116,727, reduced 15,618
-     - running
+     - running, in detailed routing
    * - ``bht_peak_finder``
      - full
      - 14,203
-     - running
+     - running, in detailed routing
    * - ``bht_associator``
      - reduced
      - 98,228
-     - queued
+     - queued, starts when one of the
+       three runs ends
    * - ``bht_estimator_regress``
      - full
      - 36,304
-     - running
+     - running, in global routing
    * - ``bht_estimator_select``
      - full
      - 52,222
@@ -997,7 +999,8 @@ which is the flow's own synthesis at the reduced size.
    * - ``bht_dup_remover``
      - reduced
      - 126,614
-     - queued
+     - queued, starts when one of the
+       three runs ends
    * - ``bht_vertex``
      - full
      - 70,140
@@ -1208,12 +1211,34 @@ margin needs a register on the APB table read (one more wait state) or a
 different budget between the unit and the register file.
 
 The accumulator, the peak finder and the regression were started together on
-two threads each and had not finished when these results were written. Their
-logs are ``$(BUILD)/pnr/<unit>/flow.log``. The repair after clock tree
-synthesis added 2,492 hold buffers to the accumulator, which had 18,667 cells
-after global routing, with a worst setup and hold slack of 0.341 and
-0.204 ns at the slow corner. The same repair added 3,599 hold buffers to the
-peak finder.
+two threads each and had not finished when these results were written. The
+schedule, the associator, the duplicate remover and the link receiver wait
+for them, three runs at a time. Every run keeps its log in
+``$(BUILD)/pnr/<unit>/flow.log``, and ``make pnr-report`` reads a finished
+one. The figures below come from the flow's own reports in these runs of
+``make pnr``.
+
+The repair after clock tree synthesis added 2,492 hold buffers to the
+accumulator, which had 18,667 cells after global routing, with a worst setup
+and hold slack of 0.341 and 0.204 ns. Its detailed routing had found no
+violation in the first fifth of its first pass.
+
+The repair after clock tree synthesis added 3,599 hold buffers to the peak
+finder. After global routing it had 24,840 cells at 52.0 percent utilization
+and a worst setup slack of -0.17 ns at the slow corner, on
+``peak_assoc_list_o``. These outputs leave from flops, but the hold repair
+puts two delay cells (``sg13g2_dlygate4sd3_1``) and the output buffer on each
+of them. The three take 2.03 ns at the slow corner, and the flop's clock
+arrives 0.52 ns after the port clock. The hold check at the fast corner captures the port with the late
+latency of the port clock, which is the slow-corner arrival, and so asks for
+more delay than the fast corner needs. The flow does not repair timing after
+detailed routing, so the run is likely to end with a setup violation near
+this figure.
+
+The regression's repair after clock tree synthesis added 2,623 hold buffers
+and found no setup violation. Its core is sized for 40 percent of the flow's
+first netlist, and the resizer then removed about half of that area, so the
+unit sits at 22 percent utilization.
 
 Memories
 --------
