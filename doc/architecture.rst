@@ -1220,8 +1220,8 @@ one. The figures below come from the flow's own reports in these runs of
 
 The repair after clock tree synthesis added 2,492 hold buffers to the
 accumulator, which had 18,667 cells after global routing, with a worst setup
-and hold slack of 0.341 and 0.204 ns. Its detailed routing had found no
-violation in the first fifth of its first pass.
+and hold slack of 0.341 and 0.204 ns. Its first pass of detailed routing had
+1,311 violations at 40 percent, which the later passes must clear.
 
 The repair after clock tree synthesis added 3,599 hold buffers to the peak
 finder. After global routing it had 24,840 cells at 52.0 percent utilization
