@@ -363,6 +363,11 @@ constraints.
      - Cells
      - Flops
      - Setup slack (ns)
+   * - ``bht_distributor``
+     - 1
+     - 314,558
+     - 61,741
+     - 2.448
    * - ``bht_sector_fifo``
      - 8
      - 32,015
@@ -389,7 +394,11 @@ constraints.
      - 1,133
      - 1.017
 
-Every output of ``bht_dist_pop`` that reaches a sector leaves a flop. Its
+The ``bht_distributor`` row is the whole unit with its modules, of which
+59,766 cells lie outside the FIFOs, and every one of its 1,073 output bits
+leaves a flop. Its worst path between two flops (3.965 ns of slack) runs from
+a lane's payload flops through the acceptance into a FIFO bank. Every output
+of ``bht_dist_pop`` that reaches a sector leaves a flop. Its
 other outputs (the pop counts to the FIFOs and the window state for the
 checker) stay inside the distributor. The outputs of ``bht_dist_accept`` are
 the FIFO write ports, which the FIFO registers in its banks and head
