@@ -1414,10 +1414,10 @@ reads is combinational from the input pins, so every period start falls whole
 periods after the cycle in which the locking cluster's first header was on the
 pins. With the links running at the nominal period, that is the cycle T0 of
 each later event's first header. The egress starts ``ofs_egress`` cycles
-after T0 (262 without and 279 with the estimator). Its frame timing, header two
+after T0 (263 without and 280 with the estimator). Its frame timing, header two
 cycles and trailer 35 cycles after the start, is asserted by
 ``frame_timing`` and ``control_timing`` of ``bht_egress_chk``. The trailer
-therefore leaves at L = ``ofs_egress`` + 35, which is 297 and 314 cycles, and
+therefore leaves at L = ``ofs_egress`` + 35, which is 298 and 315 cycles, and
 the harness asserts that L is at most 320 (``latency_within_limit``). No unit
 between the period start and the egress feeds back into the schedule, and no
 unit can stall, so the figure is the same for every event.
