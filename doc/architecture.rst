@@ -433,20 +433,19 @@ the area table.
    * - unit outputs
      - period less boundary maximum, 0.0 ns minimum, 20 fF load
    * - boundary
-     - 3.0 ns, 4.0 ns for the distributor's pop ports
+     - 3.0 ns
    * - false paths
      - from ``rst_ni`` of the block and of each unit
 
 The block's pins are the link, egress and APB ports, and a unit run gives
 the unit ports wired to them the same delays. A path between two units is
 split at the boundary. The sending unit must deliver its output by the
-boundary, and the receiving unit has the rest of the period. The
-distributor's pop outputs have a later boundary, because they come through
-the intake FIFO's read multiplexers and the window's parity compare after the
-last flop. A path that runs from an input of a unit straight to one of its unit outputs continues in the next unit, so it is
-not timed in either run. The timing report counts these outputs and gives
-their worst delay through the unit, which is added to the figures of the
-units on either side.
+boundary, and the receiving unit has the rest of the period. Every unit port
+has the same boundary. A path that runs from an input of a unit straight to
+one of its unit outputs would continue in the next unit and could not meet
+both boundaries, so it is not timed in a unit's run. The timing report counts
+these outputs with their worst delay through the unit, and build 1-1 has
+none (Results).
 
 Results
 ~~~~~~~
@@ -461,9 +460,10 @@ buffering against an assumed load, gave 4,066,528 cells and 574,229 flops.
 
 The after columns and the timing table come from ``make synth-unit`` runs of
 each unit, made at different times on this tree, and every one of them read
-the present RTL. The totals of all copies are the sums of the per-copy rows
-of the units times their copies, not the result of one run of the whole
-block.
+the present RTL of its unit. The sector's run gave its pop inputs the former
+4.0 ns boundary, later than the 3.0 ns they have now that the distributor
+registers them. The totals of all copies are the sums of the per-copy rows of
+the units times their copies, not the result of one run of the whole block.
 
 .. list-table:: Area per copy at the slow corner, build 1-1, ``make synth-unit``
    :header-rows: 1
@@ -519,11 +519,11 @@ block.
    * - ``bht_schedule``
      - 1
      - 29,525
-     - 7,956
+     - 7,954
      - 9,088
      - 3,952
      - 3,225
-     - 265,465
+     - 265,472
    * - ``bht_geom``
      - 9
      - 2,088
@@ -535,19 +535,51 @@ block.
    * - ``bht_distributor``
      - 1
      - 725,117
-     - 287,251
+     - 314,558
      - 59,392
-     - 59,520
+     - 61,741
      - 55,296
-     - 5,665,893
+     - 5,905,612
+   * - \ \ ``bht_dist_intake``
+     - 1
+     -
+     - 775
+     -
+     - 130
+     -
+     - 12,711
+   * - \ \ ``bht_dist_lane``
+     - 9
+     -
+     - 6,112
+     -
+     - 422
+     -
+     - 80,474
+   * - \ \ ``bht_dist_accept``
+     - 1
+     -
+     - 1,672
+     -
+     - 104
+     -
+     - 19,869
+   * - \ \ ``bht_dist_pop``
+     - 1
+     -
+     - 2,314
+     -
+     - 1,133
+     -
+     - 75,323
    * - \ \ ``bht_sector_fifo``
      - 8
      - 83,481
-     - 28,745
+     - 31,849
      - 6,919
-     - 6,935
+     - 7,072
      - 6,912
-     - 613,901
+     - 634,181
    * - ``bht_sector``
      - 8
      - 242,956
@@ -623,35 +655,51 @@ block.
    * - ``bht_merger``
      - 1
      - 218,767
-     - 267,251
+     - 267,438
      - 45,642
-     - 56,558
+     - 56,565
      - 54,272
-     - 5,324,505
+     - 5,372,442
+   * - \ \ ``bht_merge_intake``
+     - 1
+     -
+     - 52,285
+     -
+     - 17,284
+     -
+     - 1,450,285
    * - \ \ ``bht_dup_remover``
      - 1
      - 74,388
-     - 126,614
+     - 126,536
      - 10,229
      - 21,145
      - 20,480
-     - 2,096,931
-   * - \ \ ``bht_event_seq``
-     - 2
+     - 2,097,112
+   * - \ \ ``bht_merge_rank``
+     - 1
      -
-     - 35
+     - 2,016
      -
-     - 7
+     - 452
      -
-     - 626
+     - 39,050
+   * - \ \ ``bht_merge_output``
+     - 1
+     -
+     - 86,601
+     -
+     - 17,684
+     -
+     - 1,785,995
    * - ``bht_vertex``
      - 1
      - 181,383
-     - 70,140
+     - 69,843
      - 18,951
      - 5,123
      - 5,350
-     - 922,434
+     - 925,026
    * - \ \ ``bht_event_seq``
      - 1
      -
@@ -679,11 +727,11 @@ block.
    * - all copies
      -
      - 3,471,871
-     - 2,999,669
+     - 3,026,586
      - 570,867
-     - 560,788
+     - 562,634
      -
-     - 55,952,787
+     - 56,216,427
 
 Storage counts the elastic buffers of the link receivers (six words of 68
 bits), the configuration slots (2,728 bits) and descriptor slots (497 bits)
@@ -709,6 +757,8 @@ write ports and three shift positions, and every pop enabled all of its
 flops. It is now nine interleaved banks of twelve rows with head and tail
 pointers, so that each entry has a single write source and the read ports
 select a row and a bank. This takes 438,000 cells out of the distributor. The
+two oldest entries of each FIFO are held in head registers, so that the pop
+decision and the registered pop ports start from flops. The
 bin function's residuals, which the accumulator does not use, are removed by
 flattening it into its parent.
 
@@ -745,12 +795,12 @@ flattening it into its parent.
    * - ``bht_schedule``
      - 2.274
      - 0.190
-     - 10.098
-     - 7.886
+     - 10.202
+     - 7.890
      - 2.274
      - 723 of 3801
      - 0.3 min, 0.1 GB
-     - 1.0 min, 0.2 GB
+     - 1.2 min, 0.2 GB
    * - ``bht_geom``
      - 1.907
      - -0.908
@@ -761,14 +811,14 @@ flattening it into its parent.
      - 0.0 min, 0.1 GB
      - 0.0 min, 0.1 GB
    * - ``bht_distributor``
-     - 0.523
-     - 0.190
-     - 4.602
-     - 5.518
-     - 0.523
-     - 32 of 1073
-     - 7.1 min, 0.7 GB
-     - 16.3 min, 1.5 GB
+     - 2.448
+     - 0.159
+     - 3.965
+     - 3.365
+     - 2.448
+     - 1073 of 1073
+     - 32.2 min, 0.7 GB
+     - 28.0 min, 1.6 GB
    * - ``bht_sector``
      - 1.667
      - -0.889
@@ -799,12 +849,12 @@ flattening it into its parent.
    * - ``bht_vertex``
      - 2.447
      - 0.195
-     - 5.462
-     - 2.782
+     - 5.557
+     - 2.924
      - 2.447
      - 34 of 34
-     - 6.2 min, 0.5 GB
-     - 4.2 min, 0.4 GB
+     - 8.0 min, 0.5 GB
+     - 5.7 min, 0.4 GB
    * - ``bht_egress``
      - 2.424
      - 0.195
@@ -840,33 +890,30 @@ after clock tree synthesis.
 A unit output counts as registered when its worst path starts at a flop or
 macro and passes at most one buffer or inverter. An output without a timing
 path is a constant and is counted apart. The 23 such bits of the ingress are
-bits of the lanes' link numbers that are 0 for both links of their pair, and
-the two of the estimator are the upper bits of its sector number, which
-``PipeIndex`` fixes. The outputs that are not registered are listed below with the unit they feed.
-Each of them still arrives by its boundary, because its unit meets setup.
+bits of the lanes' link numbers that are 0 for both links of their pair, the
+two of the estimator are the upper bits of its sector number, which
+``PipeIndex`` fixes, and the 3,078 of the schedule are the configuration
+fields that a unit does not read, which read as zero. Every other output of
+every unit of build 1-1 leaves a flop, and no output of a unit comes from one
+of its inputs, so every path between two units is timed in the runs of the
+units on either side of the boundary.
 
-.. list-table:: Unit outputs that are not registered
-   :header-rows: 1
+The parts of the distributor and the merger, which the layout takes on their
+own, do have outputs that come from their inputs. The acceptance stage forms
+the FIFO write ports from the lanes' flops (4,848 bits, 4.738 ns through the
+part), and a few bits pass through the pop stage (17), the distributor's
+intake (1), the merger's intake (11) and its ranking (7). These paths are timed
+across the parts in the run of the parent unit above, not in a layout run of
+one part.
 
-   * - Unit and outputs
-     - Path
-   * - ``bht_distributor``, the pop outputs
-     - the FIFO's read multiplexers and the window's parity compare, to the
-       sectors, and for 33 bits also from ``sched_fill_i`` (1.388 ns)
-   * - ``bht_egress``, the read address of the merger's output buffer
-     - slot counter, to the merger
-   * - ``bht_estimator``, ten bits of the sector read select
-     - from ``sched_track_i`` (0.437 ns), to the sectors
-
-A path from a unit input to a unit output is added up across its units. The
-estimator's read select and
-the distributor's window depend on schedule outputs that arrive within
-0.302 ns, so they reach the sectors by 0.739 ns and 1.690 ns.
+In the builds without the estimator the track line's sector read select still
+comes from ``sched_track_i`` through logic. ``make synth`` covers build 1-1
+only, so that path is not timed.
 
 The Yosys and OpenROAD columns give the run time and peak memory of each
 unit, measured while other jobs shared the machine. The Yosys runs add up to
-69 minutes and the OpenROAD runs to 42 minutes, and no run needed more than
-1.5 GB.
+94 minutes and the OpenROAD runs to 66 minutes, and no run needed more than
+1.6 GB.
 
 Not covered
 ~~~~~~~~~~~
@@ -900,8 +947,10 @@ stays below about 40,000 cells, or else at the reduced size, where its size
 parameters make it smaller. The link receiver, the link aligner and the event
 timer are the parts of the ingress. The stub store, the accumulator, the peak
 finder and the associator are the parts of the sector, the intake FIFO is a
-part of the distributor, the duplicate remover is a part of the merger, and
-the line selection and the regression are parts of the track estimator. A
+part of the distributor with its intake, lanes, acceptance and pop stage,
+the merger's parts are its intake, duplicate remover, ranking and output
+buffer, and the line selection and the regression are parts of the track
+estimator. A
 part is read with the parameters that its parent gives it, where they differ
 from its defaults (``PNR_PARAMS_<unit>`` in ``syn/pnr/config.mk``). The
 schedule takes an ``EstimatorEnable`` of 1 and the intake FIFO an entry width
@@ -910,7 +959,8 @@ of 64 bits.
 The table gives every unit and part of the default build with the size at
 which ``make pnr`` reads it and the state of its layout. The cell counts are
 those of ``make synth-unit`` at full size unless a reduced figure is given,
-which is the flow's own synthesis at the reduced size.
+which is the flow's own synthesis or the synthesis script at the reduced size.
+The states are those at the end of this release's work.
 
 .. list-table:: Units and parts of the default build, ``make pnr``
    :header-rows: 1
@@ -921,104 +971,102 @@ which is the flow's own synthesis at the reduced size.
      - State
    * - ``bht_link_rx``
      - full
-     - 2,980
-     - laid out, queued to run again
+     - 2,978
+     - laid out (Results), RTL unchanged since
    * - ``bht_event_timer``
      - full
-     - 986
-     - laid out before the change of its RTL,
-       to be run again after it
+     - 985
+     - laid out before its period start came from a flop, not run again
    * - ``bht_link_align``
      - full
-     - 16,035
-     - not started, waiting for the change of
-       its RTL
+     - 16,179
+     - not laid out. Earlier runs had not finished detailed routing, and the RTL has changed since
    * - ``bht_egress``
      - full
-     - 6,528
-     - laid out before the change of its RTL,
-       to be run again after it
+     - 6,483
+     - laid out before its read slot came from a flop, not run again
    * - ``bht_regfile``
      - full
-     - 15,162
-     - not started, waiting for the change of
-       its RTL
+     - 14,380
+     - not laid out. Earlier runs had not finished detailed routing, and the RTL has changed since
    * - ``bht_geom``
      - full
-     - 2,088 and one macro
-     - laid out before the change of its RTL,
-       to be run again after it
+     - 2,222 and one macro
+     - laid out before its table read data were registered, not run again
    * - ``bht_schedule``
      - full
-     - 7,956
-     - queued, starts when one of the
-       three runs ends
+     - 7,954
+     - not started
+   * - ``bht_dist_intake``
+     - full
+     - 775
+     - not started
+   * - ``bht_dist_lane``
+     - full
+     - 6,112, one of nine
+     - not started
+   * - ``bht_dist_accept``
+     - full
+     - 1,672
+     - not started
+   * - ``bht_dist_pop``
+     - full
+     - 2,314
+     - not started
    * - ``bht_sector_fifo``
      - reduced
-     - 28,745, reduced 18,255
-     - an earlier run missed setup after clock tree
-       synthesis by 2.044 ns at the slow corner on
-       ``head_data_o``, from the head pointer through
-       the read multiplexers, and was stopped. The next run waits for the
-       change of its RTL
+     - 31,849
+     - not run since its head registers were added. An earlier run without them missed setup after clock tree synthesis by 2.044 ns at the slow corner on ``head_data_o``
    * - ``bht_stub_store``
      - full
      - 23 and four macros
-     - laid out
+     - laid out (Results)
    * - ``bht_accumulator``
      - reduced
      - 116,727, reduced 15,618
-     - running, in detailed routing
+     - first attempt with the layer derating running, in the first pass of detailed routing
    * - ``bht_peak_finder``
      - full
      - 14,203
-     - running, in detailed routing
+     - running, in detailed routing. After clock tree synthesis its setup slack at the slow corner was -0.17 ns, on the outputs to the associator behind the hold buffers of the port repair
    * - ``bht_associator``
      - reduced
      - 98,228
-     - queued, starts when one of the
-       three runs ends
+     - not started
    * - ``bht_estimator_regress``
      - full
-     - 36,304
-     - running, in global routing
+     - 36,430
+     - running, in detailed routing
    * - ``bht_estimator_select``
      - full
-     - 52,222
-     - not started. It is past 40,000 cells and the
-       reduced size does not change it, so it needs
-       several hours alone on the shared machine
+     - 52,286
+     - not started. It is past 40,000 cells and the reduced size does not change it
    * - ``bht_estimator``
      - reduced
-     - 105,514 with its parts
-     - not started. At the reduced size the flow's
-       synthesis stopped at an array of 8 x 1,225 bits
-       in the estimator's own logic, past its 4,096-bit
-       limit for flop memories. The next run waits
-       for the change of its RTL
+     - 105,428 with its parts, reduced 279,058 in the flow
+     - not started. The flow's synthesis at the reduced size now passes (largest memory 3,200 bits), but flattens the parts and gives 279,058 cells, 131,557 of them buffers
+   * - ``bht_merge_intake``
+     - reduced
+     - 52,203, reduced 14,089
+     - not started
    * - ``bht_dup_remover``
      - reduced
      - 126,614
-     - queued, starts when one of the
-       three runs ends
-   * - ``bht_vertex``
+     - not started
+   * - ``bht_merge_rank``
      - full
-     - 70,140
-     - not started. The 256 bins are fixed by the
-       header's vertex bin field, so there is no reduced
-       size, and the run waits for the change of its
-       RTL
-   * - ``bht_distributor`` outside the FIFOs
-     - 
-     - 57,291
-     - not in ``PNR_UNITS``, because this logic is no
-       module of its own
-   * - ``bht_merger`` outside the duplicate remover
-     - 
-     - 140,567
-     - not in ``PNR_UNITS``, as for the distributor
+     - 1,992
+     - not started
+   * - ``bht_merge_output``
+     - reduced
+     - 87,586, reduced 21,970
+     - not started
+   * - ``bht_vertex``
+     - reduced
+     - reduced 10,663
+     - not started
    * - ``bht_reset_sync``
-     - 
+     -
      - 3
      - not in ``PNR_UNITS``, two flops
 

@@ -216,21 +216,19 @@ specification gives the bin function, the bend filter and the bin centres at
 the full size only. The model uses them at the reduced size with the column
 value 2c - 7 in place of 2c - 31, the centre row 4 in place of 16 and the
 bend filter offset 112 in place of 496, which keeps the fixed-point formats.
-The model expects a latency of 166 cycles there, or 149 without the
+The model expects a latency of 167 cycles there, or 150 without the
 estimator (see Latency figures). The event generator then
 draws tracks within the q/pt range of the 8 columns and within three rows of a
 phi origin, so that they reach the array. Where ``bht_pkg`` sets 32 vertex
 bins (``NumVertexBins``), the model fills and searches 32 bins and reports the
 full-size bin at the centre of the peak bin, as the interface specification
-gives for the reduced size. That mapping has been checked only on a
-hand-worked event, because the RTL of this landing keeps 256 bins at every
-size.
+gives for the reduced size.
 
 ``make reduced`` builds the testbench of build 1-1 from that file list into
 ``build/tb/reduced/sim``, with every bound checker, and runs ``smoke``,
 ``random``, ``full_occupancy`` and ``latency`` with their seeds of
 ``dv/tb/tests.list``. It runs outside ``make ci``. The runs below were made
-with it on the RTL of this landing, and all four passed.
+with it on the RTL of this release, with 32 vertex bins, and all four passed.
 
 .. list-table::
    :header-rows: 1
@@ -243,22 +241,22 @@ with it on the RTL of this landing, and all four passed.
    * - ``smoke``
      - 1
      - 52 frames, 520 words, no difference
-     - 166 cycles for each of 10 events
+     - 167 cycles for each of 10 events
      -
    * - ``full_occupancy``
      - 4
      - 8,012 frames, 80,120 words, no difference
-     - 166 cycles for each of 2,000 events of 108 stubs
+     - 167 cycles for each of 2,000 events of 108 stubs
      - 142 events with truncation
    * - ``latency``
      - 4
      - 252 frames, 2,520 words, no difference
-     - 166 cycles for each of 60 sparse and full events
+     - 167 cycles for each of 60 sparse and full events
      -
    * - ``random``
      - 2
      - 812 frames, 8,120 words, no difference
-     - 166 cycles for each of 200 events
+     - 167 cycles for each of 200 events
      - 1,638 of 1,675 tracks found (97.8%)
 
 Earlier runs stopped on ``a_hold_lifetime`` of ``bht_associator_chk``, which

@@ -119,15 +119,15 @@ and phi0 and the line through the innermost and outermost kept stubs gives
 tan lambda and z0. Without the histogrammer every event leaves untagged and
 every vertex flag is 0.
 
-The six size parameters of `bht_pkg` (stubs per frame, skew budget, intake
-FIFO depth, columns, rows and candidates) default to the full size. The
-reduced build of `rtl/bht_reduced.f` has a 16-cycle period, an 8 x 8 Hough
-array and 4 candidates per sector, and a latency of 166 cycles (149 without
-the estimator) as computed by the package. It is linted and elaborated in
-`make ci` and used by the proofs. `make reduced` runs `smoke`, `random`,
-`full_occupancy` and `latency` at that size, outside `make ci`. All four
-passed on the RTL of this landing, with every output word matching the model
-and 166 cycles for every event.
+The seven size parameters of `bht_pkg` (stubs per frame, skew budget, intake
+FIFO depth, columns, rows, candidates and vertex bins) default to the full
+size. The reduced build of `rtl/bht_reduced.f` has a 16-cycle period, an
+8 x 8 Hough array, 4 candidates per sector and 32 vertex bins, and the
+specification gives it a latency of 167 cycles (150 without the estimator).
+It is linted and elaborated in `make ci` and used by the proofs and the
+layout. `make reduced` runs `smoke`, `random`, `full_occupancy` and `latency`
+at that size, outside `make ci`. All four passed on the RTL of this release,
+with every output word matching the model and 167 cycles for every event.
 
 ## Results
 
@@ -171,68 +171,69 @@ simulation's latency checker measures.
 
 Every unit of build 1-1 is mapped on its own to the IHP SG13G2 cells and
 timed at 80 MHz at the slow corner after OpenROAD's `repair_design`, before
-placement. In total the units hold 2,999,669 cells, 560,788 flops and
-56.0 mm2 of standard cells (SRAM macros and resizer buffers not counted),
-against 4,066,528 cells in the last whole-block run. The total adds up runs of
-`make synth-unit` for the units changed since the last `make synth` (sector,
-estimator, merger, schedule, vertex histogrammer, geometry unit and register
-file) to the earlier figures of the others. Every unit met setup in those runs;
-the worst slack is 0.523 ns in the distributor, the register file has
-2.270 ns, and the estimator with its cost stage has 1.999 ns. The per-unit
-table is in the Synthesis and timing section of `doc/architecture.rst`. Hold is negative before placement in the geometry
-unit (-0.908 ns) and the sector (-0.889 ns), where SRAM macro inputs meet the
-macros' 1.0 ns hold time at the slow corner; hold is left to the layout flow.
+placement, with one 3.0 ns boundary for every port between units. In total
+the units hold 3,026,586 cells, 562,634 flops and 56.2 mm2 of standard cells
+(SRAM macros and resizer buffers not counted). The total adds up runs of
+`make synth-unit` of every unit, made on this release's RTL except for the
+sector and the reset synchronizer, whose RTL is unchanged since their runs.
+The sector's run timed its pop inputs against the former 4.0 ns boundary,
+later than the 3.0 ns they have now. Every unit met setup;
+the worst slack is 1.537 ns in the ingress. Every unit output leaves a flop
+or is a constant, so no path between units goes untimed. Hold is negative
+before placement in the geometry unit (-0.908 ns) and the sector
+(-0.889 ns), where SRAM macro inputs meet the macros' 1.0 ns hold time at the
+slow corner; hold is left to the layout flow. The per-unit tables are in the
+Synthesis and timing section of `doc/architecture.rst`.
 
 ### Layout (`make pnr`)
 
 `make pnr` runs the stock OpenROAD flow unit by unit from
 `syn/pnr/config.mk`, with `syn/pnr/unit.sdc` reading the block's constraints
-of `syn/bht.sdc`, and prints, per unit, cells, area, utilization, the worst
-setup and hold slack at the slow and fast corners, the DRC count and the
-unrouted nets. A unit past about 40,000 cells is split into the modules it
-instantiates, each run at full size or, past 40,000 cells, at the reduced
-size. Five units have been laid out at full size, each with every net routed,
-no DRC violation and no negative slack at either corner at 80 MHz:
+of `syn/bht.sdc`, and `make pnr-report` prints, per unit, cells, area,
+utilization, the worst setup and hold slack at the slow and fast corners, the
+DRC count and the unrouted nets. A unit past about 40,000 cells is split into
+the modules it instantiates, each run at full size or, past 40,000 cells, at
+the reduced size. `PNR_UNITS` names every unit and part of build 1-1, and
+`PNR_REDUCED` the ones read at the reduced size. Two units have a layout of
+their present RTL, with every net routed, no DRC violation and no negative
+slack at either corner at 80 MHz:
 
 | Unit | Cells | Area (um2) | Utilization | Setup slow / fast (ns) | Hold slow / fast (ns) | DRC | Unrouted |
 |---|---|---|---|---|---|---|---|
 | `bht_link_rx` | 3,843 | 69,600 | 50.4% | 0.299 / 1.889 | 0.263 / 0.014 | 0 | 0 |
-| `bht_event_timer` | 1,664 | 28,698 | 51.4% | 0.188 / 1.801 | 0.223 / 0.163 | 0 | 0 |
-| `bht_egress` | 6,755 | 92,689 | 43.2% | 0.243 / 1.865 | 0.296 / 0.150 | 0 | 0 |
-| `bht_geom` (one SRAM macro) | 4,442 | 73,013 | 65.8% | 0.020 / 2.013 | 0.221 / 0.099 | 0 | 0 |
 | `bht_stub_store` (four SRAM macros) | 1,858 | 18,320 | 70.2% | 0.524 / 4.495 | 0.827 / 0.516 | 0 | 0 |
 
-The `bht_geom` row was run before its table read data were registered. The
-link aligner and the register file were in detailed routing after two
-hours on two threads of the loaded machine and have no result yet. The peak
-finder's run was stopped, because it had been started with a pop boundary
-that the constraints no longer give. The reduced accumulator had over 5,000
-routing violations after nearly two hours of detailed routing, and the
-reduced intake FIFO missed setup by 2.044 ns (see Known issues). The other
-parts of the distributor, sector, estimator and merger, and the vertex
-histogrammer, have not been laid out. The Layout section of
-`doc/architecture.rst` lists every unit and part with its state.
+The event timer, the egress and the geometry unit were laid out clean before
+this release registered their outputs, and have not been laid out again. The
+reduced accumulator, the peak finder and the regression of the estimator were
+in detailed routing when this release was made, and the other units and parts
+have not been started. The Layout section of `doc/architecture.rst` lists
+every unit and part with its size and state.
 
 ### Gate level (`make gate`)
 
-`make gate` synthesizes the reduced block of build 1-1 flat to SG13G2 cells
-and checks the netlist. A netlist of an earlier commit (1,341,373 cells with
-9 SRAM macros), started from X in Icarus with the PDK's cell models, left
-reset with every output link's valid and ctrl, `PREADY` and `PSLVERR` known
-in all 437 cycles after reset. The class testbench has not run on a netlist.
-The Verilator build of a 1.3-million-cell netlist with the cells' own
-functions needs more memory than this machine has, so `make gate` now maps
-the logic between flops to simple gates for Verilator and gives Icarus the
-flat cell functions. That method passed the geometry unit's testbench on its
-netlist and was proved equivalent on the egress netlist, but the synthesis of
-the whole reduced block did not finish in this landing, so neither check has
-run on the present RTL. The Gate level section of `doc/verification.rst` has
-the details.
+`make gate` checks the synthesized netlist of each unit of build 1-1 from
+`make synth-unit`, one unit at a time, because the whole block does not fit
+Verilator in the memory of this machine even at the reduced size. Each
+netlist runs `smoke` of the class testbench in Verilator in place of the
+unit's RTL, with the cell functions read by Yosys from the Liberty file and
+no remapping, and is started from X in Icarus with the PDK's cell models,
+where every control output (the output links' valid and ctrl, `PREADY` and
+`PSLVERR` among them) must leave reset known and stay known for 400 cycles.
+All eleven units passed the reset check, and `bht_reset_sync`,
+`bht_schedule` and `bht_egress` passed `smoke` with every output word
+matching the model. These runs were made on the RTL before the registered
+boundaries of this release, so the units changed since (ingress, geometry
+unit, distributor, estimator, merger, vertex histogrammer, egress and
+register file) must be run again. The sector's cell functions (722,477
+gates, all eight copies in gates) ran out of memory in the Verilator build,
+and the other units have not run `smoke` in gates. The Gate level section of
+`doc/verification.rst` has the table.
 
 ## Known issues
 
-Release 1.0 is not reached: the class testbench has not run on the
-synthesized netlist, and not every unit has been laid out (see Layout).
+Release 1.0 is not reached: not every unit has been laid out, and not every
+unit's netlist has run the class testbench (see Layout and Gate level).
 
 - In a chain of four tracks W, X, Y and Z in which each beats the next and
   only neighbours are duplicates, W, Y and Z are kept, so Y and Z leave as
@@ -247,39 +248,43 @@ synthesized netlist, and not every unit has been laid out (see Layout).
 - `dup_sweep` runs on one seed. On other seeds a boundary track whose votes
   split across two rows can fail to reach the peak threshold in either sector
   (seen in the model on seed 11), which the test does not expect.
-- The latency checker and the model take the expected latency from the
-  package's schedule (`bht_pkg::latency()`), not from a figure of their own.
-  The tests still check that it is the same for every event and at most 320
-  cycles.
 - The distributor proof is bounded at 16 cycles from reset, and the latency
   proof covers the event timer and the schedule only. The merger's exclusive
   ownership of output slots has no proof. The bin function's four column
   bases were compared with the former offsets by random simulation only; the
   equivalence proof did not finish. The elaboration check that stops a size
   whose vertex search outlasts the period has never been seen to fire.
-- Area: each estimator pipe is 105,514 cells with the three-line first
+- Area: each estimator pipe is 105,428 cells with the three-line first
   estimate and its cost stage (62,335 with one line). The duplicate remover holds a beaten-by matrix of 10,112 flops. A version
   with one bit per compared pair halved the flops, but its pair comparisons
   raised the elaborated cell count from 298,812 to 364,283 and it was not
   synthesized, so it was not taken.
-- Timing across units: the distributor's pop outputs reach the stub store,
-  accumulator and peak finder without a register. At the reduced size the
-  intake FIFO's read data, from the head pointer through the read
-  multiplexers, missed setup by 2.044 ns after clock tree synthesis against
-  its port boundary, so the full-size FIFO very likely fails there too.
-  Registering the FIFO head is the likely fix and is not done.
-- The geometry unit has not been laid out since its table read data were
-  registered. The earlier layout met the old 6.0 ns port boundary of the
-  unregistered data with 0.020 ns to spare at the slow corner.
-- The reduced accumulator's layout did not converge in detailed routing at a
-  placement density of 0.6 (over 5,000 violations after nearly two hours).
-- `make gate` checks the netlist's function in Verilator on a netlist whose
-  logic between flops abc has remapped to simple gates, not on its cells.
-  That remapping was proved equivalent on the egress netlist only. The Icarus
-  reset check of an earlier netlist reported 88 valid output words with
-  unknown data bits; the RTL gives the same words from three random initial
-  states, so they are most likely pessimism of the cell models, which has not
-  been confirmed on the netlist.
+- In the builds without the estimator, the track line's sector read select
+  still comes from `sched_track_i` through logic, so that path from the
+  schedule to the sectors is timed in neither unit's run. `make synth` and
+  `make pnr` cover build 1-1 only.
+- Inside the distributor and the merger, the parts that are laid out on their
+  own have paths from an input to an output (the acceptance, from the lanes'
+  flops to the FIFO banks, and a few bits of the pop stage, the merger intake
+  and the ranking). `make synth-unit` of the parent times them across the
+  parts; a layout run of one part does not.
+- Layout: only the link receiver and the stub store have a clean layout of
+  their present RTL. The first run of the reduced accumulator with the flow's
+  usual layer derating (the platform's routing script derates Metal2 to
+  Metal5 by 5% only, which left Metal4 and Metal5 nearly empty) still had
+  7,542 violations after the first pass of detailed routing; the run was not
+  finished. The peak finder's setup slack at the slow corner was -0.17 ns
+  after clock tree synthesis, on outputs that the hold repair of the port
+  clock method lengthens with delay cells, because its hold check at the fast
+  corner uses the slow-corner clock arrival. The flow's synthesis of the
+  whole estimator at the reduced size gives 279,058 cells, 131,557 of them
+  buffers.
+- Gate level: the sector's eight copies in gates need more memory than this
+  machine has in the Verilator build, and seven units have not run `smoke`
+  in gates. The runs that passed were made before the registered boundaries
+  of this release. The Icarus reset check lists data outputs that may stay
+  unknown, and those lists were written after seeing which outputs were
+  unknown.
 - `make ci` misses the half-hour aim (see Running).
 - The egress reads the event summary in the cycle in which the next ranking
   rewrites it. This works because the write takes effect at the end of that
