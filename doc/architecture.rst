@@ -838,14 +838,14 @@ flattening it into its parent.
      - 17.6 min, 0.5 GB
      - 17.3 min, 0.5 GB
    * - ``bht_merger``
-     - 2.391
+     - 2.384
      - 0.190
-     - 6.180
-     - 5.025
-     - 2.391
+     - 6.435
+     - 4.705
+     - 2.384
      - 462 of 714
-     - 10.6 min, 1.5 GB
-     - 4.6 min, 1.5 GB
+     - 25.6 min, 1.5 GB
+     - 5.9 min, 1.5 GB
    * - ``bht_vertex``
      - 2.447
      - 0.195
@@ -892,8 +892,9 @@ macro and passes at most one buffer or inverter. An output without a timing
 path is a constant and is counted apart. The 23 such bits of the ingress are
 bits of the lanes' link numbers that are 0 for both links of their pair, the
 two of the estimator are the upper bits of its sector number, which
-``PipeIndex`` fixes, and the 3,078 of the schedule are the configuration
-fields that a unit does not read, which read as zero. Every other output of
+``PipeIndex`` fixes, the 3,078 of the schedule are the configuration fields
+that a unit does not read, which read as zero, and the 252 of the merger are
+bits of its track outputs that tie cells drive. Every other output of
 every unit of build 1-1 leaves a flop, and no output of a unit comes from one
 of its inputs, so every path between two units is timed in the runs of the
 units on either side of the boundary.
@@ -912,7 +913,7 @@ only, so that path is not timed.
 
 The Yosys and OpenROAD columns give the run time and peak memory of each
 unit, measured while other jobs shared the machine. The Yosys runs add up to
-94 minutes and the OpenROAD runs to 66 minutes, and no run needed more than
+109 minutes and the OpenROAD runs to 67 minutes, and no run needed more than
 1.6 GB.
 
 Not covered

@@ -1488,10 +1488,9 @@ a catch.
        latency one cycle longer than the specification's
      - ``latency``
 
-On the RTL of this landing ``dv/tb/bugs/run.sh`` reported T01 caught. The
-``latency`` test measured 315 cycles for each of its 60 events against the
-specified 314 and failed with a latency mismatch on every one of them, and the
-scoreboard found the output words one cycle behind the model's frames.
+On the RTL of this release ``dv/tb/bugs/run.sh`` reported T01 caught. The
+``latency`` test measured 316 cycles for its first event against the
+specified 315 and failed with a latency mismatch.
 
 Results
 ~~~~~~~
