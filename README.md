@@ -95,19 +95,15 @@ OpenROAD with OpenSTA, and the OpenROAD flow scripts with the IHP SG13G2
 kit.
 
 Testbench builds go through ccache, with its cache in `build/ccache`, so
-that a mutant recompiles only the module it changes. The `make ci` run made
-for this landing, through `.ci/run` with an empty cache, took 48 minutes on
-the eight cores of this workplace's machine, which two layout runs and a
-reduced-size testbench build shared at the time, with 128 runs passed, none
-failed and 11 skipped or listed. It ran on the tree of this landing before
-the last changes to the documents and to the layout and gate-level scripts,
-which `make ci` does not run. CI's own run of `.ci/run` for an earlier
-landing, on an unshared machine of the same kind, took 29 minutes. An
-earlier run on two cores of the same machine (`taskset -c 0,1`, `nproc` 2),
-before the mutant builds went through the cache, took 90 minutes
-(174 CPU-minutes). That is inside CI's two-hour limit
-but misses the aim of half an hour, and the margin on a 2-core machine is
-small.
+that a mutant recompiles only the module it changes. The C++ of each
+top-level testbench is compiled as 32 concatenated files
+(`TOP_OUTPUT_GROUPS`), because every one of its files loads a precompiled
+header of about 120 MB. A clean run of `.ci/run` with an empty `HOME` and an
+empty cache, on two cores of this workplace's 8-core machine
+(`taskset -c 0,1`, so `nproc` gives 2) while every other job was kept on the
+other six, took 68 minutes (130 CPU-minutes) and passed 128 runs, failed
+none and skipped or listed 11. That is inside CI's two-hour limit but
+misses the aim of half an hour.
 
 ## Builds
 
@@ -137,21 +133,25 @@ fixed seeds of `dv/tb/tests.list`, measured by `make test` in `make ci`.
 | Requirement | Target | Default build 1-1 | Build 0-1 |
 |---|---|---|---|
 | Consecutive full-occupancy events with no lost word and no skipped event (`full_occupancy`) | 2,000 | 2,000 events of 288 stubs, 8,008 frames and 272,336 words compared with the model, none lost or skipped | 2,000 events of 288 stubs, 8,008 frames and 272,336 words compared with the model, none lost or skipped |
-| Latency from the first input header to the last output word (`latency`, `full_occupancy`) | constant, at most 320 cycles | 314 cycles for every event | 297 cycles for every event |
+| Latency from the first input header to the last output word (`latency`, `full_occupancy`) | constant, at most 320 cycles | 315 cycles for every event | 298 cycles for every event |
 | Efficiency for tracks with 5 or more of 7 layers, 200 noise stubs, drawn over the whole phi and eta range (`efficiency`) | at least 95% | 98.9% (564 of 570, 6 lost, none duplicated) | 98.8% (563 of 570, 7 lost, none duplicated) |
 | Primary-vertex bin within 2 bins of truth, 20-track vertex (`vertex`) | 95% of events | 98% (98 of 100) | 92% (92 of 100), missed |
 
-Builds 1-0 and 0-0 give 314 and 297 cycles. Every output word of every
-top-level test is also compared with the reference model in `dv/tb/model`.
-The figures above are from the `make ci` run made for this landing.
+Builds 1-0 and 0-0 give 315 and 298 cycles. The model holds the
+specification's latency of each build as its own figure, and the checker
+compares every event with it, with every other event of the run and with the
+320-cycle limit. Every output word of every top-level test is also compared
+with the reference model in `dv/tb/model`. The figures above are from the
+two-core `make ci` run made for this release.
 
-`make coverage` over the same runs gave 96.8% of the lines (2,269 of 2,345)
-and 96.1% of the branches (588 of 612) of `rtl/`, with no exclusion, and hit
+`make coverage` over the same runs gave 97.0% of the lines (2,398 of 2,473)
+and 96.6% of the branches (624 of 646) of `rtl/`, with no exclusion, and hit
 all 96 cover points of the testbench, with no waiver. The mutant table has
 30 mutants killed, 9 proved equivalent, 2 waived and 1 whose line is gone,
-with none surviving. Row M007 left the table this time, because the
-distributor's intake sequencer that held its line now runs on
-`bht_event_seq`.
+with none surviving. The deliberate latency bug of `dv/tb/bugs/bugs.tsv`
+(one more output register, with the package's latency raised to match) fails
+`latency` at 316 cycles against the specified 315 (`dv/tb/bugs/run.sh`,
+outside `make ci`).
 
 ### Formal proofs (`make formal`)
 
@@ -285,7 +285,8 @@ unit's netlist has run the class testbench (see Layout and Gate level).
   of this release. The Icarus reset check lists data outputs that may stay
   unknown, and those lists were written after seeing which outputs were
   unknown.
-- `make ci` misses the half-hour aim (see Running).
+- `make ci` on two cores misses the half-hour aim, at 68 minutes (see
+  Running).
 - The egress reads the event summary in the cycle in which the next ranking
   rewrites it. This works because the write takes effect at the end of that
   cycle, and an assertion in the egress checker guards it.
