@@ -102,8 +102,10 @@ header of about 120 MB. A clean run of `.ci/run` with an empty `HOME` and an
 empty cache, on two cores of this workplace's 8-core machine
 (`taskset -c 0,1`, so `nproc` gives 2) while every other job was kept on the
 other six, took 68 minutes (130 CPU-minutes) and passed 128 runs, failed
-none and skipped or listed 11. That is inside CI's two-hour limit but
-misses the aim of half an hour.
+none and skipped or listed 11. The same run on all eight cores, with the
+machine otherwise idle, took 15 minutes (111 CPU-minutes) with the same
+results. Both are inside CI's two-hour limit; the two-core run misses the aim
+of half an hour.
 
 ## Builds
 
