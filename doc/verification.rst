@@ -1245,8 +1245,8 @@ involved. A test that misses its target fails.
    * - Latency over sparse and full events
      - ``latency``, ``full_occupancy``
      - equal, at most 320
-     - 314 cycles for every event
-     - 297 cycles for every event
+     - 315 cycles for every event
+     - 298 cycles for every event
    * - Track efficiency with 200 noise stubs
      - ``efficiency``
      - 95%
@@ -1272,8 +1272,8 @@ and 79, six of them near a boundary. Eight events miss the vertex, each by
 3 bins, because z0 then comes from the line through two stubs. The ``vertex``
 test therefore fails in that build and is listed in ``dv/known_issues.list``.
 
-These figures are from the ``make ci`` run of the landing that brought the
-quality-first duplicate order and the three-line first estimate.
+These figures are from the ``make ci`` runs of this release, on two and on
+eight cores, which gave the same figures.
 
 Formal proofs
 -------------
@@ -1870,7 +1870,7 @@ The units whose ``smoke`` run is missing are run with
 Runs
 ----
 
-The ``make ci`` run made for this landing ran every test of
+Each ``make ci`` run made for this release ran every test of
 ``dv/tb/tests.list`` on build 1-1 and the tests of ``OMISSION_TESTS`` on the
 other builds, with the seeds listed there, and the design matched the model in
 every word of every run.
