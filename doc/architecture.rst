@@ -1025,7 +1025,7 @@ The states are those at the end of this release's work.
    * - ``bht_accumulator``
      - reduced
      - 116,727, reduced 15,618
-     - first attempt with the layer derating running, in the first pass of detailed routing
+     - laid out (Results), at the first attempt with the flow's usual layer derating
    * - ``bht_peak_finder``
      - full
      - 14,203
@@ -1221,6 +1221,16 @@ Results
      - 0
      - 0
      - not recorded, 2 threads
+   * - ``bht_accumulator``
+     - reduced
+     - 18,667
+     - 292,147
+     - 48.6%
+     - 0.681 / 2.123
+     - 0.335 / 0.058
+     - 0
+     - 0
+     - 2 h 45 min, 2 threads
    * - ``bht_stub_store``
      - full
      - 1,858
@@ -1260,17 +1270,19 @@ more wait state on the APB table read, and the unit has not been laid out
 again since.
 
 The accumulator, the peak finder and the regression were started together on
-two threads each and had not finished when these results were written. The
-schedule, the associator, the duplicate remover and the link receiver wait
-for them, three runs at a time. Every run keeps its log in
-``$(BUILD)/pnr/<unit>/flow.log``, and ``make pnr-report`` reads a finished
-one. The figures below come from the flow's own reports in these runs of
-``make pnr``.
+two threads each. The accumulator finished, and the peak finder and the
+regression were still in detailed routing when this release was made. Every
+run keeps its log in ``$(BUILD)/pnr/<unit>/flow.log``, and ``make pnr-report``
+reads a finished one.
 
 The repair after clock tree synthesis added 2,492 hold buffers to the
-accumulator, which had 18,667 cells after global routing, with a worst setup
-and hold slack of 0.341 and 0.204 ns. Its first pass of detailed routing had
-1,311 violations at 40 percent, which the later passes must clear.
+accumulator. The platform's global routing script derates Metal2 to Metal5 by
+5 percent only, which had left Metal4 and Metal5 nearly empty and the earlier
+run with over 5,000 violations on Metal2. With the flow's usual derating of
+0.5 for this unit (``syn/pnr/config.mk``) the first pass of detailed routing
+ended with 7,542 violations, and the later passes cleared them (3,162, 86,
+then none). The run time includes about 18 minutes in which the run was
+paused while ``make ci`` was measured.
 
 The repair after clock tree synthesis added 3,599 hold buffers to the peak
 finder. After global routing it had 24,840 cells at 52.0 percent utilization

@@ -196,20 +196,24 @@ utilization, the worst setup and hold slack at the slow and fast corners, the
 DRC count and the unrouted nets. A unit past about 40,000 cells is split into
 the modules it instantiates, each run at full size or, past 40,000 cells, at
 the reduced size. `PNR_UNITS` names every unit and part of build 1-1, and
-`PNR_REDUCED` the ones read at the reduced size. Two units have a layout of
-their present RTL, with every net routed, no DRC violation and no negative
+`PNR_REDUCED` the ones read at the reduced size. Three units have a layout
+of their present RTL, with every net routed, no DRC violation and no negative
 slack at either corner at 80 MHz:
 
 | Unit | Cells | Area (um2) | Utilization | Setup slow / fast (ns) | Hold slow / fast (ns) | DRC | Unrouted |
 |---|---|---|---|---|---|---|---|
 | `bht_link_rx` | 3,843 | 69,600 | 50.4% | 0.299 / 1.889 | 0.263 / 0.014 | 0 | 0 |
 | `bht_stub_store` (four SRAM macros) | 1,858 | 18,320 | 70.2% | 0.524 / 4.495 | 0.827 / 0.516 | 0 | 0 |
+| `bht_accumulator` (reduced size) | 18,667 | 292,147 | 48.6% | 0.681 / 2.123 | 0.335 / 0.058 | 0 | 0 |
+
+The accumulator routes since it uses the flow's usual layer derating of 0.5
+instead of the platform's 5% for Metal2 to Metal5, which had left Metal4 and
+Metal5 nearly empty and Metal2 over 5,000 violations.
 
 The event timer, the egress and the geometry unit were laid out clean before
 this release registered their outputs, and have not been laid out again. The
-reduced accumulator, the peak finder and the regression of the estimator were
-in detailed routing when this release was made, and the other units and parts
-have not been started. The Layout section of `doc/architecture.rst` lists
+peak finder and the regression of the estimator were in detailed routing when
+this release was made, and the other units and parts have not been started. The Layout section of `doc/architecture.rst` lists
 every unit and part with its size and state.
 
 ### Gate level (`make gate`)
@@ -270,12 +274,8 @@ unit's netlist has run the class testbench (see Layout and Gate level).
   flops to the FIFO banks, and a few bits of the pop stage, the merger intake
   and the ranking). `make synth-unit` of the parent times them across the
   parts; a layout run of one part does not.
-- Layout: only the link receiver and the stub store have a clean layout of
-  their present RTL. The first run of the reduced accumulator with the flow's
-  usual layer derating (the platform's routing script derates Metal2 to
-  Metal5 by 5% only, which left Metal4 and Metal5 nearly empty) still had
-  7,542 violations after the first pass of detailed routing; the run was not
-  finished. The peak finder's setup slack at the slow corner was -0.17 ns
+- Layout: only the link receiver, the stub store and the reduced accumulator
+  have a clean layout of their present RTL. The peak finder's setup slack at the slow corner was -0.17 ns
   after clock tree synthesis, on outputs that the hold repair of the port
   clock method lengthens with delay cells, because its hold check at the fast
   corner uses the slow-corner clock arrival. The flow's synthesis of the
