@@ -7,15 +7,13 @@ if {[llength $clock_port] == 0} {
 }
 create_clock -name clk -period $clock_period $clock_port
 
-# A layout run of one unit names a virtual clock in port_clock before it
-# reads this file and times the ports against it.
-if {[info exists port_clock]} {
-  create_clock -name $port_clock -period $clock_period
-} else {
-  set port_clock clk
+# A layout run of one unit times the ports against the clock arrival at one
+# of its register clock pins, which it names in port_reference.
+if {![info exists port_reference]} {
+  set port_reference {}
 }
-set_clock_uncertainty -setup 0.25 [get_clocks [lsort -unique [list clk $port_clock]]]
-set_clock_uncertainty -hold 0.10 [get_clocks [lsort -unique [list clk $port_clock]]]
+set_clock_uncertainty -setup 0.25 [get_clocks clk]
+set_clock_uncertainty -hold 0.10 [get_clocks clk]
 
 # The link deserializers and the APB master launch from flops outside the
 # block, and the serializers and the APB master capture into flops outside it.
@@ -58,13 +56,13 @@ foreach port [all_outputs] {
 }
 
 if {[llength $pin_inputs]} {
-  set_input_delay -clock $port_clock -max 4.0 $pin_inputs
-  set_input_delay -clock $port_clock -min 1.0 $pin_inputs
+  set_input_delay -clock clk {*}$port_reference -max 4.0 $pin_inputs
+  set_input_delay -clock clk {*}$port_reference -min 1.0 $pin_inputs
   set_driving_cell -lib_cell sg13g2_buf_4 -pin X $pin_inputs
 }
 if {[llength $pin_outputs]} {
-  set_output_delay -clock $port_clock -max 4.0 $pin_outputs
-  set_output_delay -clock $port_clock -min 0.5 $pin_outputs
+  set_output_delay -clock clk {*}$port_reference -max 4.0 $pin_outputs
+  set_output_delay -clock clk {*}$port_reference -min 0.5 $pin_outputs
   set_load 0.01 $pin_outputs
 }
 
@@ -75,12 +73,12 @@ if {[llength $pin_outputs]} {
 set boundary 3.0
 foreach port [concat $unit_inputs $unit_outputs] {
   if {[get_property $port direction] eq "input"} {
-    set_input_delay -clock $port_clock -max $boundary $port
-    set_input_delay -clock $port_clock -min 0.2 $port
+    set_input_delay -clock clk {*}$port_reference -max $boundary $port
+    set_input_delay -clock clk {*}$port_reference -min 0.2 $port
     set_driving_cell -lib_cell sg13g2_buf_4 -pin X $port
   } else {
-    set_output_delay -clock $port_clock -max [expr {$clock_period - $boundary}] $port
-    set_output_delay -clock $port_clock -min 0.0 $port
+    set_output_delay -clock clk {*}$port_reference -max [expr {$clock_period - $boundary}] $port
+    set_output_delay -clock clk {*}$port_reference -min 0.0 $port
     set_load 0.02 $port
   }
 }

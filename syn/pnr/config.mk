@@ -17,12 +17,6 @@ export CORNERS = slow fast
 
 export PLACE_DENSITY ?= 0.6
 
-# the platform derates every layer by only 5%, so the router crowds Metal2 over the bin plane's flop pins
-ifeq ($(UNIT),bht_accumulator)
-export FASTROUTE_TCL =
-export ROUTING_LAYER_ADJUSTMENT = 0.5
-endif
-
 export HOLD_SLACK_MARGIN = 0.2
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(pnr_config_dir)cts_repair.tcl
@@ -37,6 +31,14 @@ include $(pnr_config_dir)../sram.mk
 PNR_MACROS_bht_geom = RM_IHPSG13_1P_256x64_c2_bm_bist
 PNR_MACROS_bht_stub_store = RM_IHPSG13_2P_256x32_c2_bm_bist
 PNR_MACROS = $(PNR_MACROS_$(UNIT))
+
+# The platform derates every layer by only 5%, so the global router crowds
+# Metal2 over dense flop pins where the detailed router finds no room. Units
+# without macros take the flow's usual derating instead.
+ifeq ($(PNR_MACROS_$(UNIT)),)
+export FASTROUTE_TCL =
+export ROUTING_LAYER_ADJUSTMENT = 0.5
+endif
 
 ifneq ($(strip $(PNR_MACROS)),)
 macro_files = $(foreach macro,$(PNR_MACROS),$(filter %/$(macro)$(1),$(2)))

@@ -1,16 +1,22 @@
-# The port clock takes the earliest clock arrival at the unit's own
-# registers and macros, at the slow corner for setup and at the fast corner
-# for hold, as the flops beyond the ports would see it.
+# The ports are timed against the clock arrival at the register clock pin
+# that the clock reaches first at the slow corner, as the flops beyond the
+# ports would see it. The pin's own arrival at each corner then serves that
+# corner, for setup and for hold.
 set_propagated_clock [get_clocks clk]
-set arrival_late {}
-set arrival_early {}
+set port_pin {}
+set port_arrival {}
 foreach pin [all_registers -clock_pins] {
-  lappend arrival_late [get_property $pin arrival_max_rise]
-  lappend arrival_early [get_property $pin arrival_min_rise]
+  set arrival [get_property $pin arrival_max_rise]
+  if {$port_pin eq {} || $arrival < $port_arrival} {
+    set port_pin $pin
+    set port_arrival $arrival
+  }
 }
-if {[llength $arrival_late]} {
-  set_clock_latency -source -max [tcl::mathfunc::min {*}$arrival_late] [get_clocks clk_port]
-  set_clock_latency -source -min [tcl::mathfunc::min {*}$arrival_early] [get_clocks clk_port]
+if {$port_pin ne {}} {
+  set port_reference [list -reference_pin $port_pin]
+  source $::env(SDC_FILE)
+  set_propagated_clock [get_clocks clk]
+  puts "port reference pin [get_full_name $port_pin]"
 }
 report_clock_latency -clock clk -digits 3
 

@@ -1,9 +1,10 @@
 # the block's constraints, split at the unit ports as in the synthesis timing
 
-# The units on either side of a port sit on one balanced clock tree, so the
-# ports are timed against a virtual clock that stands for the flops beyond
-# them. Its latency is set after clock tree synthesis.
-set port_clock clk_port
+# The units on either side of a port sit on one balanced clock tree. Before
+# clock tree synthesis the ports are timed against the ideal clock. After it,
+# syn/pnr/cts_repair.tcl reads this file again with port_reference naming the
+# register clock pin of earliest arrival, so that each corner times the ports
+# against its own clock arrival at that pin.
 source $::env(PNR_BLOCK_SDC)
 
 # A path from a unit input straight to a unit output continues in the units
@@ -20,11 +21,11 @@ if {[llength $unit_outputs]} {
 set drop_boundary 5.0
 set drop_outputs [get_ports -quiet align_rx_drop_o*]
 if {[llength $drop_outputs]} {
-  set_output_delay -clock $port_clock -max [expr {$clock_period - $drop_boundary}] $drop_outputs
+  set_output_delay -clock clk {*}$port_reference -max [expr {$clock_period - $drop_boundary}] $drop_outputs
 }
 set drop_inputs [get_ports -quiet align_rx_drop_i*]
 if {[llength $drop_inputs]} {
-  set_input_delay -clock $port_clock -max $drop_boundary $drop_inputs
+  set_input_delay -clock clk {*}$port_reference -max $drop_boundary $drop_inputs
 }
 
 # The stub store's read data leave its SRAM macros unregistered, and the
@@ -34,9 +35,9 @@ if {[llength $drop_inputs]} {
 set store_boundary 7.0
 set store_outputs [get_ports -quiet store_assoc_rd_data_o*]
 if {[llength $store_outputs]} {
-  set_output_delay -clock $port_clock -max [expr {$clock_period - $store_boundary}] $store_outputs
+  set_output_delay -clock clk {*}$port_reference -max [expr {$clock_period - $store_boundary}] $store_outputs
 }
 set store_inputs [get_ports -quiet store_assoc_rd_data_i*]
 if {[llength $store_inputs]} {
-  set_input_delay -clock $port_clock -max $store_boundary $store_inputs
+  set_input_delay -clock clk {*}$port_reference -max $store_boundary $store_inputs
 }
