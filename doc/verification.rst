@@ -3,8 +3,9 @@ Bodmin-HT verification
 
 The top-level testbench drives ``bht_top`` through its pins only. Every input
 word, APB access and reset edge is also given to a transaction-level reference
-model written from the interface specification, and every output word and
-register read is compared with the model's prediction in the cycle it appears.
+model written from the interface specification. Every output word is compared
+with the model's prediction in the cycle it appears, and so is every register
+read whose value the model can predict exactly (see Tests).
 The testbench does not look inside the design. Unit testbenches under
 ``dv/unit`` and the bound checkers under ``dv/sva`` cover the units on their own.
 
@@ -13,7 +14,7 @@ Environment
 
 The testbench is class-based SystemVerilog and runs under Verilator. It lives in
 ``dv/tb``. The top module ``tb_top`` takes the build parameters
-``EstimatorEnable`` and ``VertexEnable``, generates an 80 MHz clock, instantiates
+``EstimatorEnable`` and ``VertexEnable``, generates the clock, instantiates
 the block and starts the test named by ``+TEST``. Every run starts from random
 initial state (``+verilator+rand+reset+2``) with assertions enabled, and the
 checkers of ``dv/sva`` are bound through ``dv/tb/files.f``.
@@ -72,10 +73,9 @@ Latency figures
 The model holds L for each build and size as four constants of its own
 (``SpecLatencyFullEstimator`` and its siblings at the top of
 ``dv/tb/model/bht_model.svh``), typed as literals and never computed from
-``bht_pkg``. The full-size figures are those of the Latency table of the
-interface specification. The reduced-size figures are those of the
-architecture document (Size parameters) until the specification gives them.
-The model's frames, its ``BUILD`` value and the latency checker all use these
+``bht_pkg``. They are the figures of the Latency table of the interface
+specification, which gives the reduced-size figures as well. The
+model's frames, its ``BUILD`` value and the latency checker all use these
 constants, so a design whose schedule moves away from the specification fails
 in every test. A change of L in the specification must change the constants
 with it.
@@ -199,11 +199,14 @@ SKIPPED``, never ``TEST PASSED``, and is reported as SKIP.
      - 0-1, 0-0
      - skipped, no track estimator
 
-Every other test of ``OMISSION_TESTS`` runs in full on every build. Two tests of
-build 1-1 check less with the estimator, because a fitted q/pt and phi0 can stray into the next bin when the
-stubs are spread over their bins. ``hough_peaks`` then checks one output track
-per specified peak but not its bin, and ``hough_fill`` accepts the row-0 track
-within one row. Both open the residual cut in that build. The ``merger_`` tests
+Every other test of ``OMISSION_TESTS`` runs in full on every build. Two tests
+check less with the estimator, because a fitted q/pt and phi0 can stray into
+the next bin when the stubs are spread over their bins. ``hough_peaks`` then
+checks one output track per specified peak but not its bin, and
+``hough_fill`` accepts the row-0 track within one row. Both open the residual
+cut in that build. Neither is in ``OMISSION_TESTS``, so both run on build 1-1
+only, and in ``make test`` the bin of a peak is checked only through the
+model's words and by the unit testbench ``accumulator``. The ``merger_`` tests
 work out the tan lambda of a track by the rule of the build (the regression,
 or the line through the outermost layers).
 
@@ -274,8 +277,13 @@ every word matching the model and 98 tracks at a q/pt magnitude of 65 to
 Tests
 -----
 
-Every test compares all output words and register reads with the model, so
-the model is the reference for every bit that leaves the block. The column
+Every test compares all output words with the model, so the model is the
+reference for every bit that leaves the links. A register read is compared
+with the model unless the model cannot predict it exactly. That is the case
+for a counter that an event in flight can still change, for ``STATUS`` while
+the timer is locked, for the active set in the cycle of a commit and for a
+table entry that was never written, and such reads are checked only by a
+test's own checks. The column
 "Own checks" lists what a test checks besides, either against the generator's
 truth or against an outcome that the test works out from the specification
 without the model. The last column names the design review cases that the test
@@ -300,29 +308,29 @@ covers.
        tracks each
      - ID and BUILD registers, one output event per input event, lock status.
        Found tracks are printed, not judged.
-     -
+     - C4, V7
    * - ``random``
      - 200 events with up to ten tracks, up to three pile-up vertices and up
        to 80 noise stubs
      - Every event leaves once, in order, one period apart, without link
        errors or resynchronization
-     - R3, R10
+     - R3, R10, S6, C4
    * - ``full_occupancy``
      - 2,000 consecutive events with 16 valid stubs on every link
      - Every event leaves, no lost word, one frame per link per period,
        constant latency
-     - R1, R3
+     - R3, S6, C4, X2
    * - ``latency``
      - 60 events that cycle through empty, full and sparse
      - The same latency for every event, equal to the build's L and at most
        320 cycles
-     -
+     - X2
    * - ``efficiency``
      - 100 events with six tracks and 200 noise stubs, half of the tracks
        within three rows of the phi boundary or 0.1 of an eta boundary
      - At least 95% of the truth tracks with 5 or more of 7 layers are found,
        list of misses
-     - R5, S4
+     - R5, S4, C2, C3
    * - ``vertex``
      - 100 events with a 20-track primary vertex, two pile-up vertices of
        four tracks and 30 noise stubs
@@ -334,7 +342,7 @@ covers.
        frame, late just outside the skew budget and at the budget, timeout,
        both framing faults, misaligned event ID, wrong link ID, disabled link
      - Link error bits of every event and the per-link error counters
-     -
+     - R7
    * - ``link_faults``
      - 60 events with none, one or two random faults of every kind, on random
        links and words
@@ -347,13 +355,13 @@ covers.
        while unlocked, re-lock in mid-traffic
      - Latency and link status of every event after each lock, resync flag
        and counter, lock counter, output idle after a re-lock
-     - R6, R7
+     - R6, R7, S2
    * - ``relock``
      - 50 events with re-lock requests at random phases, one of them together
        with a commit, then a re-lock together with a counter clear
      - Counters and active set read back (model only). Frames cut by a
        re-lock are allowed.
-     -
+     - X4, X5
    * - ``reset``
      - Reset while frames leave, then an APB access and a header cluster in
        the first cycle out of reset
@@ -377,7 +385,7 @@ covers.
        a margin or the vertex window, with a table entry rewritten before a
        quarter of them
      - Counters read back (model only)
-     - R8, S5
+     - R8, S5, X4
    * - ``counters``
      - 240 full events whose stubs all fail the bend filter, then a counter
        clear under traffic
@@ -392,14 +400,14 @@ covers.
        read-only registers, partial ``PSTRB``, table access through the
        holding register, reads under traffic
      - Reset values, ``PSLVERR`` and no effect on failed writes, field masks
-     -
+     - S5, X3
    * - ``hough_fill``
      - 72 copies into one sector in the last 8 stub cycles, 72 in the first 8
        of the next event, 73 copies, 144 copies in mid-event, a row-0 track
        voted by the last copies of a full window
      - No truncation up to 72, exactly one truncated copy of 73, truncation
        flags and counter, the row-0 track
-     - R1, R2
+     - R1, R2, S1, X1, X2
    * - ``hough_peaks``
      - Plateaus of one bin, two bins in a row, a column and a diagonal, a
        2 x 2 square, the falling staircase, the crossing plateau, peaks in
@@ -407,19 +415,19 @@ covers.
        24 tracks in one event
      - One peak per plateau, the two specified peaks of the crossing plateau,
        one output track per straddling track
-     - R3, R4, R9, R10
+     - R3, R4, R10, C4
    * - ``plateau``
      - The staircase, the crossing plateau and the 2 x 2 square in each of
        the eight sectors
      - One output event per input event, peaks and tracks by the model
-     - S3
+     - R4, S3
    * - ``dup_sweep``
      - One track per event with every layer hit, swept across the phi
        boundary in each eta sector, across each eta boundary in both phi
        sectors and over the corners where four sectors meet. The phi origins
        are drawn so that the row grids of the two phi sectors do not line up.
      - Each track leaves exactly once and no other track leaves
-     - S4
+     - R9, S4, C1, C2, C3
    * - ``dup_truncated``
      - Tracks in the overlap of two or more sectors, one of which is
        truncated by noise copies ahead of the track after 0, 3 or 5 of its
@@ -449,7 +457,7 @@ covers.
        stubs in common.
      - Both tracks leave, each matched to its own truth, and no duplicate
        removal is counted
-     - S4
+     - C2
    * - ``dup_quality_first``
      - A seven-layer track just above the upper eta boundary of eta sector 2,
        inside the guard band, on the phi boundary, so that both phi sectors
@@ -491,26 +499,26 @@ covers.
      - Events of 128 kept tracks back to back with small events that reuse
        their stub identities, equal qualities across all sectors
      - As ``merger_eta_chain``
-     -
+     - R10, S4, V7
    * - ``merger_removal_saturation``
      - Every track reaches two phi and two eta sectors, 96 removals per
        event, until the counter passes 65535
      - As ``merger_eta_chain``, the duplicate removal counter saturates
-     -
+     - S4
    * - ``merger_config_per_event``
      - Phi boundary, phi margin and eta margin committed in every period
      - As ``merger_eta_chain``, each event with its own set
-     - R8
+     - R8, S4
    * - ``merger_wide_margins``
      - Margins wider than half a sector, so a stub reaches up to eight
        sectors
      - As ``merger_config_per_event``
-     -
+     - S4
    * - ``merger_flush``
      - A re-lock and a reset while the duplicate remover and the ranking hold
        a full event, each followed by events that reuse its stub identities
      - As ``merger_eta_chain`` for the events after each flush
-     -
+     - S4
    * - ``vertex_cases``
      - Bench cases: equal window sums in two places, a vertex at bin 0 and at
        bin 255, tracks at exactly the vertex window and one bin past it with
@@ -520,7 +528,7 @@ covers.
        weights 9 and 0, and 128 tracks of weight 255 in one bin
      - Vertex bin, tag and every vertex flag recomputed from the output
        tracks, the vertex bin that each case expects, fit-reject counter
-     -
+     - R9
    * - ``vertex_config``
      - 48 bench events in consecutive periods, with the vertex window and
        weights committed at random phases in about two periods of three
@@ -609,8 +617,7 @@ the estimator they reach a candidate rejected because too few layers meet the
 cut, a layer exactly at the cut and one unit past it, the residual reference
 of a noise stub at the bin centre, a chi-square equal to the cut, a saturated
 chi-square and both quality steps. These are checked by the tests that build
-them, and the cover points that count them are listed in the Cover points
-section.
+them. Those that a cover point counts are listed in the Cover points section.
 
 Some outcomes follow from the specification and are checked as such. A vertex
 at bin 255 is reported as bin 254, because the window sum of bin 254 is never
@@ -665,7 +672,11 @@ specification. The mutants of a unit run against its testbench.
    * - ``estimator``
      - track estimator
      - Every layer pattern with one or two stubs per layer, residual cut
-       edges, the residual reference, sloped first-estimate lines
+       edges, ties, the residual reference, sloped first-estimate lines, the
+       three lines with a noise stub alone in an end layer, the line choice
+       by clipped distances, chi-square cut edges, q/pt, tan lambda and z0
+       at the ends of their ranges, every minimum layer count, random events,
+       a flush and a reset in mid-event
    * - ``track_line``
      - track line of the builds without the estimator
      - Corner cases of the arithmetic in both pipes, minimum layer counts,
@@ -679,8 +690,11 @@ specification. The mutants of a unit run against its testbench.
        access pending when reset ends
    * - ``vertex_hist``
      - vertex histogrammer and egress
-     - Fills up to lane saturation, ties, flushes, and the egress words of
-       every cycle
+     - Every weight index, bins at the window bounds and the range ends,
+       ties, untagged events, one bin written by four lanes, empty entries in
+       the bin of kept tracks, configuration changes, fills up to lane
+       saturation, a flush and a reset, and the egress words of every
+       cycle
    * - ``model``
      - none, the reference model alone
      - Cases worked by hand: the CRC check value and word update, bins and
@@ -741,9 +755,9 @@ their checkers start after the first three clock edges.
        and resynchronization flag (``assert_count_with_desc``,
        ``assert_count_status``, ``assert_count_resync``).
    * - ``bht_schedule_chk``
-     - ``bank_exclusive``, ``latency_bound`` and ``latency_bound_line``
-       (without ``period_spacing``, ``due_spacing``, ``newest_number`` and
-       ``due_numbers_consecutive``)
+     - ``bank_exclusive``, and ``latency_bound`` and
+       ``latency_bound_line`` without ``period_spacing``, ``due_spacing``,
+       ``newest_number`` and ``due_numbers_consecutive``
      - Every unit starts exactly its offset after the period start, with
        that event's index (``unit_start_at_offset``,
        ``unit_index_of_event``). Period starts come at least a period apart,
@@ -782,13 +796,21 @@ their checkers start after the first three clock edges.
        of the membership rule (``membership_rule``), the truncation counter
        reports exactly the refused copies (``truncation_counted``), and a
        watched stub leaves each of its sectors once, unchanged and in order
-       (``watched_copy_in_place``, ``watched_copy_left``).
+       (``watched_copy_in_place``, ``watched_copy_left``). The pop ports are
+       registered: their valid bits and window cycle follow the pop decision
+       of the cycle before, and the schedule's fill start meets window cycle
+       0 at the ports (``window_registered``, ``pop_port_registered``,
+       ``fill_start_at_window``).
    * - ``bht_sector_fifo_chk``
      - unit ``distributor``
      - At most two pops per cycle and none beyond the fill, no overflow, the
        writes of a cycle in consecutive positions in port order, and the
        fill within the depth (``pop_within_ports``, ``no_underflow``,
-       ``no_overflow``, ``writes_packed``, ``fill_in_range``).
+       ``no_overflow``, ``writes_packed``, ``fill_in_range``). A shadow queue
+       in the checker follows every write and pop, and the fill and the head
+       registers must match it, so that the head registers hold exactly the
+       oldest entries (``fill_matches_model``, ``head_valid_matches_fill``,
+       ``head_is_oldest``).
    * - ``bht_stub_store_chk``
      - none
      - No slot is written while the associator reads it, and writes and
@@ -821,9 +843,10 @@ their checkers start after the first three clock edges.
        rewritten while the estimator reads it or earlier than ``LatAssoc``
        after the start, and its bins and flags are complete one cycle before
        the track start and are held through the last candidate read and
-       the merger's flag sample, the larger of 2 ``NumCands`` + 2 and
-       ``LatEstimator`` + 2 cycles (``a_no_write_while_read``,
-       ``a_write_not_early``, ``a_hold_timing``, ``a_hold_lifetime``).
+       the merger's flag sample. That is 2 ``NumCands`` + 2 cycles or the
+       larger of ``LatEstimator`` and ``LatLine`` plus 2, whichever is longer
+       (``a_no_write_while_read``, ``a_write_not_early``, ``a_hold_timing``,
+       ``a_hold_lifetime``).
    * - ``bht_estimator_chk``
      - unit ``estimator``
      - Candidates are read in schedule order, each one cycle after its step
