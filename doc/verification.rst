@@ -954,18 +954,22 @@ kept by the model, so the collector votes each event's sectors again with the
 model's own functions and reads them from that copy. Nothing is taken from
 inside the design.
 
-``make coverage`` builds the testbench with ``--coverage-user``, runs every
-test of ``dv/tb/tests.list`` with its seed, merges the coverage files and
-fails when a bin of a covergroup in ``bht_coverage.svh`` has a count of zero
-and is not listed in ``dv/coverage/points.waive``. Verilator does not return
-coverage from ``get_coverage()``, so the counts are read from the merged
-``coverage.dat``, where a bin is named
+Every testbench of ``make test`` is built with ``--coverage-user``.
+``make coverage`` runs the tests of ``make test`` (every build of ``BUILDS``
+and the unit testbenches), and ``dv/coverage/report.sh`` merges their
+coverage files and fails when a bin of a covergroup in ``bht_coverage.svh``
+has a count of zero over all runs and is not listed in
+``dv/coverage/points.waive``. Verilator does not return coverage from
+``get_coverage()``, so the counts are read from the merged file
+``build/coverage/merged.dat``, where a bin is named
 ``__vlAnonCG_<covergroup>.<coverpoint>.<bin>``. The waiver file names a bin as
 ``<covergroup>.<coverpoint>.<bin>`` followed by the reason.
 
 The table lists every coverpoint with its bins and the tests of
-``dv/tb/tests.list`` that reach each bin on build 1-1. Bins that many tests
-reach name the directed test first.
+``dv/tb/tests.list`` written to reach each bin on build 1-1. Bins that many
+tests reach name the directed test first. The report gives counts over all
+runs, not per test, so the last column is not measured by ``make
+coverage``.
 
 .. list-table::
    :header-rows: 1
@@ -1088,13 +1092,12 @@ floods each sector in turn with every slot of every link, and sends grids of
 by the model only, because a link carries at most 16 stubs and a grid can lose
 layers.
 
-All 96 bins are reached on build 1-1 with the seeds of ``dv/tb/tests.list``.
-This was measured by running every test once on a ``--coverage-user`` build
-and merging the files, which is what ``make coverage`` repeats. A run that
-fails writes no coverage file and adds nothing to the figure. No bin is
-waived on build 1-1. The builds without the estimator cannot reach
-``cg_reject.cp_reason.residual`` and ``chi2``, and the builds without the
-vertex histogrammer sample no ``cg_vertex`` point.
+The coverage report of the ``make ci`` run of the Runs section hit all 96
+bins, with no waiver. It merges the runs of the four builds, so it does not
+show on its own that build 1-1 reaches every bin. A run that fails writes no
+coverage file and adds nothing to the figure. The builds without the
+estimator cannot reach ``cg_reject.cp_reason.residual`` and ``chi2``, and the
+builds without the vertex histogrammer sample no ``cg_vertex`` point.
 
 Line and branch coverage
 ------------------------
@@ -1110,10 +1113,14 @@ coverage file (unless it is a listed known issue that failed) and when a line
 of the merged file cannot be parsed. An excluded line is named in
 ``dv/coverage/lines.waive`` by file and line, with its text and the reason,
 and the report fails when the text on that line has changed. Uncovered lines
-and branches are listed in ``build/coverage/uncovered.txt``.
+and branches are listed in ``build/coverage/uncovered.txt``. A missed
+coverage target, of the lines, the branches or the cover points, would be
+reported as listed only if ``dv/known_issues.list`` had a line named
+``coverage``, and it has none.
 
-The ``make ci`` run of the Runs section covered 96.8% of the lines (2,269 of
-2,345) and 96.1% of the branches (588 of 612), with no exclusion.
+The coverage report of the ``make ci`` run of the Runs section covered
+97.0% of the lines (2,398 of 2,473) and 96.6% of the branches (624 of 646),
+with no exclusion.
 
 Shared stubs between fitted tracks
 ----------------------------------
@@ -1124,9 +1131,11 @@ of layers that hold the same stub in both tracks against the layer count of the
 shorter track. A pair counts as a true duplicate when both tracks take most of
 their stubs from the same generated track, and as distinct otherwise. The
 duplicate rule of the specification (at least two shared stubs and at least half
-the layers of the shorter track) was chosen from these counts. The table gives
-them for a loopback run of the model (``+LOOPBACK``, ``+MODEL_ESTIMATOR``) with
-the seeds of ``dv/tb/tests.list``, both tests together. Each row is a layer
+the layers of the shorter track) was chosen from these counts. No make target
+runs this report. The table gives the counts of loopback runs of the model,
+made outside make by running the top-level testbench with ``+SHARED_STUBS``,
+``+LOOPBACK`` and ``+MODEL_ESTIMATOR`` on the seeds of ``dv/tb/tests.list``,
+both tests together. Each row is a layer
 count of the shorter track, each column a number of shared stubs.
 
 .. list-table::
@@ -1237,11 +1246,12 @@ duplicate in both builds. It also merges the two distinct pairs of the
 estimator build whose shorter track has 4 layers: in event 79 of the
 ``efficiency`` seed a 4-layer fit of quality 2, made of one track's stubs and
 two stubs of another, loses to that other track's 7-layer fit. The two distinct
-pairs with 6 layers and 2 shared stubs stay apart. In further model runs of
-both tests over 21 seeds (6,552 and 2,100 events) the true duplicates of the
-estimator build share as few as one stub where an eta boundary splits a track and one piece picks noise
-stubs, but in every such pair one of the two tracks lies outside its guard band,
-so no track leaves twice.
+pairs with 6 layers and 2 shared stubs stay apart. In further loopback runs
+of both tests over 21 seeds (6,552 and 2,100 events) the true duplicates of
+the estimator build share as few as one stub where an eta boundary splits a
+track and one piece picks noise stubs, but in every such pair one of the two
+tracks lies outside its guard band, so no track leaves twice. These runs are
+not repeated by any make target.
 
 Measured targets
 ----------------
@@ -1303,11 +1313,14 @@ Formal proofs
 
 SymbiYosys runs four proofs of three properties at small sizes. Each property
 is a set of assertions of the bound checkers in ``dv/sva``, so the same
-assertions also run in every simulation. A proof reads the units, their
-checkers and a small harness in ``dv/formal``, which drives every input of the units freely, resets
-them in the first cycle and may reset them again at any later cycle. The
-checkers state their properties as single expressions over counters and
-shadow registers, because Yosys does not read implications or sequences.
+assertions also run in every simulation. The lemmas of the harnesses and
+``latency_within_limit`` are the exceptions, and they run in the proofs only.
+A proof reads the units, their checkers and a small harness in
+``dv/formal``, which drives the inputs of the units freely within the
+assumptions listed below, resets them in the first cycle and may reset them
+again at any later cycle. The checkers that the proofs read state their
+properties as single expressions over counters and shadow registers, because
+Yosys does not read implications or sequences.
 ``make formal`` runs the proofs and the deliberate test bugs of
 ``dv/formal/bugs.tsv`` and prints a summary. Every run writes its result to
 ``build/test/formal.<name>``. A proof that fails, times out (after
@@ -1438,8 +1451,10 @@ each later event's first header. The egress starts ``ofs_egress`` cycles
 after T0 (263 without and 280 with the estimator). Its frame timing, header two
 cycles and trailer 35 cycles after the start, is asserted by
 ``frame_timing`` and ``control_timing`` of ``bht_egress_chk``. The trailer
-therefore leaves at L = ``ofs_egress`` + 35, which is 298 and 315 cycles, and
-the harness asserts that L is at most 320 (``latency_within_limit``). No unit
+therefore leaves at L = ``ofs_egress`` + 35, which is 298 and 315 cycles. The
+harness asserts that ``latency()`` of ``bht_pkg`` is at most 320
+(``latency_within_limit``). That function is a constant of the build, so
+this assertion checks the package's figure, not the design's timing. No unit
 between the period start and the egress feeds back into the schedule, and no
 unit can stall, so the figure is the same for every event.
 
@@ -1594,10 +1609,12 @@ times are not recorded here.
      - 110
      - 32
 
-A bug in an inductive proof shows up as a failed induction step, because its
-counterexample starts deeper than the base case reaches. ``make formal``
-counts a failed step as a failed proof, for the proofs and for the bugs
-alike. The merger's exclusive ownership (each kept track in exactly one
+In the runs of the table, F03 to F07 show up as a failed induction step,
+with no counterexample from reset within the depth of the base case. ``make
+formal`` counts a failed step as a failed proof, for the proofs and for the
+bugs alike. A failed step shows that the property is no longer inductive on
+the changed copy, not that a trace from reset reaches the fault, so these
+five bugs are weaker evidence than F01, F02, F08 and F09. The merger's exclusive ownership (each kept track in exactly one
 output slot) has no proof yet. It is checked in simulation by
 ``no_shared_rank`` of ``bht_merger_chk``.
 
@@ -1921,3 +1938,25 @@ every word of every run.
      - 12
      - the three vertex tests and the two fit tests
      - none
+
+With the unit testbenches on seeds 1 to 3 and the thirteen runs of ``make
+formal``, the two-core ``make ci`` run gave 128 runs passed, none failed and
+11 skipped or listed.
+
+Known issues
+~~~~~~~~~~~~
+
+``dv/known_issues.list`` names each test that is expected to fail, as
+``test`` or ``test@build``, with its reason. ``make test`` reports such a run
+as KNOWN instead of FAIL, and as passing with a note once it passes. The list
+holds one line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``vertex@0-1``
+     - Without the estimator, z0 comes from the line through the innermost
+       and outermost kept stubs, and 92 of 100 events have the vertex bin
+       within 2 bins of the truth, against the required 95
