@@ -22,7 +22,8 @@ schedule offsets and the access rules of the interface specification. Each row
 gives the failing case, its severity, the fix now in the
 specification or the reason for none, and the test or run that covers it.
 Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
-(unit testbenches).
+(unit testbenches). Where a check is weaker than its case, for example a test
+that relies on the model's words alone, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -53,8 +54,9 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
      - data corruption
      - The scan starts the cycle after the event's last vote update. The
        bank-exclusion assertion sits at the read-modify-write stage.
-     - ``hough_fill`` (a row-0 track completed by the window's last copy),
-       unit ``accumulator`` (last stub into row 0), assertion
+     - ``hough_fill`` (a row-0 track completed by the window's last copy,
+       found within one row on build 1-1 and compared word by word with the
+       model), unit ``accumulator`` (last stub into row 0), assertion
        ``no_vote_during_scan`` in ``bht_accumulator_chk``, and the proof
        ``formal.bank_exclusive`` of ``make formal``.
    * - R3
@@ -63,13 +65,20 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
      - data corruption
      - Peak lists are double-buffered and the associator copies the
        candidates, with their flags, into its own double-buffered buffer.
-     - ``hough_peaks`` (peaks in consecutive events), ``random``, ``full_occupancy``, units ``accumulator`` and ``associator`` (consecutive events)
+     - ``hough_peaks`` (peaks in consecutive events), ``random``,
+       ``full_occupancy``, units ``accumulator`` and ``associator``
+       (consecutive events)
    * - R4
      - With the left neighbour preceding, the staircase one track draws across
        a row boundary gave two peaks.
      - missed requirement
      - Columns are compared from high to low within a row (see also S3).
-     - ``plateau``, ``hough_peaks``, unit ``accumulator`` (single bin, two-bin shapes, 2 x 2, staircases, crossing plateau with two peaks)
+     - Unit ``accumulator`` (single bin, two-bin shapes, 2 x 2, staircases,
+       crossing plateau with two peaks, each peak checked by position),
+       ``hough_peaks`` (the same shapes, one output track per specified peak
+       on build 1-1, positions through the model's words only) and
+       ``plateau`` (the staircase, the crossing and the square in every
+       sector, judged by the model's words only)
    * - R5
      - Residuals from the bin centre share the track's offset, so the cut and
        the best-stub choice act on the wrong quantity.
@@ -96,15 +105,17 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
      - data loss
      - The event ID is the majority of the headers, adopted with a counted
        resynchronization.
-     - ``lock`` (one link slipped at lock time, all links jumping ID), ``link_errors`` (one misaligned link), unit ``ingress``
+     - ``lock`` (one link slipped at lock time, all links jumping ID),
+       ``link_errors`` (one misaligned link), unit ``ingress``
    * - R8
      - Stages loading the committed set at their own boundaries mixed old and
        new settings within one event.
      - data corruption
      - The configuration travels with the event in the schedule's slots, and
        every unit gets the copy of the event it works on.
-     - ``config`` (eight commits in consecutive periods under full traffic), ``config_traffic``,
-       ``merger_config_per_event``, ``vertex_config``
+     - ``config`` (eight commits in consecutive periods under full
+       traffic), ``config_traffic``, ``merger_config_per_event``,
+       ``vertex_config``
    * - R9
      - Without the estimator, tan lambda and z0 came from the sector centre,
        so a track in the eta overlap was output twice and every track was
@@ -137,20 +148,24 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
        popped, and the two left over blocked the sector for good.
      - data corruption
      - The window opens when the copy of stub cycle 24 can first be popped.
-     - ``hough_fill`` (72 copies in stub cycles 24 to 31 all popped, the next event unaffected), unit ``distributor``
+     - ``hough_fill`` (72 copies in stub cycles 24 to 31 all popped, the
+       next event unaffected), unit ``distributor``
    * - S2
      - One out-of-phase link, or ten silent links, kept the timer from ever
        locking, and masking them could not take effect before a period start.
      - missed requirement
      - Lock to the largest window holding a majority. While unlocked, commits
        apply at once.
-     - ``lock`` (one link at phase 30 against 36 and 40, ten silent links masked while unlocked), unit ``ingress``
+     - ``lock`` (one link at phase 30 against 36 and 40, ten silent links
+       masked while unlocked), unit ``ingress``
    * - S3
      - The plan named the row above as the preceding row although rows are
        compared upwards, which gave two peaks per track.
      - missed requirement
      - The neighbours are defined by index: row r - 1 and (r, c + 1) precede.
-     - ``plateau`` and unit ``accumulator`` (the staircase (10,4), (10,5), (9,6), (9,7) gives one peak at (9,7))
+     - Unit ``accumulator`` (the staircase (10,4), (10,5), (9,6), (9,7)
+       gives one peak at (9,7)), and ``plateau`` (the same staircase in every
+       sector, judged by the model's words only)
    * - S4
      - Two sectors with misaligned row grids can both drop a boundary track,
        or both keep it.
@@ -164,15 +179,18 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
      - ``dup_sweep`` (phi0 across the phi boundary, tan lambda across each
        eta boundary and through a four-sector corner, row grids not aligned,
        checked against the generator's truth), ``dup_truncated``,
-       ``dup_overflow``, ``dup_counter``, the ``merger_*`` tests and unit
-       ``backend``.
+       ``dup_overflow``, ``dup_counter``, the ``merger_*`` tests,
+       ``efficiency`` (half of the tracks near a boundary, each truth track
+       found by exactly one output track) and unit ``backend``.
    * - S5
      - A 64-bit table entry written as two 32-bit halves could be used half
        old and half new by a whole event.
      - data corruption
      - The low half is held in a register and the entry is written whole in
        one free table cycle.
-     - ``config`` and ``config_traffic`` (both halves of an entry rewritten under traffic, checked against the table timing rule), ``apb``
+     - ``config`` and ``config_traffic`` (both halves of an entry rewritten
+       under traffic, checked against the table timing rule through the
+       model's words), ``apb``
    * - S6
      - Association reads an event from offset 136, after event N + 3 has
        started to write the third slot of a three-slot stub store ring.
@@ -347,8 +365,9 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
        The unit testbench adds a dropped entry in a lower lane than a kept
        track of the same bin. The RTL already merged valid lanes only, and
        the vertex document now says so.
-     - ``vertex_hist`` unit testbench, case "empty entries in a kept bin"
-       (fails on a copy whose merge ignores the valid bit)
+     - ``vertex_hist`` unit testbench, case "empty entries in a kept bin".
+       No deliberate test bug keeps a copy whose merge ignores the valid bit,
+       so no recorded run shows that the case catches that fault.
    * - W3
      - At the reduced size (period 16, 32 tracks) the merger presents tracks
        in cycles 1 to 8 of the ranking, but the vertex document keeps
@@ -367,10 +386,10 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
        condition of the vertex document. Because ``LatVertex`` is 2, this
        also keeps ``FillCycles + 6`` within ``Period + LatVertex``.
      - The elaboration check in ``make lint`` and ``make elab`` of the
-       reduced size, where it holds (8 + 4 against 16). ``make reduced``
-       runs outside ``make ci`` and fails on the associator's
-       ``a_hold_lifetime``. Past that assertion its output words matched the
-       model (Reduced size section of the verification plan).
+       reduced size, where it holds (8 + 4 against 16), and ``make
+       reduced``, outside ``make ci``, whose four tests matched the model in
+       every output word, vertex bins included (Reduced size section of the
+       verification document).
    * - W4
      - The architecture document disagrees with the unit documents after
        these changes. Its hand-off table gives the stub store writes as 53
@@ -436,8 +455,9 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
      - A table read completes one cycle after its acknowledge, and the access
        rules give the bounds (a write in 3 to 35 access cycles, a read in 4
        to 36).
-     - ``apb`` and ``geometry``, unit ``geom``, and the read completion
-       assertions of ``bht_regfile_chk`` and ``bht_geom_chk``
+     - ``apb`` and ``config`` (table entries read back after writes), unit
+       ``geom``, and the read completion assertions of ``bht_regfile_chk``
+       and ``bht_geom_chk``
    * - X4
      - ``reg_cfg_o`` is chosen one cycle early so that it leaves from a flop,
        but the lock flag that selects the active set cannot be seen a cycle
@@ -457,5 +477,7 @@ Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
      - lesser
      - The registered event-done and status bits are set only when no flush
        is asserted in that cycle, as the descriptor output was before.
-     - ``relock`` and ``counters``, and the count assertions of
-       ``bht_link_align_chk``
+     - The count assertions of ``bht_link_align_chk`` in every run, and
+       ``relock`` (three re-locks at random phases under traffic, counters
+       compared with the model). No test places a re-lock in that cycle on
+       purpose, so the case is reached only by chance.

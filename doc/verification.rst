@@ -378,7 +378,7 @@ covers.
        the bend tolerance, and a table entry rewritten twice under full
        traffic
      - Table read-back. Every event is processed with its own set (model).
-     - R8, S5
+     - R8, S5, X3
    * - ``config_traffic``
      - 25 commits at random phases, each changing one of K, the bend
        tolerance, the peak threshold, the minimum layer count, a link enable,
