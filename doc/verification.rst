@@ -283,72 +283,94 @@ with the model unless the model cannot predict it exactly. That is the case
 for a counter that an event in flight can still change, for ``STATUS`` while
 the timer is locked, for the active set in the cycle of a commit and for a
 table entry that was never written, and such reads are checked only by a
-test's own checks. The column
-"Own checks" lists what a test checks besides, either against the generator's
-truth or against an outcome that the test works out from the specification
-without the model. The last column names the design review cases that the test
-covers.
+test's own checks. The column "Builds" gives the builds that run the test
+in ``make test`` (see Builds for those that skip it). "Own checks" lists what
+a test checks besides, either against the generator's truth or against an
+outcome that the test works out from the specification without the model.
+The last column names the design review cases that the test covers.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 36 36 14
+   :widths: 14 6 8 30 30 12
 
    * - Test
+     - Seed
+     - Builds
      - Stimulus
      - Own checks
      - Review
    * - ``geometry``
+     - 15
+     - 1-1
      - 2,000 single tracks through the generator and the testbench's own bin
        function, without the design
      - At least 98% of tracks with 5 or more layers reach the peak threshold
        in one bin of a sector
      -
    * - ``smoke``
+     - 1
+     - all
      - Reset, table and configuration over APB, lock, ten events with three
        tracks each
      - ID and BUILD registers, one output event per input event, lock status.
        Found tracks are printed, not judged.
      - C4, V7
    * - ``random``
+     - 2
+     - all
      - 200 events with up to ten tracks, up to three pile-up vertices and up
        to 80 noise stubs
      - Every event leaves once, in order, one period apart, without link
        errors or resynchronization
      - R3, R10, S6, C4
    * - ``full_occupancy``
+     - 4
+     - all
      - 2,000 consecutive events with 16 valid stubs on every link
      - Every event leaves, no lost word, one frame per link per period,
        constant latency
      - R3, S6, C4, X2
    * - ``latency``
+     - 4
+     - all
      - 60 events that cycle through empty, full and sparse
      - The same latency for every event, equal to the build's L and at most
        320 cycles
      - X2
    * - ``efficiency``
+     - 5
+     - all
      - 100 events with six tracks and 200 noise stubs, half of the tracks
        within three rows of the phi boundary or 0.1 of an eta boundary
      - At least 95% of the truth tracks with 5 or more of 7 layers are found,
        list of misses
      - R5, S4, C2, C3
    * - ``vertex``
+     - 6
+     - all
      - 100 events with a 20-track primary vertex, two pile-up vertices of
        four tracks and 30 noise stubs
      - Vertex bin within 2 bins of the truth in 95% of events, list of
        misses
      - R9
    * - ``link_errors``
+     - 7
+     - 1-1
      - One fault per event with clean events around it: CRC error, missing
        frame, late just outside the skew budget and at the budget, timeout,
        both framing faults, misaligned event ID, wrong link ID, disabled link
      - Link error bits of every event and the per-link error counters
      - R7
    * - ``link_faults``
+     - 16
+     - 1-1
      - 60 events with none, one or two random faults of every kind, on random
        links and words
      - Error counters read back (model only)
      -
    * - ``lock``
+     - 8
+     - 1-1
      - Reset released at every one of the 36 phases of a skewed header
        cluster, one link 12 cycles early, one link at phase 30 against 36 and
        40, one slipped link, all links jumping ID, ten silent links masked
@@ -357,29 +379,39 @@ covers.
        and counter, lock counter, output idle after a re-lock
      - R6, R7, S2
    * - ``relock``
+     - 17
+     - 1-1
      - 50 events with re-lock requests at random phases, one of them together
        with a commit, then a re-lock together with a counter clear
      - Counters and active set read back (model only). Frames cut by a
        re-lock are allowed.
      - X4, X5
    * - ``reset``
+     - 9
+     - 1-1
      - Reset while frames leave, then an APB access and a header cluster in
        the first cycle out of reset
      - The pending access completes in the first cycle out of reset, the
        cluster at that cycle is not processed
      -
    * - ``reset_traffic``
+     - 18
+     - 1-1
      - 40 events with two resets of one to six cycles at random phases, each
        ending with a STATUS read pending
      - Counters and active set read back after the resets (model only)
      -
    * - ``config``
+     - 10
+     - 1-1
      - Commits in eight consecutive periods that change K, the thresholds and
        the bend tolerance, and a table entry rewritten twice under full
        traffic
      - Table read-back. Every event is processed with its own set (model).
      - R8, S5, X3
    * - ``config_traffic``
+     - 19
+     - all
      - 25 commits at random phases, each changing one of K, the bend
        tolerance, the peak threshold, the minimum layer count, a link enable,
        a margin or the vertex window, with a table entry rewritten before a
@@ -387,41 +419,56 @@ covers.
      - Counters read back (model only)
      - R8, S5, X4
    * - ``counters``
+     - 11
+     - all
      - 240 full events whose stubs all fail the bend filter, then a counter
        clear under traffic
      - Bend-filter drops saturate at 65535, the event counter restarts
      -
    * - ``saturation``
+     - 20
+     - 1-1
      - 260 full events at a bend tolerance of 0
      - Bend-filter drops saturate at 65535 and read 0 after a clear
      -
    * - ``apb``
+     - 12
+     - 1-1
      - Reads of every readable register, unmapped addresses, writes to
        read-only registers, partial ``PSTRB``, table access through the
        holding register, reads under traffic
      - Reset values, ``PSLVERR`` and no effect on failed writes, field masks
      - S5, X3
    * - ``hough_fill``
+     - 13
+     - 1-1
      - 72 copies into one sector in the last 8 stub cycles, 72 in the first 8
        of the next event, 73 copies, 144 copies in mid-event, a row-0 track
        voted by the last copies of a full window
      - No truncation up to 72, exactly one truncated copy of 73, truncation
-       flags and counter, the row-0 track
+       flags and counter, the row-0 track within one row
      - R1, R2, S1, X1, X2
    * - ``hough_peaks``
+     - 14
+     - 1-1
      - Plateaus of one bin, two bins in a row, a column and a diagonal, a
        2 x 2 square, the falling staircase, the crossing plateau, peaks in
        consecutive events, tracks straddling the eta and the phi boundary,
        24 tracks in one event
-     - One peak per plateau, the two specified peaks of the crossing plateau,
-       one output track per straddling track
+     - One output track per specified peak (two for the crossing plateau),
+       not its bin, and one output track per straddling track. The 24 tracks
+       are judged by the model only.
      - R3, R4, R10, C4
    * - ``plateau``
+     - 21
+     - 1-1
      - The staircase, the crossing plateau and the 2 x 2 square in each of
        the eight sectors
      - One output event per input event, peaks and tracks by the model
      - R4, S3
    * - ``dup_sweep``
+     - 31
+     - all
      - One track per event with every layer hit, swept across the phi
        boundary in each eta sector, across each eta boundary in both phi
        sectors and over the corners where four sectors meet. The phi origins
@@ -429,6 +476,8 @@ covers.
      - Each track leaves exactly once and no other track leaves
      - R9, S4, C1, C2, C3
    * - ``dup_truncated``
+     - 32
+     - 1-1
      - Tracks in the overlap of two or more sectors, one of which is
        truncated by noise copies ahead of the track after 0, 3 or 5 of its
        copies
@@ -436,6 +485,8 @@ covers.
        counter of every sector
      - S4
    * - ``dup_overflow``
+     - 33
+     - 1-1
      - Tracks in the overlap, with one of the finding sectors overfilled by
        20 three-layer peaks before or after the track's row (threshold and
        minimum layer count 3)
@@ -443,6 +494,8 @@ covers.
        of every sector
      - S4
    * - ``dup_counter``
+     - 34
+     - 1-1
      - Tracks in the phi overlap, and tracks at tan lambda 1.45 that eta
        sector 2 fits outside its guard band while sector 3 sees four layers
        only, then a counter clear and a second round
@@ -450,6 +503,8 @@ covers.
        ownership drops are counted and read 0 after the clear
      - S4
    * - ``dup_shared_stubs``
+     - 35
+     - 1-1
      - Two tracks from one vertex that cross between two adjacent layers,
        where the second has no stub of its own in those layers and picks up
        the first track's two stubs. Six such events, each drawn until the
@@ -459,6 +514,8 @@ covers.
        removal is counted
      - C2
    * - ``dup_quality_first``
+     - 36
+     - all
      - A seven-layer track just above the upper eta boundary of eta sector 2,
        inside the guard band, on the phi boundary, so that both phi sectors
        fit it and neither owns it. A four-layer track that is owned crosses
@@ -471,6 +528,8 @@ covers.
        does not, each output track counted for its nearest truth track
      - V2
    * - ``dup_chain``
+     - 37
+     - all
      - Two tracks in one sector that cross between layers 3 and 4 with q/pt
        2.5 to 4 column-value units apart, the second missing one layer. Four events, each
        drawn until the model finds, in one sector, a fit of the first track
@@ -479,47 +538,65 @@ covers.
      - Both tracks leave, each once and matched to its own truth
      - V1
    * - ``merger_eta_chain``
+     - 51
+     - 1-1
      - A narrow middle eta sector with wide margins, so a track reaches three
        eta sectors whose outer two are not duplicates of each other
      - Every output track, rank by rank, and the drop and reject counters
        against the fate of each candidate worked out from the specification
      - S4
    * - ``merger_same_sector``
+     - 52
+     - 1-1
      - Two peaks of one track in one sector that share stubs through a wide
        bend tolerance
      - As ``merger_eta_chain``
      - S4
    * - ``merger_fit_reject``
+     - 53
+     - all
      - A track in both phi sectors, one of which misses a layer and rejects
        its fit
      - As ``merger_eta_chain``. The other copy has no duplicate left and must
        leave.
      - S4
    * - ``merger_full_event``
+     - 54
+     - all
      - Events of 128 kept tracks back to back with small events that reuse
        their stub identities, equal qualities across all sectors
      - As ``merger_eta_chain``
      - R10, S4, V7
    * - ``merger_removal_saturation``
+     - 55
+     - 1-1
      - Every track reaches two phi and two eta sectors, 96 removals per
        event, until the counter passes 65535
      - As ``merger_eta_chain``, the duplicate removal counter saturates
      - S4
    * - ``merger_config_per_event``
+     - 56
+     - 1-1
      - Phi boundary, phi margin and eta margin committed in every period
      - As ``merger_eta_chain``, each event with its own set
      - R8, S4
    * - ``merger_wide_margins``
+     - 57
+     - 1-1
      - Margins wider than half a sector, so a stub reaches up to eight
        sectors
      - As ``merger_config_per_event``
      - S4
    * - ``merger_flush``
+     - 58
+     - 1-1
      - A re-lock and a reset while the duplicate remover and the ranking hold
        a full event, each followed by events that reuse its stub identities
      - As ``merger_eta_chain`` for the events after each flush
      - S4
    * - ``vertex_cases``
+     - 41
+     - all
      - Bench cases: equal window sums in two places, a vertex at bin 0 and at
        bin 255, tracks at exactly the vertex window and one bin past it with
        windows 4 and 0, four tracks of one merger read group in one bin
@@ -530,12 +607,16 @@ covers.
        tracks, the vertex bin that each case expects, fit-reject counter
      - R9
    * - ``vertex_config``
+     - 42
+     - all
      - 48 bench events in consecutive periods, with the vertex window and
        weights committed at random phases in about two periods of three
      - Every event tagged and flagged with the set committed before its
        period start
      - R8
    * - ``fit_residual_cut``
+     - 43
+     - all
      - Bench candidates with alternating single stubs whose odd layers lie
        outside the residual cut, with two stubs per layer all outside it, with
        two layers and one layer outside, with one layer exactly at the cut,
@@ -546,12 +627,16 @@ covers.
        testbench's own estimator arithmetic, fit-reject counter
      - R5
    * - ``fit_chi2``
+     - 44
+     - all
      - Bench candidates with alternating residuals of 64 to 256 and a
        chi-square cut equal to that of the third, then residuals of 1024
        (chi-square 4095) at a cut of 4095
      - Rejects and quality steps at cut / 4 and cut / 2, fit-reject counter
      -
    * - ``cover_control``
+     - 61
+     - 1-1
      - 40 events with four tracks, one frame early by D/2 after an empty
        event and one late by exactly D, a commit in each of 36 consecutive
        periods one cycle later each time, then re-locks with silent links and
@@ -560,18 +645,24 @@ covers.
        ``STATUS.LOCKED`` is low after a re-lock without traffic
      -
    * - ``cover_reset``
+     - 62
+     - 1-1
      - Resets of 12 cycles and of one cycle while frames arrive and leave,
        each with a staging write pending
      - The pending write completes in the first cycle out of reset and reads
        back
      -
    * - ``cover_sectors``
+     - 63
+     - 1-1
      - Each sector flooded in turn with every slot of every link, grids of
        15, 16 and 17 single-bin peaks and a six-bin staircase
      - Truncation flags of every flooded sector. The grids are judged by the
        model only.
      -
    * - ``fit_noise_end``
+     - 45
+     - 1-1
      - A track without its stub in layer 0, and a noise stub alone in layer 0
        that lies on the track moved by 64 to 240 phi units and falls in the
        candidate's bin. Then the same in layer 6. Two events of each, drawn
@@ -583,6 +674,8 @@ covers.
        its mask and the noise layer out of it
      - V3
    * - ``fit_noise_tie``
+     - 46
+     - 1-1
      - As ``fit_noise_end`` with ``residual_cut`` 1024 and ``chi2_cut`` 2047,
        the noise stub 64 to 86 phi units off the track in layer 0 and 64 to
        119 in layer 6, four events of each. The events are drawn with the
