@@ -269,8 +269,8 @@ candidate once, and the merger copies the flags at its intake start. The
 assertion now asks for the real last reads, as the association document
 gives them. An earlier generator also drew tracks over the whole q/pt and phi
 range at this size, and the design then seemed to send wrapped q/pt values. A
-copy of the testbench with that generator (not kept) ran ``smoke`` on seeds 1
-and 5, ``latency``, ``random`` on seeds 2 and 7 and ``full_occupancy``, with
+copy of the testbench with that generator (not kept, and run outside make)
+ran ``smoke`` on seeds 1 and 5, ``latency``, ``random`` on seeds 2 and 7 and ``full_occupancy``, with
 every word matching the model and 98 tracks at a q/pt magnitude of 65 to
 71, none of them wrapped.
 
@@ -1459,7 +1459,7 @@ copy, and never to any other sector. Each copy must leave unchanged, in the
 local frame of its sector, and behind exactly as many copies of the same
 event as entered that sector ahead of it (earlier cycles, then lower lanes).
 Because any stub can be the chosen one, nothing is lost, duplicated or
-reordered. The truncation counter must report, one cycle after each
+reordered in sectors 0 and 1 within the depth of the proof. The truncation counter must report, one cycle after each
 acceptance decision, exactly the copies that the cap refused. The harness
 starts intake events at least a period apart, opens each fill window at the
 fixed delay of the schedule (``FillAnchor`` plus ``LatDistPop``, derived for
