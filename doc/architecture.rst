@@ -270,10 +270,10 @@ each of the seven takes its value from a macro that ``bht_pkg.sv`` defines with
 the full-size default unless the compile has already defined it. The file list
 ``rtl/bht_reduced.f`` defines the reduced set with ``+define+`` lines and then
 reads ``rtl/bht.f``. Verilator, slang and Yosys ``read_slang`` read it the same
-way, from the repository root. The full size is the default, and it is the
-only size that the specification, the testbenches and the synthesis cover. The
-reduced size serves the formal proofs, the layout of units and the
-elaboration checks.
+way, from the repository root. The full size is the default, and the synthesis
+covers it alone. The reduced size serves the formal proofs, the layout of
+units, the elaboration checks and ``make reduced``, which runs four top-level
+tests at that size against the model.
 
 .. list-table::
    :header-rows: 1
@@ -352,9 +352,9 @@ schedule:
 
 The reduced period is 16 cycles rather than the 12 of four stubs per frame,
 because the estimator's 24-cycle pipeline must end within two periods. The
-reduced build has a latency of 167 cycles, or 150 without the estimator, as computed by ``latency()`` in ``bht_pkg`` and
-reported in the ``BUILD`` register. These are not measured in simulation,
-because no testbench runs at the reduced size.
+reduced build has a latency of 167 cycles, or 150 without the estimator, as
+the specification's latency table gives and the ``BUILD`` register reports.
+``make reduced`` measures the first figure in build 1-1.
 
 Some sizes are fixed because a word or register format of the specification
 carries them. The 18 input links appear in the output header (one error bit
@@ -370,8 +370,8 @@ as at the full size and applies ``vertex_window`` in full-size bins.
 
 The reduced bin function keeps the fixed-point formats, so its columns span a
 quarter of the full q/pt range around zero and its rows a quarter of the phi0
-range. Results at the reduced size are therefore not comparable with the
-reference model.
+range. Efficiency and vertex figures at the reduced size are therefore not
+comparable with those at full size.
 
 Synthesis and timing
 --------------------
