@@ -714,9 +714,9 @@ errors.
      - 150
 
 All are within the required 320 cycles. The reduced size keeps the register
-map and port widths but has shorter frames and a smaller Hough array, so its
-figures apply to that compile only. The budget, stage by stage, is in the
-architecture document.
+map and port widths but has shorter frames, a skew budget D of 4 and a smaller
+Hough array, so its figures apply to that compile only. The budget, stage by
+stage, is given in the Schedule section of the Bodmin-HT architecture.
 
 Registers
 ---------
@@ -759,7 +759,7 @@ Register map
      - RO
      - 0: estimator present, 1: vertex histogrammer present, 15:8: D,
        31:16: L
-     - constant, ``0x013B0803`` in build 1-1
+     - constant, ``0x013B0803`` in the default build
    * - 0x0008
      - CTRL
      - WO, reads 0
@@ -770,7 +770,7 @@ Register map
    * - 0x000C
      - STATUS
      - RO
-     - 0: LOCKED, 1: COMMIT_PENDING, 31:16: event ID of the last event
+     - 0: LOCKED, 1: COMMIT_PENDING, 31:16: EVENT_ID
      - 0
    * - 0x0100 to 0x013C
      - staging set
@@ -847,6 +847,13 @@ Register map
 Addresses between the ranges above, and link counter addresses with L above
 17 or k above 4, are unmapped.
 Counters are 16 bits wide, saturate at 65535 and read in bits 15:0.
+
+``STATUS.LOCKED`` is 1 from the cycle after the lock decision until the timer
+unlocks. ``STATUS.COMMIT_PENDING`` is 1 while a commit waits for a period
+start. A read of ``STATUS`` that completes at cycle c returns in
+``EVENT_ID`` the event ID of the latest event with T0 + D + 41 <= c. An event
+dropped by a reset or a re-lock before that cycle leaves the field unchanged,
+and a re-lock keeps its value.
 
 Configuration
 ~~~~~~~~~~~~~
