@@ -14,9 +14,9 @@ module bht_track_line
     input cfg_t   sched_track_cfg_i,
     // verilator lint_on UNUSEDSIGNAL
 
-    output logic        [1:0]      line_sector_rd_parity_o,
+    output logic        [1:0]                     line_sector_rd_parity_o,
     output logic        [1:0][CandIndexWidth-1:0] line_sector_rd_cand_o,
-    input  assoc_cand_t [1:0]      sector_line_rd_data_i,
+    input  assoc_cand_t [1:0]                     sector_line_rd_data_i,
 
     output track_lane_t line_merge_track_o,
     output logic        line_reg_reject_o
@@ -63,69 +63,69 @@ module bht_track_line
   endfunction
 
   // read sequencer
-  logic                                          read_live;
-  logic        [    SlotWidth-1:0]               read_slot;
-  logic                                          read_parity;
-  ctl_t                                          issue;
-  logic        [              2:0]               min_layers_q;
-  logic        [              1:0][PhiWidth-1:0] phi_origin_q;
+  logic                                           read_live;
+  logic        [    SlotWidth-1:0]                read_slot;
+  logic                                           read_parity;
+  ctl_t                                           issue;
+  logic        [              2:0]                min_layers_q;
+  logic        [              1:0][ PhiWidth-1:0] phi_origin_q;
 
   // stage 1, candidate fields
-  ctl_t                                          ctl_rd_q;
-  assoc_cand_t                                   cand_rd;
-  logic        [    NumLayers-1:0]               mask_rd;
-  logic        [   LayerWidth-1:0]               inner_rd;
-  logic        [   LayerWidth-1:0]               outer_rd;
-  ctl_t                                          ctl_s1;
-  logic                                          cand_valid_s1;
-  logic        [     RowWidth-1:0]               row_s1;
-  logic        [     ColWidth-1:0]               col_s1;
-  logic        [   CountWidth-1:0]               count_s1;
-  logic        [    NumLayers-1:0]               mask_s1;
-  logic        [   LayerWidth-1:0]               inner_s1;
-  logic        [   LayerWidth-1:0]               outer_s1;
-  logic signed [       ZWidth-1:0]               z_inner_s1;
-  logic signed [       ZWidth-1:0]               z_outer_s1;
-  logic        [TrackPhiWidth-1:0]               phi_base_s1;
-  stub_id_t    [    NumLayers-1:0]               stub_id_rd;
+  ctl_t                                           ctl_rd_q;
+  assoc_cand_t                                    cand_rd;
+  logic        [    NumLayers-1:0]                mask_rd;
+  logic        [   LayerWidth-1:0]                inner_rd;
+  logic        [   LayerWidth-1:0]                outer_rd;
+  ctl_t                                           ctl_s1;
+  logic                                           cand_valid_s1;
+  logic        [     RowWidth-1:0]                row_s1;
+  logic        [     ColWidth-1:0]                col_s1;
+  logic        [   CountWidth-1:0]                count_s1;
+  logic        [    NumLayers-1:0]                mask_s1;
+  logic        [   LayerWidth-1:0]                inner_s1;
+  logic        [   LayerWidth-1:0]                outer_s1;
+  logic signed [       ZWidth-1:0]                z_inner_s1;
+  logic signed [       ZWidth-1:0]                z_outer_s1;
+  logic        [TrackPhiWidth-1:0]                phi_base_s1;
+  stub_id_t    [    NumLayers-1:0]                stub_id_rd;
   stub_id_t    [              6:1][NumLayers-1:0] stub_id_q;
 
   // stage 2, differences and bin centre
-  ctl_t                                          ctl_s2;
-  logic                                          keep_s2;
-  logic                                          reject_s2;
-  logic        [    NumLayers-1:0]               mask_s2;
-  logic        [ QualityWidth-1:0]               quality_s2;
-  logic        [   CountWidth-1:0]               count_s2;
-  logic signed [     QptWidth-1:0]               qpt_s2;
-  logic signed [TrackPhiWidth-1:0]               phi0_s2;
-  logic                                          single_s2;
-  logic        [   LayerWidth-1:0]               inner_s2;
-  logic signed [       ZWidth-1:0]               z_inner_s2;
-  logic signed [    DiffWidth-1:0]               z_diff_s2;
-  logic        [   RecipWidth-1:0]               recip_s2;
+  ctl_t                                           ctl_s2;
+  logic                                           keep_s2;
+  logic                                           reject_s2;
+  logic        [    NumLayers-1:0]                mask_s2;
+  logic        [ QualityWidth-1:0]                quality_s2;
+  logic        [   CountWidth-1:0]                count_s2;
+  logic signed [     QptWidth-1:0]                qpt_s2;
+  logic signed [TrackPhiWidth-1:0]                phi0_s2;
+  logic                                           single_s2;
+  logic        [   LayerWidth-1:0]                inner_s2;
+  logic signed [       ZWidth-1:0]                z_inner_s2;
+  logic signed [    DiffWidth-1:0]                z_diff_s2;
+  logic        [   RecipWidth-1:0]                recip_s2;
 
   // stages 3 to 6, slope and intercept
-  ctl_t        [              6:3]               ctl_q;
-  track_t                                        track_s3;
-  track_t                                        track_s4;
-  track_t                                        track_s5;
-  track_t                                        track_s6;
-  logic                                          reject_s3;
-  logic                                          reject_s4;
-  logic                                          reject_s5;
-  logic                                          reject_s6;
-  logic                                          single_s3;
-  logic        [   LayerWidth-1:0]               inner_s3;
-  logic        [   LayerWidth-1:0]               inner_s4;
-  logic signed [       ZWidth-1:0]               z_inner_s3;
-  logic signed [       ZWidth-1:0]               z_inner_s4;
-  logic signed [       ZWidth-1:0]               z_inner_s5;
-  logic signed [   SlopeWidth-1:0]               slope_s3;
-  logic signed [   LeverWidth-1:0]               lever_s5;
+  ctl_t        [              6:3]                ctl_q;
+  track_t                                         track_s3;
+  track_t                                         track_s4;
+  track_t                                         track_s5;
+  track_t                                         track_s6;
+  logic                                           reject_s3;
+  logic                                           reject_s4;
+  logic                                           reject_s5;
+  logic                                           reject_s6;
+  logic                                           single_s3;
+  logic        [   LayerWidth-1:0]                inner_s3;
+  logic        [   LayerWidth-1:0]                inner_s4;
+  logic signed [       ZWidth-1:0]                z_inner_s3;
+  logic signed [       ZWidth-1:0]                z_inner_s4;
+  logic signed [       ZWidth-1:0]                z_inner_s5;
+  logic signed [   SlopeWidth-1:0]                slope_s3;
+  logic signed [   LeverWidth-1:0]                lever_s5;
 
-  track_lane_t                                   track_out_q;
-  logic                                          reject_out_q;
+  track_lane_t                                    track_out_q;
+  logic                                           reject_out_q;
 
   // read sequencer, candidate i of side j at start + 2i + j
   // verilator lint_off PINCONNECTEMPTY
@@ -160,7 +160,7 @@ module bht_track_line
 
   for (genvar side = 0; side < 2; side++) begin : g_read
     assign line_sector_rd_parity_o[side] = read_parity;
-    assign line_sector_rd_cand_o[side] = issue.cand;
+    assign line_sector_rd_cand_o[side]   = issue.cand;
   end
 
   // control pipeline
