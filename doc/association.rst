@@ -149,15 +149,15 @@ figures in parentheses are those of the full size.
      - merger sample at T + ``LatEstimator`` (T + 24), or T + ``LatLine``
        (T + 8) without the estimator
 
-The track line takes each candidate with one read at T + 2i + j and the
-estimator at T + 2i + j + 1, and both carry its bin down their own pipelines,
-so a reader must not read the stub slots or the bins again after
-T + 2 ``NumCands``. The merger copies the flags of the event's parity at its
-intake start and ranks from that copy. The bins and flags written at T - 2
-must therefore stay for at least the larger of 2 ``NumCands`` + 2 and
-``LatEstimator`` + 2 cycles, and they stay for 2 Period. That is 34 of 72
-cycles at the full size and ``LatEstimator`` + 2 of 32 at the reduced size of
-``rtl/bht_reduced.f``, where the flag sample is the last read. ``bht_top`` stops the elaboration when
+The track line and the estimator take each candidate with one read at
+T + 2i + j + 1 and carry its bin down their own pipelines, so a reader must
+not read the stub slots or the bins again after T + 2 ``NumCands``. The merger
+copies the flags of the event's parity at its intake start and ranks from that
+copy. The bins and flags written at T - 2 must therefore stay for at least the
+larger of 2 ``NumCands`` + 2 and ``LatEstimator`` + 2 cycles, and they stay
+for 2 Period. That is 34 of 72 cycles at the full size and
+``LatEstimator`` + 2 of 32 at the reduced size of ``rtl/bht_reduced.f``, where
+the flag sample is the last read. ``bht_top`` stops the elaboration when
 ``LatEstimator`` + 2 reaches 2 Period, and its scan check keeps
 2 ``NumCands`` + 4 within one period.
 
@@ -198,8 +198,11 @@ The module parameters are ``PipeIndex`` and ``Cands`` (candidates per sector,
 Schedule
 ~~~~~~~~
 
-Candidate i of sector 2q + j is read at T + 2i + j and its slot leaves at
+Candidate i of sector 2q + j is read at T + 2i + j + 1 and its slot leaves at
 T + ``LatLine`` + 2i + j, with ``LatLine`` = 8, for i = 0 to 15 and j = 0, 1.
+The read sequencer steps at T + 2i + j, and the read address and parity
+leave from registers one cycle later. Every output of the track line comes
+from a flop.
 Both sectors are given the same candidate number in every cycle, and only the
 sector whose turn it is uses the data. Every slot carries the sector and the
 candidate number. ``track.valid`` is set only for a valid candidate whose
@@ -232,9 +235,7 @@ one wide add.
    * - 4
      - lever product ``R_i * tanl`` (``bht_pkg::LayerRadius``)
    * - 5
-     - ``z0 = sat_11(z_i - (lever >>> 9))``
-   * - 6
-     - output register
+     - ``z0 = sat_11(z_i - (lever >>> 9))``, output register
 
 phi0 is the signed 16-bit value before wrapping. It runs from -3968 (row 0,
 origin 0) to 20351 (row 31, origin 16383). A candidate with an empty
@@ -262,4 +263,4 @@ parity's stub slots are not written while its candidates are read, that the
 next event of a parity writes no earlier than S + ``LatAssoc`` - 1, that bins
 and flags are held through the last candidate read and the merger's flag
 sample, that the read port is registered, and that the track line reads and
-emits at its fixed offsets.
+emits at its fixed offsets with its control outputs known from reset.

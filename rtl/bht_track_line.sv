@@ -67,6 +67,8 @@ module bht_track_line
   logic        [    SlotWidth-1:0]                read_slot;
   logic                                           read_parity;
   ctl_t                                           issue;
+  ctl_t                                           issue_q;
+  logic                                           issue_parity_q;
   logic        [              2:0]                min_layers_q;
   logic        [              1:0][ PhiWidth-1:0] phi_origin_q;
 
@@ -88,7 +90,7 @@ module bht_track_line
   logic signed [       ZWidth-1:0]                z_outer_s1;
   logic        [TrackPhiWidth-1:0]                phi_base_s1;
   stub_id_t    [    NumLayers-1:0]                stub_id_rd;
-  stub_id_t    [              6:1][NumLayers-1:0] stub_id_q;
+  stub_id_t    [              5:1][NumLayers-1:0] stub_id_q;
 
   // stage 2, differences and bin centre
   ctl_t                                           ctl_s2;
@@ -105,16 +107,14 @@ module bht_track_line
   logic signed [    DiffWidth-1:0]                z_diff_s2;
   logic        [   RecipWidth-1:0]                recip_s2;
 
-  // stages 3 to 6, slope and intercept
-  ctl_t        [              6:3]                ctl_q;
+  // stages 3 to 5, slope and lever arm
+  ctl_t        [              5:3]                ctl_q;
   track_t                                         track_s3;
   track_t                                         track_s4;
   track_t                                         track_s5;
-  track_t                                         track_s6;
   logic                                           reject_s3;
   logic                                           reject_s4;
   logic                                           reject_s5;
-  logic                                           reject_s6;
   logic                                           single_s3;
   logic        [   LayerWidth-1:0]                inner_s3;
   logic        [   LayerWidth-1:0]                inner_s4;
@@ -127,7 +127,7 @@ module bht_track_line
   track_lane_t                                    track_out_q;
   logic                                           reject_out_q;
 
-  // read sequencer, candidate i of side j at start + 2i + j
+  // read sequencer, step of candidate i of side j at start + 2i + j
   // verilator lint_off PINCONNECTEMPTY
   bht_event_seq #(
       .Steps(Slots)
@@ -158,9 +158,24 @@ module bht_track_line
           cand: CandIndexWidth'(read_slot[SlotWidth-1:1])
       };
 
+  // The read address leaves from a flop, so candidate i of side j is read at
+  // start + 2i + j + 1. The intercept stage drives the outputs to keep LatLine.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_q <= '0;
+      issue_parity_q <= 1'b0;
+    end else if (flush_i) begin
+      issue_q <= '0;
+      issue_parity_q <= 1'b0;
+    end else begin
+      issue_q <= issue;
+      issue_parity_q <= read_parity;
+    end
+  end
+
   for (genvar side = 0; side < 2; side++) begin : g_read
-    assign line_sector_rd_parity_o[side] = read_parity;
-    assign line_sector_rd_cand_o[side]   = issue.cand;
+    assign line_sector_rd_parity_o[side] = issue_parity_q;
+    assign line_sector_rd_cand_o[side]   = issue_q.cand;
   end
 
   // control pipeline
@@ -176,10 +191,10 @@ module bht_track_line
       ctl_s2   <= '0;
       ctl_q    <= '0;
     end else begin
-      ctl_rd_q <= issue;
+      ctl_rd_q <= issue_q;
       ctl_s1   <= ctl_rd_q;
       ctl_s2   <= ctl_s1;
-      ctl_q    <= {ctl_q[5:3], ctl_s2};
+      ctl_q    <= {ctl_q[4:3], ctl_s2};
     end
   end
 
@@ -208,7 +223,7 @@ module bht_track_line
   end
 
   always_ff @(posedge clk_i) begin
-    stub_id_q <= {stub_id_q[5:1], stub_id_rd};
+    stub_id_q <= {stub_id_q[4:1], stub_id_rd};
   end
 
   // an empty mask gives z = 0 at both ends, so tanl and z0 are 0
@@ -277,14 +292,7 @@ module bht_track_line
     track_s5   <= track_s4;
   end
 
-  // intercept
-  always_ff @(posedge clk_i) begin
-    reject_s6   <= reject_s5;
-    track_s6    <= track_s5;
-    track_s6.z0 <= sat_z0(InterceptWidth'(z_inner_s5) - InterceptWidth'(lever_s5 >>> TanlFrac));
-  end
-
-  // output
+  // intercept and output
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       track_out_q  <= '0;
@@ -293,12 +301,15 @@ module bht_track_line
       track_out_q  <= '0;
       reject_out_q <= 1'b0;
     end else begin
-      track_out_q.track       <= track_s6;
-      track_out_q.track.valid <= ctl_q[6].valid && track_s6.valid;
-      track_out_q.stub_id     <= stub_id_q[6];
-      track_out_q.sector      <= SectorIdWidth'(2 * PipeIndex) + SectorIdWidth'(ctl_q[6].side);
-      track_out_q.cand        <= ctl_q[6].cand;
-      reject_out_q            <= ctl_q[6].valid && reject_s6;
+      track_out_q.track <= track_s5;
+      track_out_q.track.valid <= ctl_q[5].valid && track_s5.valid;
+      track_out_q.track.z0 <= sat_z0(
+          InterceptWidth'(z_inner_s5) - InterceptWidth'(lever_s5 >>> TanlFrac)
+      );
+      track_out_q.stub_id <= stub_id_q[5];
+      track_out_q.sector <= SectorIdWidth'(2 * PipeIndex) + SectorIdWidth'(ctl_q[5].side);
+      track_out_q.cand <= ctl_q[5].cand;
+      reject_out_q <= ctl_q[5].valid && reject_s5;
     end
   end
 

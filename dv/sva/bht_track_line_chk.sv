@@ -67,15 +67,14 @@ module bht_track_line_chk
     end
   end
 
-  assign read_slot = sched_track_i.start ? '0 : age_q;
-  assign reading   = sched_track_i.start || (live_q && age_q < AgeWidth'(Slots));
+  assign read_slot = age_q - 1'b1;
+  assign reading   = live_q && age_q != '0 && age_q <= AgeWidth'(Slots);
 
-  // candidate i of side j read at start + 2i + j
+  // candidate i of side j read at start + 2i + j + 1, from the parity of its start
   a_read_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !run_q || flush_i)
     reading |-> line_sector_rd_cand_o[read_slot[0]] == CandIndexWidth'(read_slot >> 1)
-        && line_sector_rd_parity_o[read_slot[0]]
-            == (sched_track_i.start ? sched_track_i.index[0] : parity_q));
+        && line_sector_rd_parity_o[read_slot[0]] == parity_q);
 
   // outputs only at start + LatLine + slot
   assign emit_slot_now = age_q - AgeWidth'(LatLine);
@@ -96,6 +95,17 @@ module bht_track_line_chk
   a_reject_timing :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !run_q)
     line_reg_reject_o |-> (emit_now || emit_prev) && lane_ok && !line_merge_track_o.track.valid);
+
+  // control outputs known from reset
+  a_known_control :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !run_q) !$isunknown(
+      {
+        line_merge_track_o.track.valid,
+        line_reg_reject_o,
+        line_sector_rd_parity_o,
+        line_sector_rd_cand_o
+      }
+  ));
 
 endmodule
 
