@@ -907,9 +907,10 @@ intake (1), the merger's intake (11) and its ranking (7). These paths are timed
 across the parts in the run of the parent unit above, not in a layout run of
 one part.
 
-In the builds without the estimator the track line's sector read select still
-comes from ``sched_track_i`` through logic. ``make synth`` covers build 1-1
-only, so that path is not timed.
+In the builds without the estimator the track line's read address also
+leaves flops. ``make synth-unit UNIT=bht_track_line SYNTH_BUILD=0-1`` gives
+3,638 cells and 926 flops per copy, 2.401 ns of setup slack, and 138 of its
+143 output bits from flops, the other five being constants.
 
 The Yosys and OpenROAD columns give the run time and peak memory of each
 unit, measured while other jobs shared the machine. The Yosys runs add up to

@@ -28,9 +28,9 @@ stubs it passes at an angle. Counting the layers left would let such a line tie
 with the track and win the tie.
 
 The estimator has the ports of the track line (``bht_track_line``, see Stub
-association and track line) and replaces it when ``EstimatorEnable`` is 1. It
-reads each candidate one cycle later than the track line, because its read
-address leaves from a register. T is the track start ``T0 + OfsTrack``.
+association and track line) and replaces it when ``EstimatorEnable`` is 1. Like
+the track line, it reads each candidate one cycle after its step, because its
+read address leaves from a register. T is the track start ``T0 + OfsTrack``.
 
 .. list-table::
    :header-rows: 1

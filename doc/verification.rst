@@ -956,8 +956,9 @@ their checkers start after the first three clock edges.
      - unit ``track_line``
      - The read order, slot timing and reject timing of the estimator
        checker, for the track line of the builds without the estimator,
-       which reads each candidate in the cycle of its step
-       (``a_read_order``, ``a_fixed_latency``, ``a_reject_timing``).
+       which also reads each candidate one cycle after its step
+       (``a_read_order``, ``a_fixed_latency``, ``a_reject_timing``), and
+       control outputs never unknown out of reset (``a_known_control``).
    * - ``bht_merger_chk``
      - unit ``backend``
      - No two kept tracks share a rank, and every rank lies below the

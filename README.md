@@ -265,10 +265,6 @@ unit's netlist has run the class testbench (see Layout and Gate level).
   with one bit per compared pair halved the flops, but its pair comparisons
   raised the elaborated cell count from 298,812 to 364,283 and it was not
   synthesized, so it was not taken.
-- In the builds without the estimator, the track line's sector read select
-  still comes from `sched_track_i` through logic, so that path from the
-  schedule to the sectors is timed in neither unit's run. `make synth` and
-  `make pnr` cover build 1-1 only.
 - Inside the distributor and the merger, the parts that are laid out on their
   own have paths from an input to an output (the acceptance, from the lanes'
   flops to the FIFO banks, and a few bits of the pop stage, the merger intake
