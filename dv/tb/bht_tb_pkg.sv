@@ -20,5 +20,6 @@ package bht_tb_pkg;
   `include "tests/fit_vertex_tests.svh"
   `include "tests/merger_tests.svh"
   `include "tests/coverage_tests.svh"
+  `include "tests/interface_tests.svh"
   `include "tests/bht_test_list.svh"
 endpackage

@@ -180,6 +180,22 @@ function automatic bht_test create_test(string name, bht_env env);
       bht_cover_sectors_test test = new(env);
       return test;
     end
+    "apb_timing": begin
+      bht_apb_timing_test test = new(env);
+      return test;
+    end
+    "apb_errors": begin
+      bht_apb_errors_test test = new(env);
+      return test;
+    end
+    "commit_edges": begin
+      bht_commit_edges_test test = new(env);
+      return test;
+    end
+    "event_id": begin
+      bht_event_id_test test = new(env);
+      return test;
+    end
     default: return null;
   endcase
 endfunction
