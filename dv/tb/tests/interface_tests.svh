@@ -12,6 +12,10 @@ class bht_interface_test extends bht_physics_test;
   // period start of the first event since the last lock, 0 while the tables are free
   longint table_first;
 
+  // access cycles seen, writes and reads
+  int table_cycles_min[2] = '{1000, 1000};
+  int table_cycles_max[2] = '{0, 0};
+
   function new(bht_env env, string name);
     super.new(env, name);
   endfunction
@@ -89,6 +93,8 @@ class bht_interface_test extends bht_physics_test;
     int cycles;
     access_at(item, first_access);
     cycles = int'(item.done_cycle - item.start_cycle);
+    if (cycles < table_cycles_min[item.write]) table_cycles_min[item.write] = cycles;
+    if (cycles > table_cycles_max[item.write]) table_cycles_max[item.write] = cycles;
     if (item.done_cycle != expected)
       env.fail($sformatf(
                "%s: table %s %h from cycle %0d completed at cycle %0d after %0d access cycles, expected cycle %0d",
@@ -115,6 +121,31 @@ class bht_apb_timing_test extends bht_interface_test;
     super.new(env, "apb_timing");
   endfunction
 
+  // events whose frames left whole, none for the events dropped by a reset or sent before the
+  // next lock; every link is in step, so each header cluster starts at a period start, and the
+  // first cluster at least D cycles after the first cycle out of reset is the lock point
+  function void check_resets(longint first, int count, longint resets[$], longint releases[$]);
+    int whole = 0;
+    for (int i = 0; i < count; i++) begin
+      longint t0 = first + PeriodCycles * i;
+      longint next_reset = 64'h7FFF_FFFF_FFFF;
+      bit processed = 1'b1;
+      bht_out_event out = output_at(t0);
+      foreach (resets[r]) begin
+        longint lock = first + PeriodCycles * ((releases[r] + SkewBudget - first + PeriodCycles - 1) / PeriodCycles);
+        if (t0 >= resets[r] && t0 <= lock) processed = 1'b0;
+        if (resets[r] > t0 && resets[r] < next_reset) next_reset = resets[r];
+      end
+      if (processed && t0 + env.latency < next_reset) begin
+        whole++;
+        if (out == null) env.fail($sformatf("no output for the event at %0d (index %0d)", t0, i));
+      end else if ((!processed || t0 + env.latency - (OutFrameWords - 1) >= next_reset) && out != null)
+        env.fail($sformatf("event %0d at %0d (index %0d) left, but a reset dropped it or it came before the next lock",
+                           out.id, t0, i));
+    end
+    $display("apb_timing: %0d events left whole around %0d resets", whole, resets.size());
+  endfunction
+
   task run();
     longint first, a, reset_rise, out_of_reset;
     bht_apb_item item;
@@ -123,6 +154,7 @@ class bht_apb_timing_test extends bht_interface_test;
     bht_event events[$];
     int steps = PeriodCycles + 1;
     int pair, index;
+    longint resets[$], releases[$];
 
     // unlocked, every cycle is free
     table_first = 0;
@@ -159,7 +191,7 @@ class bht_apb_timing_test extends bht_interface_test;
     env.bring_up();
     first = env.lock_at(env.next_start()) + PeriodCycles;
     table_first = first;
-    for (int i = 0; i < 4 * steps + 16; i++) events.push_back(env.gen.physics_event(3, 0, 0, 30));
+    for (int i = 0; i < 4 * steps + 24; i++) events.push_back(env.gen.physics_event(3, 0, 0, 30));
     send_all(first, events);
     for (int step = 0; step < steps; step++) begin
       int phase = step % PeriodCycles;
@@ -194,6 +226,8 @@ class bht_apb_timing_test extends bht_interface_test;
       data = 32'h5A5A_0F0F;
       register_at(1, table_addr(pair, index, 0), a - 3, data);
       env.schedule_reset(a + 3, reset_rise);
+      resets.push_back(a + 3);
+      releases.push_back(out_of_reset);
       item = item_of(1, table_addr(pair, index, 1), 32'hC3C3_1234);
       access_at(item, a);
       if (item.done_cycle != out_of_reset + 2)
@@ -210,10 +244,10 @@ class bht_apb_timing_test extends bht_interface_test;
                          item.rdata));
     commit_detector();
 
-    // a table read waiting when a one-cycle reset arrives, after the timer has locked again to
-    // the remaining traffic
+    // a table read waiting when a one-cycle reset arrives, after the first event of the new lock
+    // has left
     begin
-      longint t0 = first + PeriodCycles * (4 * steps + 6);
+      longint t0 = first + PeriodCycles * (4 * steps + 14);
       pair = 3;
       index = 128 + 64 + 3;
       table_first = first;
@@ -221,6 +255,8 @@ class bht_apb_timing_test extends bht_interface_test;
       reset_rise = a + 3;
       out_of_reset = reset_rise + 2;
       env.schedule_reset(a + 2, reset_rise);
+      resets.push_back(a + 2);
+      releases.push_back(out_of_reset);
       item = item_of(0, table_addr(pair, index, 1));
       access_at(item, a);
       if (item.done_cycle != out_of_reset + 3)
@@ -234,7 +270,10 @@ class bht_apb_timing_test extends bht_interface_test;
     table_first = 0;
     commit_detector();
     env.drain();
-    $display("apb_timing: %0d steps over every phase, two resets with a table access pending", steps);
+    check_resets(first, events.size(), resets, releases);
+    $display("apb_timing: %0d steps over every phase, table writes of %0d to %0d and reads of %0d to %0d access cycles, two resets with a table access pending",
+             steps, table_cycles_min[1], table_cycles_max[1], table_cycles_min[0],
+             table_cycles_max[0]);
   endtask
 endclass
 
@@ -799,6 +838,9 @@ class bht_event_id_test extends bht_interface_test;
     longint lock, t0;
     bht_event ev, next;
     env.monitor.allow_cut = 1;
+
+    // the periods that run on empty after the last event reuse early IDs
+    env.t0_of_id.delete();
     env.write(16'h0008, 32'h2);
     env.wait_cycles(PeriodCycles);
     lock = env.lock_at(env.next_start());
