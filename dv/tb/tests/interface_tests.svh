@@ -3,7 +3,7 @@
 // verilator lint_off WIDTHTRUNC
 // verilator lint_off DECLFILENAME
 // verilator lint_off UNUSEDSIGNAL
-// accesses placed on exact cycles, and output events found by their period start
+// accesses on exact cycles and output events by period start
 class bht_interface_test extends bht_physics_test;
   // the lanes carry stub cycles 0 to 31 from T0 + D + 8, and the tables are busy then
   localparam int LaneFirst = SkewBudget + 8;
@@ -86,8 +86,7 @@ class bht_interface_test extends bht_physics_test;
     return 16'h4000 + 16'h0800 * pair + 8 * index + (high ? 4 : 0);
   endfunction
 
-  // table access checked against the free cycles of the schedule and the bounds of the access
-  // rules; returns the item
+  // table access against the schedule and the bounds
   task table_at(bht_apb_item item, longint first_access, string what);
     longint expected = table_done(first_access, item.write);
     int cycles;
@@ -114,16 +113,15 @@ class bht_interface_test extends bht_physics_test;
   endtask
 endclass
 
-// register and table access cycles, unlocked, at every phase of a period under traffic, and
-// over a reset in mid-traffic
+// register and table access cycles
 class bht_apb_timing_test extends bht_interface_test;
   function new(bht_env env);
     super.new(env, "apb_timing");
   endfunction
 
-  // events whose frames left whole, none for the events dropped by a reset or sent before the
-  // next lock; every link is in step, so each header cluster starts at a period start, and the
-  // first cluster at least D cycles after the first cycle out of reset is the lock point
+  // events left whole around the resets
+  // Every link is in step, so each header cluster starts at a period start. The lock point is
+  // the first cluster at least D cycles after the first cycle out of reset.
   function void check_resets(longint first, int count, longint resets[$], longint releases[$]);
     int whole = 0;
     for (int i = 0; i < count; i++) begin
@@ -186,8 +184,8 @@ class bht_apb_timing_test extends bht_interface_test;
         env.fail($sformatf("unlocked table read %h returned %h", item.addr, item.rdata));
     end
 
-    // locked under traffic, a write and a read at every phase of the period; the first step
-    // falls before the stub cycles of the first event
+    // locked, a write and a read at every phase
+    // The first step falls before the stub cycles of the first event.
     env.bring_up();
     first = env.lock_at(env.next_start()) + PeriodCycles;
     table_first = first;
@@ -213,8 +211,8 @@ class bht_apb_timing_test extends bht_interface_test;
                            item.rdata));
     end
 
-    // a table write waiting for a free cycle when reset arrives; it restarts in the first cycle
-    // out of reset and finds the holding register cleared
+    // table write pending over a reset
+    // It restarts in the first cycle out of reset and finds the holding register cleared.
     env.monitor.allow_cut = 1;
     begin
       longint t0 = first + PeriodCycles * (4 * steps + 2);
@@ -244,8 +242,7 @@ class bht_apb_timing_test extends bht_interface_test;
                          item.rdata));
     commit_detector();
 
-    // a table read waiting when a one-cycle reset arrives, after the first event of the new lock
-    // has left
+    // table read pending over a one-cycle reset
     begin
       longint t0 = first + PeriodCycles * (4 * steps + 14);
       pair = 3;
@@ -277,8 +274,7 @@ class bht_apb_timing_test extends bht_interface_test;
   endtask
 endclass
 
-// PSLVERR and no effect for unmapped addresses, read-only registers and partial strobes, reads
-// with any strobes, address bits 1:0, and the table holding register
+// error responses, strobes, address bits 1:0 and the holding register
 class bht_apb_errors_test extends bht_interface_test;
   function new(bht_env env);
     super.new(env, "apb_errors");
@@ -361,7 +357,8 @@ class bht_apb_errors_test extends bht_interface_test;
     read_expect(16'h0854, 0, "lock counter after a write");
     check_sets(reset_set, reset_set, "after failed writes");
 
-    // partial strobes on a staging word and on CTRL; unlocked, a commit would apply at once
+    // partial strobes on staging and CTRL
+    // The timer is unlocked, so a commit would apply at once.
     foreach (partial[i]) begin
       data = 32'h1234_5678;
       access(1, 16'h0104, data, partial[i], 1, "partial staging write");
@@ -422,7 +419,7 @@ class bht_apb_errors_test extends bht_interface_test;
     table_expect(8, 201, {32'h8100_0001, low_held}, "entry kept over reset");
     check_sets(reset_set, reset_set, "after reset");
 
-    // locked: partial clear, re-lock and commit requests have no effect
+    // partial clear, re-lock and commit while locked
     start(first);
     for (int i = 0; i < 24; i++) events.push_back(env.gen.physics_event(3, 0, 0, 30));
     send_all(first, events);
@@ -457,9 +454,8 @@ class bht_apb_errors_test extends bht_interface_test;
   endtask
 endclass
 
-// staging writes and commits completing one cycle before, at and after a period start, commits
-// in consecutive periods, COMMIT_PENDING around a period start, and a commit pending over a
-// re-lock; the second set disables every link, so its events must leave without tracks
+// commits and staging writes around a period start
+// The second set disables every link, so its events must leave without tracks.
 class bht_commit_edges_test extends bht_interface_test;
   bit [17:0] enable_of[int];
 
@@ -477,7 +473,8 @@ class bht_commit_edges_test extends bht_interface_test;
     register_at(1, 16'h0008, done, data);
   endtask
 
-  // STATUS reads back to back from the cycle after done; bit 1 is free at the period start t0
+  // STATUS reads back to back after a commit
+  // COMMIT_PENDING may read either value in the cycle of the period start.
   task status_around(longint done, longint t0, bit locked, int count);
     bht_apb_item items[$];
     for (int i = 0; i < count; i++) begin
@@ -567,8 +564,8 @@ class bht_commit_edges_test extends bht_interface_test;
     commit_at(t[26] - 9);
     status_around(t[26] - 9, t[26], 1, 7);
 
-    // a commit pending when a re-lock unlocks the timer applies at the first period start after
-    // the next lock, which the remaining traffic gives at t[37]
+    // commit pending over a re-lock
+    // It applies at the first period start after the next lock, and the traffic locks at t[37].
     stage_at(without_last, t[36] + 2);
     commit_at(t[36] + 5);
     data = 32'h2;
@@ -616,9 +613,7 @@ class bht_commit_edges_test extends bht_interface_test;
   endtask
 endclass
 
-// event ID majority at its edges, the headers that take part in it, receive rules that keep a
-// faulty word from starting a frame, status precedence, and the ID of the first period after a
-// lock
+// event ID decisions, receive rules and status precedence
 class bht_event_id_test extends bht_interface_test;
   typedef word_t words_t[$];
   typedef bit ctrls_t[$];
@@ -631,7 +626,7 @@ class bht_event_id_test extends bht_interface_test;
     super.new(env, "event_id");
   endfunction
 
-  // plain frame of a link with the header fields and trailer crc set up in the arrays above
+  // frame with the header fields and trailer crc of the arrays above
   function void frame_words(int link, bht_event ev, ref words_t words, ref ctrls_t ctrl);
     bit [31:0] crc = 32'hFFFF_FFFF;
     words.delete();
@@ -751,9 +746,9 @@ class bht_event_id_test extends bht_interface_test;
         5: words[3] = control_word(4'h5);
         // a control word of another kind where the header belongs
         7: words[0][63:60] = 4'h5;
-        // framing fault in slot 1, then a second header in the same window that must not start
-        // a frame; the rest makes a complete frame behind that header, whose trailer falls into
-        // the next window
+        // framing fault in slot 1 and a second header in the window
+        // The second header must not start a frame. Behind it the words make a complete frame,
+        // whose trailer falls into the next window.
         9: begin
           words.push_front(control_word(4'h5));
           words.push_front(words[1]);
@@ -766,7 +761,16 @@ class bht_event_id_test extends bht_interface_test;
         default: ;
       endcase
       if (l == 5) ctrl[3] = 1'b1;
-      put_words(l, t[7], words, ctrl);
+      if (l == 15) begin
+        // a valid word in the cycle after slot 5
+        // It is ignored, and so is slot 6 in the cycle after it, so the trailer lands in slot 16.
+        longint start = t[7] + env.phy.skew[l];
+        env.phy.cut(l, start);
+        foreach (words[k]) begin
+          env.phy.put(l, start + 2 * k, ctrl[k], words[k]);
+          if (k == 5) env.phy.put(l, start + 2 * k + 1, 1'b0, {1'b1, 63'({$urandom, $urandom})});
+        end
+      end else put_words(l, t[7], words, ctrl);
     end
     env.t0_of_id[int'(events[7].id)] = t[7];
 
@@ -795,14 +799,14 @@ class bht_event_id_test extends bht_interface_test;
     expect_event(t[4], expected_id[4], 0, '0, "clean event after the jump");
     expect_event(t[5], expected_id[5], 1, 18'h3C000, "5 to 4 split with links 0 to 8 disabled");
     expect_event(t[6], expected_id[6], 0, '0, "clean event after the masked links");
-    expect_event(t[7], expected_id[7], 0, 18'h02AA8, "receive rules and precedence");
+    expect_event(t[7], expected_id[7], 0, 18'h0AAA8, "receive rules and precedence");
     expect_event(t[8], expected_id[8], 0, 18'h00200, "event after the receive rules");
 
     // counters while clean events keep every link busy
     for (int l = 0; l < NumLinks; l++) begin
       int expected[5] = '{0, misaligned[l], 0, 0, 0};
       if (l == 7 || l == 9) expected[0] = 1;
-      if (l == 5 || l == 9 || l == 11) expected[3] = 1;
+      if (l == 5 || l == 9 || l == 11 || l == 15) expected[3] = 1;
       if (l == 13) expected[4] = 1;
       for (int k = 0; k < 5; k++)
         env.read_check(16'(16'h0400 + 32 * l + 4 * k), 32'(expected[k]), $sformatf(
@@ -811,10 +815,10 @@ class bht_event_id_test extends bht_interface_test;
     env.read_check(16'h0850, 2, "resynchronization counter");
     env.drain();
 
-    // first period after a lock: no majority gives the lowest link of the vote, with no resync
+    // first period after a lock, no majority
     first_after_lock(1);
 
-    // first period after a lock without any header gives ID 0
+    // first period after a lock, no header
     first_after_lock(0);
     $display("event_id: majority edges, voting headers, receive rules and first periods after a lock");
   endtask
