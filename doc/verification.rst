@@ -685,6 +685,49 @@ The last column names the design review cases that the test covers.
      - The track leaves once, matched to its truth, with the noise layer out
        of its mask and quality 6
      - W1
+   * - ``apb_timing``
+     - 71
+     - 1-1
+     - Register accesses and table accesses at all 36 phases of a period,
+       unlocked and under traffic, a table write and a table read waiting
+       over a reset in mid-traffic
+     - Register accesses and low-word table writes complete in their first
+       access cycle, a table write completes at f + 1 and a read at f + 2
+       after the first free table cycle f (3 to 35 and 4 to 36 access
+       cycles), a waiting access restarts after reset with the holding
+       register cleared and the table kept, events around each reset leave
+       whole or not at all
+     - X3
+   * - ``apb_errors``
+     - 72
+     - 1-1
+     - 21 unmapped addresses at the edge of every range, writes to every
+       kind of read-only register, partial and empty ``PSTRB`` on staging,
+       ``CTRL`` and table words, reads with any ``PSTRB``, address bits 1:0
+       set
+     - ``PSLVERR`` and no effect where the specification asks for them,
+       reads of unmapped addresses return 0, one holding register for all
+       pairs that survives failed accesses and clears on reset
+     - S5
+   * - ``commit_edges``
+     - 73
+     - 1-1
+     - Commits completing at T0 - 1, T0 and T0 + 1, staging writes beside a
+       pending commit, commits in four consecutive periods, a commit pending
+       over a re-lock. The second configuration disables every link.
+     - The event from which each configuration applies, ``COMMIT_PENDING``
+       on both sides of a period start, a pending commit applied at the
+       first period start after the next lock
+     - R8
+   * - ``event_id``
+     - 74
+     - 1-1
+     - Event-ID splits of 9 to 9, 9 to 8 and 5 to 4, header faults combined
+       with CRC errors, a second header in one window, a header word in the
+       trailer slot, valid words in consecutive cycles
+     - The event ID used, the resynchronization flag, the link status of
+       each combination, every link error counter and the resync counter
+     - R7
 
 A truth track is found when exactly one output track lies within 24 q/pt units
 (1.5 columns) and 384 phi units (1.5 rows) of it. In ``efficiency`` each output
