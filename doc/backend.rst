@@ -561,6 +561,12 @@ a model written from the interface specification.
      - every output word and the bit-serial CRC of each frame
    * - flush in the middle of a frame, restart after it
      - idle links checked from the cycle after the flush
+   * - flush at the intake start, in the intake, at its last step, in the
+       decision cycle, in the rank base cycle, at the rank start, in the
+       ranking, at the egress start and in the frame, each followed by new
+       events
+     - every word of the later events, and the outcome bits and rank bases
+       unchanged by a flush in the decision or rank base cycle
    * - commit and staging write at a period start, commits in consecutive
        periods, commit pending across a re-lock, re-locks under traffic
      - configuration compared at every period start while locked, and in

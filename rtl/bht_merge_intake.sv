@@ -166,7 +166,7 @@ module bht_merge_intake
       buffer_valid_q      <= '0;
       buffer_owner_drop_q <= '0;
       buffer_dup_drop_q   <= '0;
-    end else if (dup_intake_done_i) begin
+    end else if (dup_intake_done_i && !flush_i) begin
       buffer_valid_q[intake_parity_q]      <= dup_intake_kept_i;
       buffer_owner_drop_q[intake_parity_q] <= dup_intake_owner_drop_i;
       buffer_dup_drop_q[intake_parity_q]   <= dup_intake_dup_drop_i;
@@ -241,7 +241,7 @@ module bht_merge_intake
     if (!rst_ni) begin
       base_q  <= '0;
       total_q <= '0;
-    end else if (tally_live_s1) begin
+    end else if (tally_live_s1 && !flush_i) begin
       base_q  <= {TallyWidth'(0), tally[NumQuality-1:1]};
       total_q <= tally[0];
     end

@@ -512,6 +512,7 @@ module tb_backend;
   localparam int unsigned FlushEvent = 17;
   localparam int unsigned RestartEvents = 8;
   localparam int unsigned WatchdogCycles = 200000;
+  localparam int FlushOffsets[9] = '{0, 17, 31, 34, 35, 36, 51, 74, 90};
 
   logic clk;
   logic rst_n;
@@ -650,6 +651,7 @@ module tb_backend;
   event_item events[$];
   int flush_cycle = -1;
   int reset_cycle = -1;
+  int flushes_checked = 0;
   bit pipe_done;
 
   // an event's pulse is issued when it comes before the flush or the event starts after it
@@ -1900,14 +1902,77 @@ module tb_backend;
     join
   endtask
 
+  // A flush at each step of one event's way through the merger and the egress, then new
+  // events. A flush in the decision cycle or the rank base cycle must leave the outcome bits
+  // and the rank bases as they were, because the flushed event is never ranked.
+  task automatic flush_at(int offset);
+    int first_start;
+    int restart;
+    int last_cycle;
+    event_item cut;
+    logic [1:0][MaxTracks-1:0] valid_before;
+    logic [7:0][7:0] base_before;
+    events.delete();
+    expected_word.delete();
+    expected_ctrl.delete();
+    expected_drop.delete();
+    expected_dup.delete();
+    expected_vertex.delete();
+    ignore_drops.delete();
+    reset_cycle = -1;
+    first_start = cycle + 10;
+    for (int n = 0; n < 3; n++) begin
+      automatic event_item ev = new(n, first_start + 36 * n);
+      ev.draw();
+      ev.predict();
+      events.push_back(ev);
+    end
+    cut = events[2];
+    flush_cycle = cut.intake_start + offset;
+    mark_flush(flush_cycle);
+    restart = flush_cycle + 45;
+    for (int n = 0; n < 3; n++) begin
+      automatic event_item ev = new(3 + n, restart + 36 * n);
+      ev.draw();
+      ev.predict();
+      events.push_back(ev);
+    end
+    foreach (events[i]) expect_event(events[i]);
+    last_cycle = egress_start(events[$]) + LatEgress + 40;
+
+    fork
+      run_pipeline(last_cycle);
+      begin
+        wait (cycle == flush_cycle);
+        @(negedge clk);
+        valid_before = u_merger.u_intake.buffer_valid_q;
+        base_before  = u_merger.u_intake.base_q;
+        @(negedge clk);
+        if (u_merger.u_intake.buffer_valid_q !== valid_before) begin
+          $fatal(1, "flush at intake step %0d: outcome bits of the flushed event were written",
+                 offset);
+        end
+        if (u_merger.u_intake.base_q !== base_before) begin
+          $fatal(1, "flush at intake step %0d: rank bases of the flushed event were written",
+                 offset);
+        end
+      end
+    join
+    flushes_checked++;
+  endtask
+
   initial begin
     wait (pipe_done && reg_done);
     reset_in_traffic();
+    // intake start, mid-intake, last step, decision, rank bases, rank start, mid-ranking,
+    // egress start and mid-frame
+    foreach (FlushOffsets[i]) flush_at(FlushOffsets[i]);
     $display("backend: %0d events, %0d kept, %0d ownership drops, %0d duplicate removals, %0d kept tracks on the vertex lanes",
              planned_events, planned_kept, planned_owner, planned_dup, vertex_tracks);
     $display("  directed duplicate cases: %0d tracks, %0d kept, %0d ownership drops, %0d duplicate removals",
              constellations, directed_tracks[Kept], directed_tracks[OwnerDrop],
              directed_tracks[DupDrop]);
+    $display("  flushes at %0d steps of an event, each followed by new events", flushes_checked);
     $display("TEST PASSED");
     $finish;
   end
