@@ -451,6 +451,16 @@ the read data in the cycle after each read's acknowledge.
        stub in one sector
    * - flush
      - a flush at a random cycle of back-to-back traffic, then new events
+   * - flush steps
+     - a flush of full traffic at the intake start of an event, in its last
+       stub cycle, in the decision and the port cycle of its window cycle 0,
+       when the next event's first copies are written, and in the last two
+       window cycles, then new events
+   * - FIFO corners
+     - copies to one sector that arrive as they are popped, heads of the next
+       event waiting through a window, and a last copy popped alone beside
+       the next event's head, with and without a write. Every combination of
+       a fill up to two, the pops and a write must occur.
    * - reset
      - a reset at a random cycle of back-to-back traffic, then an event whose
        first stub cycle is the first cycle out of reset

@@ -6,6 +6,10 @@ module tb_distributor;
   localparam int unsigned CfgWords = ($bits(cfg_t) + 31) / 32;
   localparam int HeadCycles = SectorCap / NumPairs;
   localparam int WorstFill = 2 * SectorCap - 2 * (Period + HeadCycles - 1 + LatDistPop - FillDelay);
+  localparam int FlushSteps[7] = '{
+      0, StubCycles - 1, FillDelay - 1, FillDelay, Period + LatDistPop - 2, FillDelay + Period - 2,
+      FillDelay + Period - 1
+  };
 
   logic clk;
   logic rst_ni;
@@ -44,6 +48,21 @@ module tb_distributor;
 
   dist_model model;
   dist_scoreboard scoreboard;
+
+  // intake FIFO corners, counted from the fill before a cycle and the pops and writes in it
+  int fifo_corner[3][3][2];
+
+  always @(negedge clk) begin
+    if (rst_ni === 1'b1 && flush !== 1'b1) begin
+      for (int sector = 0; sector < NumSectors; sector++) begin
+        int fill;
+        fill = int'(u_dut.sector_fill[sector]);
+        if (fill <= 2) begin
+          fifo_corner[fill][int'(u_dut.sector_pop_count[sector])][int'(|u_dut.sector_accepted[sector])]++;
+        end
+      end
+    end
+  end
   longint cycle;
   longint next_start;
   int event_count;
@@ -256,6 +275,100 @@ module tb_distributor;
     run_out();
   endtask
 
+  // A flush at a fixed step of the middle one of three full events: its intake start, its
+  // last stub cycle, the decision and the port cycle of its first window cycle, the first
+  // copies of the next event, and the last two window cycles, the second of which decides
+  // window cycle 0 of the next event.
+  task automatic test_flush_at(int offset);
+    dist_event cut;
+    for (int i = 0; i < 3; i++) begin
+      dist_event ev;
+      ev = new_event((i == 0) ? 1 : 0);
+      fill_random(ev, 100);
+      if (i == 1) cut = ev;
+      scoreboard.schedule(ev);
+    end
+    while (cycle < cut.start + longint'(offset) - 1) step();
+    step(1'b1);
+    for (int i = 0; i < 2; i++) begin
+      dist_event ev;
+      ev = new_event((i == 0) ? 1 : 0);
+      fill_random(ev, 100);
+      scoreboard.schedule(ev);
+    end
+    run_out();
+  endtask
+
+  // Copies to one sector that trickle in while the window pops them, so that the FIFO
+  // takes writes with zero, one and two entries held and one or two popped, heads of the
+  // next event that wait through a window, and a last copy of one event popped alone with
+  // the next event's head behind it. Every corner of a fill up to two must be reached.
+  task automatic test_fifo_corners();
+    localparam int TrickleCopies[8] = '{1, 1, 1, 2, 2, 2, 0, 1};
+    dist_event ev;
+    bit [NumSectors-1:0] target;
+    int missed;
+
+    foreach (fifo_corner[fill, pop, write]) fifo_corner[fill][pop][write] = 0;
+    target = NumSectors'(1) << 3;
+
+    // copies from window cycle 0 on, as they are popped
+    ev = new_event(1);
+    foreach (TrickleCopies[i]) begin
+      for (int lane = 0; lane < TrickleCopies[i]; lane++) begin
+        ev.stubs[FillDelay - LatDistPop + i][lane] = dist_stub_source::stub_for(ev.cfg, target);
+      end
+    end
+    scoreboard.schedule(ev);
+
+    // two, one and three copies that wait through the window before their own
+    ev = new_event();
+    for (int stub_cycle = 0; stub_cycle < 2; stub_cycle++) begin
+      ev.stubs[stub_cycle][0] = dist_stub_source::stub_for(ev.cfg, target);
+    end
+    scoreboard.schedule(ev);
+    ev = new_event();
+    ev.stubs[5][1] = dist_stub_source::stub_for(ev.cfg, target);
+    scoreboard.schedule(ev);
+    ev = new_event();
+    for (int stub_cycle = 0; stub_cycle < 3; stub_cycle++) begin
+      ev.stubs[stub_cycle][2] = dist_stub_source::stub_for(ev.cfg, target);
+    end
+    scoreboard.schedule(ev);
+
+    // 71 copies, so that the last is popped alone in window cycle 35 beside the one copy of
+    // the next event, once while that event's second copy is written and once without
+    for (int written = 1; written >= 0; written--) begin
+      ev = new_event(1);
+      fill_block(ev, 0, 7, target);
+      for (int lane = 0; lane < 8; lane++) begin
+        ev.stubs[7][lane] = dist_stub_source::stub_for(ev.cfg, target);
+      end
+      scoreboard.schedule(ev);
+      expect_truncated(ev, 3, 0);
+      ev = new_event();
+      ev.stubs[0][4] = dist_stub_source::stub_for(ev.cfg, target);
+      if (written != 0) begin
+        ev.stubs[FillDelay - LatDistPop][2] = dist_stub_source::stub_for(ev.cfg, target);
+      end
+      scoreboard.schedule(ev);
+    end
+    run_out();
+
+    missed = 0;
+    for (int fill = 0; fill <= 2; fill++) begin
+      for (int pop = 0; pop <= fill; pop++) begin
+        for (int write = 0; write <= 1; write++) begin
+          if (fifo_corner[fill][pop][write] == 0) begin
+            $display("FIFO corner not reached: fill %0d, %0d popped, write %0d", fill, pop, write);
+            missed++;
+          end
+        end
+      end
+    end
+    if (missed != 0) $fatal(1, "%0d FIFO corners not reached", missed);
+  endtask
+
   // a reset in mid-traffic, and an event whose first stub cycle is the first cycle out of reset
   task automatic test_reset();
     longint reset_at;
@@ -338,6 +451,8 @@ module tb_distributor;
     test_flush();
     test_reset();
     test_reset();
+    foreach (FlushSteps[i]) test_flush_at(FlushSteps[i]);
+    test_fifo_corners();
     test_random(300);
 
     $display("%0d copies, %0d windows and %0d truncation totals checked, maximum fill %0d",
