@@ -473,6 +473,10 @@ the read data in the cycle after each read's acknowledge.
    * - table timing
      - requests raised inside the stub cycles, reads and writes under traffic,
        requests for other pairs, a flush
+   * - table edges
+     - a write served in the first free cycle after a lookup of its entry, and
+       a write or a read served in the last free cycle, whose acknowledge cycle
+       carries a lookup of the same entry, half of them in a flush cycle
    * - geometry reset
      - a reset in the stub cycles, a stub and a table read in the first cycle
        out of reset

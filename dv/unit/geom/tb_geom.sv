@@ -359,6 +359,37 @@ module tb_geom;
     wait_for_agent();
   endtask
 
+  // Table accesses at the edges of the free cycles: a write served in the first free cycle
+  // just after a lookup of its entry, and a write or a read served in the last free cycle,
+  // whose acknowledge cycle carries a lookup of the same entry. Half of the accesses in the
+  // last free cycle meet a flush.
+  task automatic test_table_edges();
+    for (int round = 0; round <= 8; round++) begin
+      int entry = 128 * (round % 2) + round % 4;
+      for (int offset = 0; offset < Period; offset++) begin
+        next_slot  = offset < StubCycles && round < 8;
+        next_start = offset == 0;
+        next_lane  = random_lane(3);
+        if (offset == 0 || offset == StubCycles - 1) begin
+          next_lane.valid = 1'b1;
+          next_lane.word.valid = 1'b1;
+          next_lane.link = LinkIdWidth'(2 * Pair + entry / 128);
+          next_lane.word.module_id = 7'(entry % 128);
+        end
+        if (round < 8) begin
+          if (offset == StubCycles - 1) agent.post(1'b1, entry, random_entry());
+          if (offset == Period - 1) begin
+            if (!agent.idle()) $fatal(1, "table edge round %0d: access still pending", round);
+            agent.post(1'(round % 2), entry, random_entry());
+            next_flush = round >= 4;
+          end
+        end
+        step();
+      end
+    end
+    wait_for_agent();
+  endtask
+
   // a reset in the middle of the stub cycles, then a table read in the first cycle out of reset
   task automatic test_reset();
     wait_for_agent();
@@ -420,6 +451,7 @@ module tb_geom;
 
     test_arithmetic();
     test_access_timing();
+    test_table_edges();
     test_reset();
 
     for (int period = 0; period < 200; period++) begin
