@@ -132,8 +132,8 @@ module bht_egress
   // verilator lint_on UNUSEDSIGNAL
 
   logic [OutLinks-1:0][WordWidth-1:0] word;
-  logic [OutLinks-1:0][31:0] crc_q;
-  logic [OutLinks-1:0][31:0] crc_d;
+  logic [OutLinks-1:0][$bits(CrcInit)-1:0] crc_q;
+  logic [OutLinks-1:0][$bits(CrcInit)-1:0] crc_d;
 
   for (genvar link = 0; link < OutLinks; link++) begin : g_link
     track_word_t track_word;

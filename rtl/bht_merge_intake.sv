@@ -29,14 +29,14 @@ module bht_merge_intake
     output logic [        NumQuality-1:0][TallyWidth-1:0] intake_rank_base_o,
     output logic [        TallyWidth-1:0]                 intake_rank_total_o,
 
-    input  logic                              rank_intake_live_i,
-    input  logic          [RankStepWidth-1:0] rank_intake_step_i,
-    input  logic                              rank_intake_parity_i,
-    output logic          [     OutLinks-1:0] intake_rank_valid_s1_o,
-    output merge_body_t   [     OutLinks-1:0] intake_rank_body_s1_o,
-    output vertex_track_t [     OutLinks-1:0] merge_vertex_track_o,
-    output logic          [              2:0] merge_reg_owner_drop_o,
-    output logic          [              2:0] merge_reg_dup_drop_o
+    input  logic                               rank_intake_live_i,
+    input  logic          [ RankStepWidth-1:0] rank_intake_step_i,
+    input  logic                               rank_intake_parity_i,
+    output logic          [      OutLinks-1:0] intake_rank_valid_s1_o,
+    output merge_body_t   [      OutLinks-1:0] intake_rank_body_s1_o,
+    output vertex_track_t [      OutLinks-1:0] merge_vertex_track_o,
+    output logic          [MergeDropWidth-1:0] merge_reg_owner_drop_o,
+    output logic          [MergeDropWidth-1:0] merge_reg_dup_drop_o
 );
 
   localparam int unsigned AddrWidth = $clog2(NumTracks);
@@ -254,19 +254,19 @@ module bht_merge_intake
   logic [ReadLanes-1:0] read_valid_s1;
   merge_body_t [ReadLanes-1:0] read_body_s1;
 
-  logic [2:0] owner_drop_s1;
-  logic [2:0] dup_drop_s1;
-  logic [2:0] owner_drop_read;
-  logic [2:0] dup_drop_read;
+  logic [MergeDropWidth-1:0] owner_drop_s1;
+  logic [MergeDropWidth-1:0] dup_drop_s1;
+  logic [MergeDropWidth-1:0] owner_drop_read;
+  logic [MergeDropWidth-1:0] dup_drop_read;
 
   always_comb begin
     owner_drop_read = '0;
     dup_drop_read   = '0;
     for (int lane = 0; lane < ReadLanes; lane++) begin
       owner_drop_read = owner_drop_read +
-          3'(buffer_owner_drop_q[rank_intake_parity_i][ReadLanes*rank_intake_step_i+lane]);
+          MergeDropWidth'(buffer_owner_drop_q[rank_intake_parity_i][ReadLanes*rank_intake_step_i+lane]);
       dup_drop_read = dup_drop_read +
-          3'(buffer_dup_drop_q[rank_intake_parity_i][ReadLanes*rank_intake_step_i+lane]);
+          MergeDropWidth'(buffer_dup_drop_q[rank_intake_parity_i][ReadLanes*rank_intake_step_i+lane]);
     end
   end
 

@@ -94,7 +94,7 @@ module bht_merge_rank
     if (!rst_ni) begin
       summary_q <= '0;
     end else if (rank_start) begin
-      summary_q[rank_parity].event_tracks <= 8'(intake_rank_total_i);
+      summary_q[rank_parity].event_tracks <= TrailerEventTracksWidth'(intake_rank_total_i);
       for (int link = 0; link < OutLinks; link++) begin
         summary_q[rank_parity].link_tracks[link] <= TrailerLinkTracksWidth'(
             (intake_rank_total_i + TallyWidth'(OutLinks - 1 - link)) >> LinkWidth);

@@ -22,8 +22,8 @@ module bht_merger
     output track_lane_t    [                           OutLinks-1:0] merge_egress_track_o,
     output merge_summary_t [                                    1:0] merge_egress_summary_o,
     output vertex_track_t  [                           OutLinks-1:0] merge_vertex_track_o,
-    output logic           [                                    2:0] merge_reg_owner_drop_o,
-    output logic           [                                    2:0] merge_reg_dup_drop_o
+    output logic           [                     MergeDropWidth-1:0] merge_reg_owner_drop_o,
+    output logic           [                     MergeDropWidth-1:0] merge_reg_dup_drop_o
 );
 
   localparam int unsigned NumTracks = Sectors * Candidates;
