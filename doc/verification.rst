@@ -1601,13 +1601,14 @@ proof, a row that cannot be placed, and more than two waivers. A row that does
 not build or whose line is gone fails nothing and is then taken out of the
 table.
 
-The table has 42 rows, 21 in control and 21 in data logic. The ``make ci``
+The table has 41 rows, 21 in control and 20 in data logic. The ``make ci``
 run of the Runs section killed 30 of them, proved 9 equivalent and found none
 surviving. Two are waived: M013, which changes only an elaboration check of
 ``bht_accumulator`` (its ``$error`` fails lint and the simulation is
 unchanged), and M022 of ``bht_track_line``, whose two branches return
-``Z0Min`` when the value equals ``Z0Min``. The line of M029 in
-``bht_merger.sv`` is gone, and the row is still in the table.
+``Z0Min`` when the value equals ``Z0Min``. That run also found the line of
+M029 in ``bht_merger.sv`` gone, because the ownership rule had moved into the
+duplicate remover, and the row has since been taken out of the table.
 
 Gate level
 ----------

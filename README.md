@@ -148,9 +148,9 @@ two-core `make ci` run made for this release.
 
 `make coverage` over the same runs gave 97.0% of the lines (2,398 of 2,473)
 and 96.6% of the branches (624 of 646) of `rtl/`, with no exclusion, and hit
-all 96 cover points of the testbench, with no waiver. The mutant table has
-30 mutants killed, 9 proved equivalent, 2 waived and 1 whose line is gone,
-with none surviving. The deliberate latency bug of `dv/tb/bugs/bugs.tsv`
+all 96 cover points of the testbench, with no waiver. The mutant table had
+30 mutants killed, 9 proved equivalent, 2 waived and 1 whose line was gone,
+with none surviving. That row has since been taken out of the table. The deliberate latency bug of `dv/tb/bugs/bugs.tsv`
 (one more output register, with the package's latency raised to match) fails
 `latency` at 316 cycles against the specified 315 (`dv/tb/bugs/run.sh`,
 outside `make ci`).
