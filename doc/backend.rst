@@ -526,7 +526,8 @@ beats is kept, that a dominant track and its duplicate are never both kept,
 that the kept set equals the rule of the interface specification evaluated
 over the duplicate pairs seen at the compare stage, that only tracks at most
 one eta sector apart are compared, that no track is compared with its own
-entry, and that drops are reported only by the ranking read.
+entry, that drops are reported only by the ranking read, and that a flush
+cycle writes no outcome bits and no rank bases.
 
 The unit testbench ``tb_backend`` drives the merger and the egress with random
 events and the register file with random APB traffic, and compares them with

@@ -220,8 +220,9 @@ window sequencer gives the window cycle and the parity that the pops compare,
 and ``bht_dist_pop`` keeps the window's event index in a register of its own.
 
 Between windows ``dist_sector_pop_valid_o`` is low, the pop address holds the
-count reached after the last window cycle (36 at full size) and the pop index
-holds the index of the last window. The window sequencer is built with
+count reached after the last window cycle and the pop index holds the index of
+the last window. The count is 36 at full size. At the reduced size it is 16,
+which the 4-bit address shows as 0. The window sequencer is built with
 ``ClearOnFlush`` set, so that a flush returns the address, the parity and the
 index to 0, as a reset does. The intake sequencer keeps the default, which
 leaves its step and parity as they are on a flush, because neither is used

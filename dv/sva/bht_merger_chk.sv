@@ -16,8 +16,8 @@ module bht_merger_chk
     input sched_t sched_rank_i,
     // verilator lint_on UNUSEDSIGNAL
     input track_lane_t [Pipes-1:0] line_merge_track_i,
-    input logic [2:0] merge_reg_owner_drop_o,
-    input logic [2:0] merge_reg_dup_drop_o,
+    input logic [MergeDropWidth-1:0] merge_reg_owner_drop_o,
+    input logic [MergeDropWidth-1:0] merge_reg_dup_drop_o,
 
     input logic intake_live,
     input logic intake_busy_q,
@@ -44,7 +44,9 @@ module bht_merger_chk
     input logic [OutLinks-1:0] rank_valid_s2,
     input logic [OutLinks-1:0][$clog2(Sectors*Candidates)-1:0] rank_s2,
     input logic rank_parity_s2,
-    input merge_summary_t [1:0] summary_q
+    input merge_summary_t [1:0] summary_q,
+    input logic [1:0][Sectors*Candidates-1:0] outcome_valid_q,
+    input logic [2**QualityWidth-1:0][$clog2(Sectors*Candidates+1)-1:0] rank_base_q
 );
 
   localparam int unsigned NumTracks = Sectors * Candidates;
@@ -144,6 +146,12 @@ module bht_merger_chk
       written_q <= written_q | written_now;
     end
   end
+
+  // a flush cancels the decision and the rank bases of the event in flight
+  flush_writes_no_outcome :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_i |=> $stable(outcome_valid_q) && $stable(rank_base_q))
+  else $error("outcome bits or rank bases written in a flush cycle");
 
   decision_after_last_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -264,27 +272,29 @@ bind bht_merger bht_merger_chk #(
     .Candidates(Candidates),
     .OutLinks  (OutLinks)
 ) u_chk (
-    .intake_live   (u_intake.intake_live),
-    .intake_busy_q (u_intake.intake_busy_q),
-    .lane_addr     (u_intake.lane_addr),
-    .lane_take     (u_intake.lane_take),
-    .intake_clear  (u_intake.intake_clear),
-    .intake_last   (u_intake.intake_last),
-    .dup_has_dup   (u_dup_remover.has_dup_q),
-    .dup_beaten    (u_dup_remover.beaten_q),
-    .dup_owned     (u_dup_remover.owned_q),
-    .dup_guard     (u_dup_remover.guard_q),
-    .dup_quality   (u_dup_remover.quality_q),
-    .dup_pair_s2   (u_dup_remover.dup_s2),
-    .dup_take_s2   (u_dup_remover.take_s2),
-    .dup_phi_s2    (u_dup_remover.phi_s2),
-    .dup_cand_s2   (u_dup_remover.cand_s2),
-    .read_live_s1  (u_rank.read_live_s1),
-    .rank_start    (u_rank.rank_start),
-    .rank_busy_q   (u_rank.rank_busy_q),
-    .rank_valid_s2 (u_rank.rank_valid_s2),
-    .rank_s2       (u_rank.rank_s2),
-    .rank_parity_s2(u_rank.rank_parity_s2),
-    .summary_q     (u_rank.summary_q),
+    .intake_live    (u_intake.intake_live),
+    .intake_busy_q  (u_intake.intake_busy_q),
+    .lane_addr      (u_intake.lane_addr),
+    .lane_take      (u_intake.lane_take),
+    .intake_clear   (u_intake.intake_clear),
+    .intake_last    (u_intake.intake_last),
+    .dup_has_dup    (u_dup_remover.has_dup_q),
+    .dup_beaten     (u_dup_remover.beaten_q),
+    .dup_owned      (u_dup_remover.owned_q),
+    .dup_guard      (u_dup_remover.guard_q),
+    .dup_quality    (u_dup_remover.quality_q),
+    .dup_pair_s2    (u_dup_remover.dup_s2),
+    .dup_take_s2    (u_dup_remover.take_s2),
+    .dup_phi_s2     (u_dup_remover.phi_s2),
+    .dup_cand_s2    (u_dup_remover.cand_s2),
+    .read_live_s1   (u_rank.read_live_s1),
+    .rank_start     (u_rank.rank_start),
+    .rank_busy_q    (u_rank.rank_busy_q),
+    .rank_valid_s2  (u_rank.rank_valid_s2),
+    .rank_s2        (u_rank.rank_s2),
+    .rank_parity_s2 (u_rank.rank_parity_s2),
+    .summary_q      (u_rank.summary_q),
+    .outcome_valid_q(u_intake.buffer_valid_q),
+    .rank_base_q    (u_intake.base_q),
     .*
 );
