@@ -526,7 +526,8 @@ beats is kept, that a dominant track and its duplicate are never both kept,
 that the kept set equals the rule of the interface specification evaluated
 over the duplicate pairs seen at the compare stage, that only tracks at most
 one eta sector apart are compared, that no track is compared with its own
-entry, and that drops are reported only by the ranking read.
+entry, that drops are reported only by the ranking read, and that a flush
+cycle writes no outcome bits and no rank bases.
 
 The unit testbench ``tb_backend`` drives the merger and the egress with random
 events and the register file with random APB traffic, and compares them with
@@ -561,6 +562,12 @@ a model written from the interface specification.
      - every output word and the bit-serial CRC of each frame
    * - flush in the middle of a frame, restart after it
      - idle links checked from the cycle after the flush
+   * - flush at the intake start, in the intake, at its last step, in the
+       decision cycle, in the rank base cycle, at the rank start, in the
+       ranking, at the egress start and in the frame, each followed by new
+       events
+     - every word of the later events, and the outcome bits and rank bases
+       unchanged by a flush in the decision or rank base cycle
    * - commit and staging write at a period start, commits in consecutive
        periods, commit pending across a re-lock, re-locks under traffic
      - configuration compared at every period start while locked, and in

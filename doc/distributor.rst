@@ -220,8 +220,9 @@ window sequencer gives the window cycle and the parity that the pops compare,
 and ``bht_dist_pop`` keeps the window's event index in a register of its own.
 
 Between windows ``dist_sector_pop_valid_o`` is low, the pop address holds the
-count reached after the last window cycle (36 at full size) and the pop index
-holds the index of the last window. The window sequencer is built with
+count reached after the last window cycle and the pop index holds the index of
+the last window. The count is 36 at full size. At the reduced size it is 16,
+which the 4-bit address shows as 0. The window sequencer is built with
 ``ClearOnFlush`` set, so that a flush returns the address, the parity and the
 index to 0, as a reset does. The intake sequencer keeps the default, which
 leaves its step and parity as they are on a flush, because neither is used
@@ -451,6 +452,16 @@ the read data in the cycle after each read's acknowledge.
        stub in one sector
    * - flush
      - a flush at a random cycle of back-to-back traffic, then new events
+   * - flush steps
+     - a flush of full traffic at the intake start of an event, in its last
+       stub cycle, in the decision and the port cycle of its window cycle 0,
+       when the next event's first copies are written, and in the last two
+       window cycles, then new events
+   * - FIFO corners
+     - copies to one sector that arrive as they are popped, heads of the next
+       event waiting through a window, and a last copy popped alone beside
+       the next event's head, with and without a write. Every combination of
+       a fill up to two, the pops and a write must occur.
    * - reset
      - a reset at a random cycle of back-to-back traffic, then an event whose
        first stub cycle is the first cycle out of reset
@@ -463,6 +474,10 @@ the read data in the cycle after each read's acknowledge.
    * - table timing
      - requests raised inside the stub cycles, reads and writes under traffic,
        requests for other pairs, a flush
+   * - table edges
+     - a write served in the first free cycle after a lookup of its entry, and
+       a write or a read served in the last free cycle, whose acknowledge cycle
+       carries a lookup of the same entry, half of them in a flush cycle
    * - geometry reset
      - a reset in the stub cycles, a stub and a table read in the first cycle
        out of reset

@@ -1015,6 +1015,8 @@ their checkers start after the first three clock edges.
        remover decides three cycles after the last intake step and gives
        every written entry exactly one outcome
        (``decision_after_last_step``, ``one_outcome_per_written_entry``).
+       A flush cycle writes no outcome bits and no rank bases
+       (``flush_writes_no_outcome``).
        Its decisions equal the dominance rule applied again to the recorded
        pairs, a track with duplicates that none of them beats is kept, a
        track is beaten only by a duplicate, and a dominant track and its
@@ -1783,8 +1785,9 @@ run of the Runs section killed 30 of them, proved 9 equivalent and found none
 surviving. Two are waived: M013, which changes only an elaboration check of
 ``bht_accumulator`` (its ``$error`` fails lint and the simulation is
 unchanged), and M022 of ``bht_track_line``, whose two branches return
-``Z0Min`` when the value equals ``Z0Min``. Row M029 of
-``bht_merger.sv`` left the table because the merger's split removed its line.
+``Z0Min`` when the value equals ``Z0Min``. That run also found the line of
+M029 in ``bht_merger.sv`` gone, because the ownership rule had moved into the
+duplicate remover, and the row has since been taken out of the table.
 
 Gate level
 ----------
