@@ -147,8 +147,7 @@ module bht_link_align
   assign select_stage = read_q[5].valid && read_q[5].index == HeaderIndex;
   assign check_stage = read_q[6].valid && read_q[6].index == HeaderIndex;
   assign desc_latch = read_q[3].valid && read_q[3].index == TrailerIndex;
-  assign desc_next = read_q[5].valid && read_q[5].index == TrailerIndex &&
-      !timer_align_flush_i;
+  assign desc_next = read_q[5].valid && read_q[5].index == TrailerIndex && !timer_align_flush_i;
 
   // header fields
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -341,9 +340,8 @@ module bht_link_align
                                   misaligned_q[2*pair]);
         end else if (read_q[6].valid && read_q[6].index != HeaderIndex &&
             read_q[6].index != TrailerIndex) begin
-          lane_q[pair] <=
-              lane_of(hold_s5[2*pair+1], LinkIdWidth'(2 * pair + 1), read_q[6].index,
-                      misaligned_q[2*pair+1]);
+          lane_q[pair] <= lane_of(hold_s5[2*pair+1], LinkIdWidth'(2 * pair + 1), read_q[6].index,
+                                  misaligned_q[2*pair+1]);
         end else begin
           lane_q[pair] <= '0;
         end
@@ -377,8 +375,7 @@ module bht_link_align
         count_q.resync <= desc_q.resync;
         for (int link = 0; link < Links; link++) begin
           for (int kind = 0; kind < NumErrorKinds; kind++) begin
-            count_q.link_error[link][kind] <=
-                desc_q.link_status[link] == link_status_e'(kind + 1);
+            count_q.link_error[link][kind] <= desc_q.link_status[link] == link_status_e'(kind + 1);
           end
         end
       end

@@ -161,7 +161,7 @@ package bht_pkg;
   } header_word_t;
 
   typedef struct packed {
-    logic [3:0] kind;
+    logic [3:0]  kind;
     logic [27:0] reserved;
     logic [31:0] crc;
   } trailer_word_t;
@@ -240,7 +240,7 @@ package bht_pkg;
 
   // hough bin
   typedef struct packed {
-    logic [NumLayers-1:0] mask;
+    logic [NumLayers-1:0]  mask;
     logic [CountWidth-1:0] count;
   } bin_t;
 
@@ -374,21 +374,21 @@ package bht_pkg;
   endfunction
 
   localparam cfg_t CfgReset = '{
-    link_enable: '1,
-    k_field: 16'd7000,
-    bend_tol: 8'd32,
-    peak_threshold: 3'd5,
-    min_layers: 3'd4,
-    phi_boundary: 14'd8192,
-    phi_margin: 12'd512,
-    phi_origin: {14'd12288, 14'd4096},
-    eta_boundary: {12'sd512, 12'sd0, -12'sd512},
-    eta_margin: 12'd64,
-    residual_cut: 12'd1024,
-    chi2_cut: 12'd4095,
-    qpt_gain: 16'd2397,
-    vertex_window: 8'd4,
-    vertex_weight: default_weights()
+      link_enable: '1,
+      k_field: 16'd7000,
+      bend_tol: 8'd32,
+      peak_threshold: 3'd5,
+      min_layers: 3'd4,
+      phi_boundary: 14'd8192,
+      phi_margin: 12'd512,
+      phi_origin: {14'd12288, 14'd4096},
+      eta_boundary: {12'sd512, 12'sd0, -12'sd512},
+      eta_margin: 12'd64,
+      residual_cut: 12'd1024,
+      chi2_cut: 12'd4095,
+      qpt_gain: 16'd2397,
+      vertex_window: 8'd4,
+      vertex_weight: default_weights()
   };
 
   // event record from the aligner

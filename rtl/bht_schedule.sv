@@ -1,36 +1,36 @@
 module bht_schedule
   import bht_pkg::*;
 #(
-  parameter bit EstimatorEnable = 1'b0
+    parameter bit EstimatorEnable = 1'b0
 ) (
-  input  logic        clk_i,
-  input  logic        rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic        align_sched_period_start_i,
-  input  logic        align_sched_flush_i,
-  input  logic        align_sched_desc_valid_i,
-  input  event_desc_t align_sched_desc_i,
-  input  cfg_t        reg_sched_cfg_i,
+    input logic        align_sched_period_start_i,
+    input logic        align_sched_flush_i,
+    input logic        align_sched_desc_valid_i,
+    input event_desc_t align_sched_desc_i,
+    input cfg_t        reg_sched_cfg_i,
 
-  output sched_t      sched_geom_o,
-  output cfg_t        sched_geom_cfg_o,
-  output sched_t      sched_dist_in_o,
-  output cfg_t        sched_dist_in_cfg_o,
-  output sched_t      sched_fill_o,
-  output cfg_t        sched_fill_cfg_o,
-  output sched_t      sched_scan_o,
-  output cfg_t        sched_scan_cfg_o,
-  output sched_t      sched_assoc_o,
-  output cfg_t        sched_assoc_cfg_o,
-  output event_desc_t sched_assoc_desc_o,
-  output sched_t      sched_track_o,
-  output cfg_t        sched_track_cfg_o,
-  output sched_t      sched_merge_o,
-  output cfg_t        sched_merge_cfg_o,
-  output sched_t      sched_rank_o,
-  output cfg_t        sched_rank_cfg_o,
-  output sched_t      sched_egress_o,
-  output event_desc_t sched_egress_desc_o
+    output sched_t      sched_geom_o,
+    output cfg_t        sched_geom_cfg_o,
+    output sched_t      sched_dist_in_o,
+    output cfg_t        sched_dist_in_cfg_o,
+    output sched_t      sched_fill_o,
+    output cfg_t        sched_fill_cfg_o,
+    output sched_t      sched_scan_o,
+    output cfg_t        sched_scan_cfg_o,
+    output sched_t      sched_assoc_o,
+    output cfg_t        sched_assoc_cfg_o,
+    output event_desc_t sched_assoc_desc_o,
+    output sched_t      sched_track_o,
+    output cfg_t        sched_track_cfg_o,
+    output sched_t      sched_merge_o,
+    output cfg_t        sched_merge_cfg_o,
+    output sched_t      sched_rank_o,
+    output cfg_t        sched_rank_cfg_o,
+    output sched_t      sched_egress_o,
+    output event_desc_t sched_egress_desc_o
 );
 
   localparam int unsigned OfsMerge = ofs_merge(EstimatorEnable);
@@ -70,7 +70,15 @@ module bht_schedule
   localparam int unsigned NumCfgUnits = UnitEgress;
 
   localparam int unsigned UnitOffset[NumUnits] = '{
-    OfsLaneFirst, OfsDistIn, OfsFill, OfsScan, OfsAssoc, OfsTrack, OfsMerge, OfsRank, OfsEgress
+      OfsLaneFirst,
+      OfsDistIn,
+      OfsFill,
+      OfsScan,
+      OfsAssoc,
+      OfsTrack,
+      OfsMerge,
+      OfsRank,
+      OfsEgress
   };
 
   // fields that each unit reads
@@ -83,9 +91,9 @@ module bht_schedule
       end
       UnitDistIn, UnitMerge: begin
         fields.phi_boundary = '1;
-        fields.phi_margin = '1;
+        fields.phi_margin   = '1;
         fields.eta_boundary = '1;
-        fields.eta_margin = '1;
+        fields.eta_margin   = '1;
         if (unit == UnitDistIn) fields.phi_origin = '1;
       end
       UnitFill, UnitAssoc: begin
@@ -183,8 +191,11 @@ module bht_schedule
   end
 
   // descriptor by slot, from its arrival to egress
-  assign desc_write = align_sched_desc_valid_i && live_q[slot_of(OfsDesc)] &&
-      phase_q == PhaseWidth'(phase_of(OfsDesc));
+  assign desc_write = align_sched_desc_valid_i && live_q[slot_of(
+      OfsDesc
+  )] && phase_q == PhaseWidth'(phase_of(
+      OfsDesc
+  ));
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
@@ -205,7 +216,7 @@ module bht_schedule
     logic due;
     logic [SchedIndexWidth-1:0] index;
 
-    assign due = live_q[Slot] && phase_q == PhaseWidth'(Phase);
+    assign due   = live_q[Slot] && phase_q == PhaseWidth'(Phase);
     assign index = event_count_q - SchedIndexWidth'(Slot + 1);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -1,30 +1,30 @@
 module bht_top
   import bht_pkg::*;
 #(
-  parameter bit EstimatorEnable = 1'b1,
-  parameter bit VertexEnable = 1'b1
+    parameter bit EstimatorEnable = 1'b1,
+    parameter bit VertexEnable = 1'b1
 ) (
-  input  logic                                clk,
-  input  logic                                rst_ni,
+    input logic clk,
+    input logic rst_ni,
 
-  input  logic [NumLinks-1:0]                 rx_valid_i,
-  input  logic [NumLinks-1:0]                 rx_ctrl_i,
-  input  logic [NumLinks-1:0][WordWidth-1:0]  rx_data_i,
+    input logic [NumLinks-1:0]                rx_valid_i,
+    input logic [NumLinks-1:0]                rx_ctrl_i,
+    input logic [NumLinks-1:0][WordWidth-1:0] rx_data_i,
 
-  output logic [NumOutLinks-1:0]                tx_valid_o,
-  output logic [NumOutLinks-1:0]                tx_ctrl_o,
-  output logic [NumOutLinks-1:0][WordWidth-1:0] tx_data_o,
+    output logic [NumOutLinks-1:0]                tx_valid_o,
+    output logic [NumOutLinks-1:0]                tx_ctrl_o,
+    output logic [NumOutLinks-1:0][WordWidth-1:0] tx_data_o,
 
-  input  logic                                PSEL,
-  input  logic                                PENABLE,
-  input  logic                                PWRITE,
-  input  logic [15:0]                         PADDR,
-  input  logic [31:0]                         PWDATA,
-  input  logic [3:0]                          PSTRB,
-  input  logic [2:0]                          PPROT,
-  output logic                                PREADY,
-  output logic [31:0]                         PRDATA,
-  output logic                                PSLVERR
+    input  logic        PSEL,
+    input  logic        PENABLE,
+    input  logic        PWRITE,
+    input  logic [15:0] PADDR,
+    input  logic [31:0] PWDATA,
+    input  logic [ 3:0] PSTRB,
+    input  logic [ 2:0] PPROT,
+    output logic        PREADY,
+    output logic [31:0] PRDATA,
+    output logic        PSLVERR
 );
 
   logic rst_n;
@@ -137,234 +137,234 @@ module bht_top
   event_desc_t sched_egress_desc;
 
   bht_reset_sync u_reset_sync (
-    .clk_i (clk),
-    .rst_ni(rst_ni),
-    .rst_no(rst_n)
+      .clk_i (clk),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
   );
 
   bht_ingress u_ingress (
-    .clk_i                   (clk),
-    .rst_ni                  (rst_n),
-    .rx_valid_i              (rx_valid_i),
-    .rx_ctrl_i               (rx_ctrl_i),
-    .rx_data_i               (rx_data_i),
-    .reg_align_cfg_i         (reg_cfg),
-    .reg_align_relock_i      (reg_align_relock),
-    .align_geom_lane_o       (align_geom_lane),
-    .align_sched_period_start_o(align_sched_period_start),
-    .align_sched_flush_o     (align_sched_flush),
-    .align_sched_desc_valid_o(align_sched_desc_valid),
-    .align_sched_desc_o      (align_sched_desc),
-    .align_reg_locked_o      (align_reg_locked),
-    .align_reg_count_o       (align_reg_count)
+      .clk_i                     (clk),
+      .rst_ni                    (rst_n),
+      .rx_valid_i                (rx_valid_i),
+      .rx_ctrl_i                 (rx_ctrl_i),
+      .rx_data_i                 (rx_data_i),
+      .reg_align_cfg_i           (reg_cfg),
+      .reg_align_relock_i        (reg_align_relock),
+      .align_geom_lane_o         (align_geom_lane),
+      .align_sched_period_start_o(align_sched_period_start),
+      .align_sched_flush_o       (align_sched_flush),
+      .align_sched_desc_valid_o  (align_sched_desc_valid),
+      .align_sched_desc_o        (align_sched_desc),
+      .align_reg_locked_o        (align_reg_locked),
+      .align_reg_count_o         (align_reg_count)
   );
 
   bht_schedule #(
-    .EstimatorEnable(EstimatorEnable)
+      .EstimatorEnable(EstimatorEnable)
   ) u_schedule (
-    .clk_i                   (clk),
-    .rst_ni                  (rst_n),
-    .align_sched_period_start_i(align_sched_period_start),
-    .align_sched_flush_i     (align_sched_flush),
-    .align_sched_desc_valid_i(align_sched_desc_valid),
-    .align_sched_desc_i      (align_sched_desc),
-    .reg_sched_cfg_i         (reg_cfg),
-    .sched_geom_o            (sched_geom),
-    .sched_geom_cfg_o        (sched_geom_cfg),
-    .sched_dist_in_o         (sched_dist_in),
-    .sched_dist_in_cfg_o     (sched_dist_in_cfg),
-    .sched_fill_o            (sched_fill),
-    .sched_fill_cfg_o        (sched_fill_cfg),
-    .sched_scan_o            (sched_scan),
-    .sched_scan_cfg_o        (sched_scan_cfg),
-    .sched_assoc_o           (sched_assoc),
-    .sched_assoc_cfg_o       (sched_assoc_cfg),
-    .sched_assoc_desc_o      (sched_assoc_desc),
-    .sched_track_o           (sched_track),
-    .sched_track_cfg_o       (sched_track_cfg),
-    .sched_merge_o           (sched_merge),
-    .sched_merge_cfg_o       (sched_merge_cfg),
-    .sched_rank_o            (sched_rank),
-    .sched_rank_cfg_o        (sched_rank_cfg),
-    .sched_egress_o          (sched_egress),
-    .sched_egress_desc_o     (sched_egress_desc)
+      .clk_i                     (clk),
+      .rst_ni                    (rst_n),
+      .align_sched_period_start_i(align_sched_period_start),
+      .align_sched_flush_i       (align_sched_flush),
+      .align_sched_desc_valid_i  (align_sched_desc_valid),
+      .align_sched_desc_i        (align_sched_desc),
+      .reg_sched_cfg_i           (reg_cfg),
+      .sched_geom_o              (sched_geom),
+      .sched_geom_cfg_o          (sched_geom_cfg),
+      .sched_dist_in_o           (sched_dist_in),
+      .sched_dist_in_cfg_o       (sched_dist_in_cfg),
+      .sched_fill_o              (sched_fill),
+      .sched_fill_cfg_o          (sched_fill_cfg),
+      .sched_scan_o              (sched_scan),
+      .sched_scan_cfg_o          (sched_scan_cfg),
+      .sched_assoc_o             (sched_assoc),
+      .sched_assoc_cfg_o         (sched_assoc_cfg),
+      .sched_assoc_desc_o        (sched_assoc_desc),
+      .sched_track_o             (sched_track),
+      .sched_track_cfg_o         (sched_track_cfg),
+      .sched_merge_o             (sched_merge),
+      .sched_merge_cfg_o         (sched_merge_cfg),
+      .sched_rank_o              (sched_rank),
+      .sched_rank_cfg_o          (sched_rank_cfg),
+      .sched_egress_o            (sched_egress),
+      .sched_egress_desc_o       (sched_egress_desc)
   );
 
   for (genvar pair = 0; pair < NumPairs; pair++) begin : g_geom
     bht_geom #(
-      .PairIndex(pair)
+        .PairIndex(pair)
     ) u_geom (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .flush_i           (align_sched_flush),
-      .sched_geom_i      (sched_geom),
-      .sched_geom_cfg_i  (sched_geom_cfg),
-      .align_geom_lane_i (align_geom_lane[pair]),
-      .geom_dist_stub_o  (geom_dist_stub[pair]),
-      .geom_reg_bend_drop_o(geom_reg_bend_drop[pair]),
-      .reg_geom_lut_i    (reg_geom_lut),
-      .geom_reg_lut_ack_o(geom_reg_lut_ack[pair]),
-      .geom_reg_lut_rdata_o(geom_reg_lut_rdata[pair])
+        .clk_i               (clk),
+        .rst_ni              (rst_n),
+        .flush_i             (align_sched_flush),
+        .sched_geom_i        (sched_geom),
+        .sched_geom_cfg_i    (sched_geom_cfg),
+        .align_geom_lane_i   (align_geom_lane[pair]),
+        .geom_dist_stub_o    (geom_dist_stub[pair]),
+        .geom_reg_bend_drop_o(geom_reg_bend_drop[pair]),
+        .reg_geom_lut_i      (reg_geom_lut),
+        .geom_reg_lut_ack_o  (geom_reg_lut_ack[pair]),
+        .geom_reg_lut_rdata_o(geom_reg_lut_rdata[pair])
     );
   end
 
   bht_distributor u_distributor (
-    .clk_i                  (clk),
-    .rst_ni                 (rst_n),
-    .flush_i                (align_sched_flush),
-    .sched_dist_in_i        (sched_dist_in),
-    .sched_dist_in_cfg_i    (sched_dist_in_cfg),
-    .sched_fill_i           (sched_fill),
-    .geom_dist_stub_i       (geom_dist_stub),
-    .dist_sector_pop_valid_o(dist_sector_pop_valid),
-    .dist_sector_pop_index_o(dist_sector_pop_index),
-    .dist_sector_pop_addr_o (dist_sector_pop_addr),
-    .dist_sector_pop_stub_o (dist_sector_pop_stub),
-    .dist_sector_truncated_o(dist_sector_truncated),
-    .dist_reg_trunc_o       (dist_reg_trunc)
+      .clk_i                  (clk),
+      .rst_ni                 (rst_n),
+      .flush_i                (align_sched_flush),
+      .sched_dist_in_i        (sched_dist_in),
+      .sched_dist_in_cfg_i    (sched_dist_in_cfg),
+      .sched_fill_i           (sched_fill),
+      .geom_dist_stub_i       (geom_dist_stub),
+      .dist_sector_pop_valid_o(dist_sector_pop_valid),
+      .dist_sector_pop_index_o(dist_sector_pop_index),
+      .dist_sector_pop_addr_o (dist_sector_pop_addr),
+      .dist_sector_pop_stub_o (dist_sector_pop_stub),
+      .dist_sector_truncated_o(dist_sector_truncated),
+      .dist_reg_trunc_o       (dist_reg_trunc)
   );
 
   for (genvar sector = 0; sector < NumSectors; sector++) begin : g_sector
     bht_sector u_sector (
-      .clk_i                  (clk),
-      .rst_ni                 (rst_n),
-      .flush_i                (align_sched_flush),
-      .dist_sector_pop_valid_i(dist_sector_pop_valid),
-      .dist_sector_pop_index_i(dist_sector_pop_index),
-      .dist_sector_pop_addr_i (dist_sector_pop_addr),
-      .dist_sector_pop_stub_i (dist_sector_pop_stub[sector]),
-      .dist_sector_truncated_i(dist_sector_truncated[sector]),
-      .sched_fill_i           (sched_fill),
-      .sched_fill_cfg_i       (sched_fill_cfg),
-      .sched_scan_i           (sched_scan),
-      .sched_scan_cfg_i       (sched_scan_cfg),
-      .sched_assoc_i          (sched_assoc),
-      .sched_assoc_cfg_i      (sched_assoc_cfg),
-      .sched_assoc_desc_i     (sched_assoc_desc),
-      .line_sector_rd_parity_i(line_sector_rd_parity[sector]),
-      .line_sector_rd_cand_i  (line_sector_rd_cand[sector]),
-      .sector_line_rd_data_o  (sector_line_rd_data[sector]),
-      .sector_merge_flags_o   (sector_merge_flags[sector]),
-      .sector_reg_overflow_o  (sector_reg_overflow[sector])
+        .clk_i                  (clk),
+        .rst_ni                 (rst_n),
+        .flush_i                (align_sched_flush),
+        .dist_sector_pop_valid_i(dist_sector_pop_valid),
+        .dist_sector_pop_index_i(dist_sector_pop_index),
+        .dist_sector_pop_addr_i (dist_sector_pop_addr),
+        .dist_sector_pop_stub_i (dist_sector_pop_stub[sector]),
+        .dist_sector_truncated_i(dist_sector_truncated[sector]),
+        .sched_fill_i           (sched_fill),
+        .sched_fill_cfg_i       (sched_fill_cfg),
+        .sched_scan_i           (sched_scan),
+        .sched_scan_cfg_i       (sched_scan_cfg),
+        .sched_assoc_i          (sched_assoc),
+        .sched_assoc_cfg_i      (sched_assoc_cfg),
+        .sched_assoc_desc_i     (sched_assoc_desc),
+        .line_sector_rd_parity_i(line_sector_rd_parity[sector]),
+        .line_sector_rd_cand_i  (line_sector_rd_cand[sector]),
+        .sector_line_rd_data_o  (sector_line_rd_data[sector]),
+        .sector_merge_flags_o   (sector_merge_flags[sector]),
+        .sector_reg_overflow_o  (sector_reg_overflow[sector])
     );
   end
 
   for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_track
     if (EstimatorEnable) begin : g_estimator
       bht_estimator #(
-        .PipeIndex(pipe)
+          .PipeIndex(pipe)
       ) u_estimator (
-        .clk_i                  (clk),
-        .rst_ni                 (rst_n),
-        .flush_i                (align_sched_flush),
-        .sched_track_i          (sched_track),
-        .sched_track_cfg_i      (sched_track_cfg),
-        .line_sector_rd_parity_o(line_sector_rd_parity[2*pipe+:2]),
-        .line_sector_rd_cand_o  (line_sector_rd_cand[2*pipe+:2]),
-        .sector_line_rd_data_i  (sector_line_rd_data[2*pipe+:2]),
-        .line_merge_track_o     (line_merge_track[pipe]),
-        .line_reg_reject_o      (line_reg_reject[pipe])
+          .clk_i                  (clk),
+          .rst_ni                 (rst_n),
+          .flush_i                (align_sched_flush),
+          .sched_track_i          (sched_track),
+          .sched_track_cfg_i      (sched_track_cfg),
+          .line_sector_rd_parity_o(line_sector_rd_parity[2*pipe+:2]),
+          .line_sector_rd_cand_o  (line_sector_rd_cand[2*pipe+:2]),
+          .sector_line_rd_data_i  (sector_line_rd_data[2*pipe+:2]),
+          .line_merge_track_o     (line_merge_track[pipe]),
+          .line_reg_reject_o      (line_reg_reject[pipe])
       );
     end else begin : g_line
       bht_track_line #(
-        .PipeIndex(pipe)
+          .PipeIndex(pipe)
       ) u_line (
-        .clk_i                  (clk),
-        .rst_ni                 (rst_n),
-        .flush_i                (align_sched_flush),
-        .sched_track_i          (sched_track),
-        .sched_track_cfg_i      (sched_track_cfg),
-        .line_sector_rd_parity_o(line_sector_rd_parity[2*pipe+:2]),
-        .line_sector_rd_cand_o  (line_sector_rd_cand[2*pipe+:2]),
-        .sector_line_rd_data_i  (sector_line_rd_data[2*pipe+:2]),
-        .line_merge_track_o     (line_merge_track[pipe]),
-        .line_reg_reject_o      (line_reg_reject[pipe])
+          .clk_i                  (clk),
+          .rst_ni                 (rst_n),
+          .flush_i                (align_sched_flush),
+          .sched_track_i          (sched_track),
+          .sched_track_cfg_i      (sched_track_cfg),
+          .line_sector_rd_parity_o(line_sector_rd_parity[2*pipe+:2]),
+          .line_sector_rd_cand_o  (line_sector_rd_cand[2*pipe+:2]),
+          .sector_line_rd_data_i  (sector_line_rd_data[2*pipe+:2]),
+          .line_merge_track_o     (line_merge_track[pipe]),
+          .line_reg_reject_o      (line_reg_reject[pipe])
       );
     end
   end
 
   bht_merger u_merger (
-    .clk_i                   (clk),
-    .rst_ni                  (rst_n),
-    .flush_i                 (align_sched_flush),
-    .sched_merge_i           (sched_merge),
-    .sched_merge_cfg_i       (sched_merge_cfg),
-    .sched_rank_i            (sched_rank),
-    .line_merge_track_i      (line_merge_track),
-    .sector_merge_flags_i    (sector_merge_flags),
-    .egress_merge_rd_parity_i(egress_merge_rd_parity),
-    .egress_merge_rd_slot_i  (egress_merge_rd_slot),
-    .merge_egress_track_o    (merge_egress_track),
-    .merge_egress_summary_o  (merge_egress_summary),
-    .merge_vertex_track_o    (merge_vertex_track),
-    .merge_reg_owner_drop_o  (merge_reg_owner_drop),
-    .merge_reg_dup_drop_o    (merge_reg_dup_drop)
+      .clk_i                   (clk),
+      .rst_ni                  (rst_n),
+      .flush_i                 (align_sched_flush),
+      .sched_merge_i           (sched_merge),
+      .sched_merge_cfg_i       (sched_merge_cfg),
+      .sched_rank_i            (sched_rank),
+      .line_merge_track_i      (line_merge_track),
+      .sector_merge_flags_i    (sector_merge_flags),
+      .egress_merge_rd_parity_i(egress_merge_rd_parity),
+      .egress_merge_rd_slot_i  (egress_merge_rd_slot),
+      .merge_egress_track_o    (merge_egress_track),
+      .merge_egress_summary_o  (merge_egress_summary),
+      .merge_vertex_track_o    (merge_vertex_track),
+      .merge_reg_owner_drop_o  (merge_reg_owner_drop),
+      .merge_reg_dup_drop_o    (merge_reg_dup_drop)
   );
 
   if (VertexEnable) begin : g_vertex
     bht_vertex u_vertex (
-      .clk_i                 (clk),
-      .rst_ni                (rst_n),
-      .flush_i               (align_sched_flush),
-      .sched_rank_i          (sched_rank),
-      .sched_rank_cfg_i      (sched_rank_cfg),
-      .merge_vertex_track_i  (merge_vertex_track),
-      .vertex_egress_result_o(vertex_egress_result)
+        .clk_i                 (clk),
+        .rst_ni                (rst_n),
+        .flush_i               (align_sched_flush),
+        .sched_rank_i          (sched_rank),
+        .sched_rank_cfg_i      (sched_rank_cfg),
+        .merge_vertex_track_i  (merge_vertex_track),
+        .vertex_egress_result_o(vertex_egress_result)
     );
   end else begin : g_no_vertex
     assign vertex_egress_result = '0;
   end
 
   bht_egress #(
-    .VertexEnable(VertexEnable)
+      .VertexEnable(VertexEnable)
   ) u_egress (
-    .clk_i                   (clk),
-    .rst_ni                  (rst_n),
-    .flush_i                 (align_sched_flush),
-    .sched_egress_i          (sched_egress),
-    .sched_egress_desc_i     (sched_egress_desc),
-    .egress_merge_rd_parity_o(egress_merge_rd_parity),
-    .egress_merge_rd_slot_o  (egress_merge_rd_slot),
-    .merge_egress_track_i    (merge_egress_track),
-    .merge_egress_summary_i  (merge_egress_summary),
-    .vertex_egress_result_i  (vertex_egress_result),
-    .tx_valid_o              (tx_valid_o),
-    .tx_ctrl_o               (tx_ctrl_o),
-    .tx_data_o               (tx_data_o)
+      .clk_i                   (clk),
+      .rst_ni                  (rst_n),
+      .flush_i                 (align_sched_flush),
+      .sched_egress_i          (sched_egress),
+      .sched_egress_desc_i     (sched_egress_desc),
+      .egress_merge_rd_parity_o(egress_merge_rd_parity),
+      .egress_merge_rd_slot_o  (egress_merge_rd_slot),
+      .merge_egress_track_i    (merge_egress_track),
+      .merge_egress_summary_i  (merge_egress_summary),
+      .vertex_egress_result_i  (vertex_egress_result),
+      .tx_valid_o              (tx_valid_o),
+      .tx_ctrl_o               (tx_ctrl_o),
+      .tx_data_o               (tx_data_o)
   );
 
   bht_regfile #(
-    .EstimatorEnable(EstimatorEnable),
-    .VertexEnable   (VertexEnable)
+      .EstimatorEnable(EstimatorEnable),
+      .VertexEnable   (VertexEnable)
   ) u_regfile (
-    .clk_i                   (clk),
-    .rst_ni                  (rst_n),
-    .psel_i                  (PSEL),
-    .penable_i               (PENABLE),
-    .pwrite_i                (PWRITE),
-    .paddr_i                 (PADDR),
-    .pwdata_i                (PWDATA),
-    .pstrb_i                 (PSTRB),
-    .pprot_i                 (PPROT),
-    .pready_o                (PREADY),
-    .prdata_o                (PRDATA),
-    .pslverr_o               (PSLVERR),
-    .align_reg_period_start_i(align_sched_period_start),
-    .align_reg_locked_i      (align_reg_locked),
-    .align_reg_desc_valid_i  (align_sched_desc_valid),
-    .align_reg_desc_i        (align_sched_desc),
-    .align_reg_count_i       (align_reg_count),
-    .geom_reg_bend_drop_i    (geom_reg_bend_drop),
-    .dist_reg_trunc_i        (dist_reg_trunc),
-    .sector_reg_overflow_i   (sector_reg_overflow),
-    .line_reg_reject_i       (line_reg_reject),
-    .merge_reg_owner_drop_i  (merge_reg_owner_drop),
-    .merge_reg_dup_drop_i    (merge_reg_dup_drop),
-    .reg_cfg_o               (reg_cfg),
-    .reg_align_relock_o      (reg_align_relock),
-    .reg_geom_lut_o          (reg_geom_lut),
-    .geom_reg_lut_ack_i      (geom_reg_lut_ack),
-    .geom_reg_lut_rdata_i    (geom_reg_lut_rdata)
+      .clk_i                   (clk),
+      .rst_ni                  (rst_n),
+      .psel_i                  (PSEL),
+      .penable_i               (PENABLE),
+      .pwrite_i                (PWRITE),
+      .paddr_i                 (PADDR),
+      .pwdata_i                (PWDATA),
+      .pstrb_i                 (PSTRB),
+      .pprot_i                 (PPROT),
+      .pready_o                (PREADY),
+      .prdata_o                (PRDATA),
+      .pslverr_o               (PSLVERR),
+      .align_reg_period_start_i(align_sched_period_start),
+      .align_reg_locked_i      (align_reg_locked),
+      .align_reg_desc_valid_i  (align_sched_desc_valid),
+      .align_reg_desc_i        (align_sched_desc),
+      .align_reg_count_i       (align_reg_count),
+      .geom_reg_bend_drop_i    (geom_reg_bend_drop),
+      .dist_reg_trunc_i        (dist_reg_trunc),
+      .sector_reg_overflow_i   (sector_reg_overflow),
+      .line_reg_reject_i       (line_reg_reject),
+      .merge_reg_owner_drop_i  (merge_reg_owner_drop),
+      .merge_reg_dup_drop_i    (merge_reg_dup_drop),
+      .reg_cfg_o               (reg_cfg),
+      .reg_align_relock_o      (reg_align_relock),
+      .reg_geom_lut_o          (reg_geom_lut),
+      .geom_reg_lut_ack_i      (geom_reg_lut_ack),
+      .geom_reg_lut_rdata_i    (geom_reg_lut_rdata)
   );
 
 endmodule

@@ -3,21 +3,21 @@ module bht_associator_chk
 #(
     parameter int unsigned SlotDepth = SectorCap / 2
 ) (
-    input logic                            clk_i,
-    input logic                            rst_ni,
-    input logic                            flush_i,
-    input sched_t                          sched_assoc_i,
-    input logic                            assoc_store_rd_en_o,
-    input logic        [StubStoreAddrWidth-1:0] assoc_store_rd_addr_o,
-    input logic                            line_sector_rd_parity_i,
-    input logic        [CandIndexWidth-1:0] line_sector_rd_cand_i,
+    input logic                                               clk_i,
+    input logic                                               rst_ni,
+    input logic                                               flush_i,
+    input sched_t                                             sched_assoc_i,
+    input logic                                               assoc_store_rd_en_o,
+    input logic        [StubStoreAddrWidth-1:0]               assoc_store_rd_addr_o,
+    input logic                                               line_sector_rd_parity_i,
+    input logic        [    CandIndexWidth-1:0]               line_sector_rd_cand_i,
     // verilator lint_off UNUSEDSIGNAL
     // only the bin is compared, stub slots are checked by the testbench
-    input assoc_cand_t                     sector_line_rd_data_o,
+    input assoc_cand_t                                        sector_line_rd_data_o,
     // verilator lint_on UNUSEDSIGNAL
-    input logic        [1:0]               stub_we,
-    input logic        [1:0]               hold_we,
-    input candidate_t  [1:0][NumCands-1:0] cand_buf_q
+    input logic        [                   1:0]               stub_we,
+    input logic        [                   1:0]               hold_we,
+    input candidate_t  [                   1:0][NumCands-1:0] cand_buf_q
 );
 
   localparam int unsigned AgeWidth = 8;
@@ -31,19 +31,19 @@ module bht_associator_chk
   localparam int unsigned SampleHold = ((LatEstimator > LatLine) ? LatEstimator : LatLine) + 2;
   localparam int unsigned HoldNeeded = (ReadHold > SampleHold) ? ReadHold : SampleHold;
 
-  logic                                    live_q;
-  logic       [AgeWidth-1:0]               age_q;
-  logic       [         1:0]               index_q;
-  logic       [         1:0]               parity_seen_q;
-  logic       [         1:0][AgeWidth-1:0] parity_age_q;
-  logic       [         1:0]               hold_seen_q;
-  logic       [         1:0][AgeWidth-1:0] hold_age_q;
-  logic                                    reading;
-  logic       [StubStoreAddrWidth-1:0]     expected_addr;
-  candidate_t                              expected_bin;
+  logic                                              live_q;
+  logic       [          AgeWidth-1:0]               age_q;
+  logic       [                   1:0]               index_q;
+  logic       [                   1:0]               parity_seen_q;
+  logic       [                   1:0][AgeWidth-1:0] parity_age_q;
+  logic       [                   1:0]               hold_seen_q;
+  logic       [                   1:0][AgeWidth-1:0] hold_age_q;
+  logic                                              reading;
+  logic       [StubStoreAddrWidth-1:0]               expected_addr;
+  candidate_t                                        expected_bin;
 
   // run_q keeps the checks off until the checker state has seen a reset
-  logic                                    run_q;
+  logic                                              run_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

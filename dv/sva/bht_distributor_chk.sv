@@ -12,31 +12,31 @@ module bht_distributor_chk
     localparam int unsigned FillWidth = $clog2(FifoDepth + 1),
     localparam int unsigned PopWidth = $clog2(NumReads + 1)
 ) (
-    input logic                                           clk_i,
-    input logic                                           rst_ni,
-    input logic                                           flush_i,
-    input sched_t                                         sched_dist_in_i,
-    input sched_t                                         sched_fill_i,
-    input cfg_t                                           sched_dist_in_cfg_i,
-    input geom_stub_t   [   NumLanes-1:0]                 geom_dist_stub_i,
-    input logic                                           intake_open,
-    input logic                                           dist_sector_pop_valid_o,
-    input logic         [            1:0]                 dist_sector_pop_index_o,
-    input logic         [WindowCycleWidth-1:0]            dist_sector_pop_addr_o,
-    input sector_stub_t [ NumSectors-1:0][           1:0] dist_sector_pop_stub_o,
-    input logic         [ NumSectors-1:0]                 dist_sector_truncated_o,
-    input logic         [ NumSectors-1:0][           3:0] dist_reg_trunc_o,
-    input logic                                           open_s3,
-    input logic                                           first_s3,
-    input logic                                           parity_s3,
-    input logic         [   NumLanes-1:0][NumSectors-1:0] member_s3,
-    input logic         [ NumSectors-1:0][  NumLanes-1:0] sector_accepted,
-    input logic         [ NumSectors-1:0][  PopWidth-1:0] sector_pop_count,
-    input logic         [ NumSectors-1:0][ FillWidth-1:0] sector_fill,
-    input logic         [ NumSectors-1:0][  NumReads-1:0] head_parity,
-    input logic                                           window_open,
-    input logic         [WindowWidth-1:0]                 window_cycle,
-    input logic                                           window_parity
+    input logic                                                clk_i,
+    input logic                                                rst_ni,
+    input logic                                                flush_i,
+    input sched_t                                              sched_dist_in_i,
+    input sched_t                                              sched_fill_i,
+    input cfg_t                                                sched_dist_in_cfg_i,
+    input geom_stub_t   [        NumLanes-1:0]                 geom_dist_stub_i,
+    input logic                                                intake_open,
+    input logic                                                dist_sector_pop_valid_o,
+    input logic         [                 1:0]                 dist_sector_pop_index_o,
+    input logic         [WindowCycleWidth-1:0]                 dist_sector_pop_addr_o,
+    input sector_stub_t [      NumSectors-1:0][           1:0] dist_sector_pop_stub_o,
+    input logic         [      NumSectors-1:0]                 dist_sector_truncated_o,
+    input logic         [      NumSectors-1:0][           3:0] dist_reg_trunc_o,
+    input logic                                                open_s3,
+    input logic                                                first_s3,
+    input logic                                                parity_s3,
+    input logic         [        NumLanes-1:0][NumSectors-1:0] member_s3,
+    input logic         [      NumSectors-1:0][  NumLanes-1:0] sector_accepted,
+    input logic         [      NumSectors-1:0][  PopWidth-1:0] sector_pop_count,
+    input logic         [      NumSectors-1:0][ FillWidth-1:0] sector_fill,
+    input logic         [      NumSectors-1:0][  NumReads-1:0] head_parity,
+    input logic                                                window_open,
+    input logic         [     WindowWidth-1:0]                 window_cycle,
+    input logic                                                window_parity
 );
 
   // per event parity and sector: copies offered, accepted, truncated and popped
@@ -237,18 +237,17 @@ module bht_distributor_chk
     for (int eta = 0; eta < NumEtaSectors; eta++) begin
       eta_in[eta] = 1'b1;
       if (eta > 0) begin
-        bound = int'($signed(cfg.eta_boundary[(eta > 0) ? eta - 1 : 0])) - int'(cfg.eta_margin);
+        bound = int'($signed(cfg.eta_boundary[(eta>0)?eta-1 : 0])) - int'(cfg.eta_margin);
         if (z_scaled < bound * radius) eta_in[eta] = 1'b0;
       end
       if (eta < NumEtaSectors - 1) begin
-        bound = int'($signed(cfg.eta_boundary[(eta < NumEtaSectors - 1) ? eta : 0])) +
+        bound = int'($signed(cfg.eta_boundary[(eta<NumEtaSectors-1)?eta : 0])) +
             int'(cfg.eta_margin);
         if (z_scaled >= bound * radius) eta_in[eta] = 1'b0;
       end
     end
     for (int sector = 0; sector < NumSectors; sector++) begin
-      members[sector] = stub.valid && phi_in[sector%NumPhiSectors] &&
-          eta_in[sector/NumPhiSectors];
+      members[sector] = stub.valid && phi_in[sector%NumPhiSectors] && eta_in[sector/NumPhiSectors];
     end
     return members;
   endfunction
@@ -331,7 +330,9 @@ module bht_distributor_chk
     membership_rule :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         member_s3[lane] == (valid_pipe_q[MemberStage][lane] ?
-            members_of(stub_pipe_q[MemberStage][lane], cfg_pipe_q[MemberStage]) : '0));
+            members_of(
+        stub_pipe_q[MemberStage][lane], cfg_pipe_q[MemberStage]
+    ) : '0));
   end
 
   // copies offered so far in the event, lanes in order
@@ -424,7 +425,9 @@ module bht_distributor_chk
 
   // a stub id seen twice in one event leaves that event unwatched
   assign watch_start = watch_state_q == WatchIdle && watch_pick && |lane_watched &&
-      !(id_seen_q && !sched_dist_in_i.start) && $countones(lane_watched) == 1;
+      !(id_seen_q && !sched_dist_in_i.start) && $countones(
+      lane_watched
+  ) == 1;
   assign watch_twice = watch_state_q != WatchIdle && |lane_watched && !sched_dist_in_i.start &&
       intake_index == watch_index_q;
   assign watch_decide = watch_state_q == WatchEnter && watch_stage_q[MemberStage];
@@ -440,8 +443,15 @@ module bht_distributor_chk
               index: geom_dist_stub_i[lane].index,
               layer: geom_dist_stub_i[lane].layer,
               radius: geom_dist_stub_i[lane].radius,
-              phi: LocalPhiWidth'(geom_dist_stub_i[lane].phi) -
-                  LocalPhiWidth'(sched_dist_in_cfg_i.phi_origin[sector%NumPhiSectors]),
+              phi:
+              LocalPhiWidth
+              '(
+              geom_dist_stub_i[lane].phi
+              ) -
+              LocalPhiWidth
+              '(
+              sched_dist_in_cfg_i.phi_origin[sector%NumPhiSectors]
+              ),
               z: geom_dist_stub_i[lane].z,
               col_lo: geom_dist_stub_i[lane].col_lo,
               col_hi: geom_dist_stub_i[lane].col_hi
@@ -530,9 +540,16 @@ module bht_distributor_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !window_end || (found_q[sector] || |match[sector]) == expect_member_q[sector])
     else
-      $error("stub %0d:%0d of event %0d, expected %b at %0d, found %b after %0d pops",
-             watch_id_q.link, watch_id_q.index, watch_index_q, expect_member_q[sector],
-             expect_pos_q[sector], found_q[sector], pops_before[sector]);
+      $error(
+          "stub %0d:%0d of event %0d, expected %b at %0d, found %b after %0d pops",
+          watch_id_q.link,
+          watch_id_q.index,
+          watch_index_q,
+          expect_member_q[sector],
+          expect_pos_q[sector],
+          found_q[sector],
+          pops_before[sector]
+      );
   end
 
 endmodule

@@ -4,18 +4,18 @@ module bht_estimator_chk
     parameter int unsigned PipeIndex = 0,
     parameter int unsigned Cands = NumCands
 ) (
-    input logic                   clk_i,
-    input logic                   rst_ni,
-    input logic                   flush_i,
-    input sched_t                 sched_track_i,
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    input logic                                  flush_i,
+    input sched_t                                sched_track_i,
     // verilator lint_off UNUSEDSIGNAL
     // only min_layers is checked
-    input cfg_t                   sched_track_cfg_i,
+    input cfg_t                                  sched_track_cfg_i,
     // verilator lint_on UNUSEDSIGNAL
-    input logic        [1:0]      line_sector_rd_parity_o,
+    input logic        [1:0]                     line_sector_rd_parity_o,
     input logic        [1:0][CandIndexWidth-1:0] line_sector_rd_cand_o,
-    input track_lane_t            line_merge_track_o,
-    input logic                   line_reg_reject_o
+    input track_lane_t                           line_merge_track_o,
+    input logic                                  line_reg_reject_o
 );
 
   localparam int unsigned AgeWidth = 8;

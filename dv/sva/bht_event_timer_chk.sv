@@ -7,15 +7,15 @@ module bht_event_timer_chk
     parameter int unsigned Stubs = StubsPerFrame,
     parameter int unsigned Skew  = SkewBudget
 ) (
-    input logic             clk_i,
-    input logic             rst_ni,
-    input logic [Links-1:0] rx_timer_header_i,
-    input logic [Links-1:0] reg_timer_enable_i,
-    input logic             reg_timer_relock_i,
-    input logic             timer_period_start_o,
-    input logic             timer_flush_o,
-    input logic             timer_locked_o,
-    input logic             timer_lock_o,
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic [              Links-1:0] rx_timer_header_i,
+    input logic [              Links-1:0] reg_timer_enable_i,
+    input logic                           reg_timer_relock_i,
+    input logic                           timer_period_start_o,
+    input logic                           timer_flush_o,
+    input logic                           timer_locked_o,
+    input logic                           timer_lock_o,
     input logic [$clog2(2*(Stubs+2))-1:0] phase_q
 );
 
@@ -92,8 +92,7 @@ module bht_event_timer_chk
   // period starts only while locked, the first one period after the cluster's first
   // header and then exactly one period apart
   start_locked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !timer_period_start_o || timer_locked_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !timer_period_start_o || timer_locked_o);
 
   first_start_phase :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

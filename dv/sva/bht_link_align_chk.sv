@@ -5,20 +5,20 @@ module bht_link_align_chk
     parameter int unsigned Stubs = StubsPerFrame,
     parameter int unsigned Skew  = SkewBudget
 ) (
-    input logic                     clk_i,
-    input logic                     rst_ni,
-    input logic                     timer_align_period_start_i,
-    input logic                     timer_align_flush_i,
-    input logic                     header_read,
-    input logic                     trailer_read,
-    input logic       [  Links-1:0] align_rx_pop_o,
-    input logic       [  Links-1:0] align_rx_drop_o,
-    input logic       [  Links-1:0] rx_align_present_i,
-    input rx_word_t   [  Links-1:0] rx_align_word_i,
-    input lane_slot_t [Links/2-1:0] align_geom_lane_o,
-    input logic                     align_sched_desc_valid_o,
-    input event_desc_t              align_sched_desc_o,
-    input align_count_t             align_reg_count_o
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic                       timer_align_period_start_i,
+    input logic                       timer_align_flush_i,
+    input logic                       header_read,
+    input logic                       trailer_read,
+    input logic         [  Links-1:0] align_rx_pop_o,
+    input logic         [  Links-1:0] align_rx_drop_o,
+    input logic         [  Links-1:0] rx_align_present_i,
+    input rx_word_t     [  Links-1:0] rx_align_word_i,
+    input lane_slot_t   [Links/2-1:0] align_geom_lane_o,
+    input logic                       align_sched_desc_valid_o,
+    input event_desc_t                align_sched_desc_o,
+    input align_count_t               align_reg_count_o
 );
 
   localparam int unsigned ReadDelay = Skew + 2;

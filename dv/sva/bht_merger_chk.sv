@@ -146,8 +146,7 @@ module bht_merger_chk
   end
 
   decision_after_last_step :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dup_merge_done |-> $past(intake_last, 3))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dup_merge_done |-> $past(intake_last, 3))
   else $error("duplicate decision without a last intake step three cycles before");
 
   one_outcome_per_written_entry :
@@ -250,7 +249,9 @@ module bht_merger_chk
       end else if (entry / Candidates / 2 == pipe) begin : g_own
         pair_not_own_entry :
         assert property (@(posedge clk_i) disable iff (!rst_ni)
-            dup_pair_s2[pipe][entry] |-> AddrWidth'(entry) != arrival_entry(pipe))
+            dup_pair_s2[pipe][entry] |-> AddrWidth'(entry) != arrival_entry(
+            pipe
+        ))
         else $error("a track compared with itself");
       end
     end

@@ -126,8 +126,7 @@ module bht_schedule_chk
     logic [Last:ofs+Period] consecutive;
 
     for (genvar older = ofs + Period; older <= Last; older++) begin : g_older
-      assign consecutive[older] = !due_q[older] ||
-          due_number_q[ofs] == due_number_q[older] + 1'b1;
+      assign consecutive[older] = !due_q[older] || due_number_q[ofs] == due_number_q[older] + 1'b1;
     end
 
     due_numbers_consecutive :
