@@ -1016,7 +1016,7 @@ their checkers start after the first three clock edges.
        every written entry exactly one outcome
        (``decision_after_last_step``, ``one_outcome_per_written_entry``).
        A flush cycle writes no outcome bits and no rank bases
-       (``flush_writes_no_outcome``).
+       (``flush_writes_no_outcome``, ``flush_writes_no_rank_base``).
        Its decisions equal the dominance rule applied again to the recorded
        pairs, a track with duplicates that none of them beats is kept, a
        track is beaten only by a duplicate, and a dominant track and its

@@ -149,9 +149,12 @@ module bht_merger_chk
 
   // a flush cancels the decision and the rank bases of the event in flight
   flush_writes_no_outcome :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      flush_i |=> $stable(outcome_valid_q) && $stable(rank_base_q))
-  else $error("outcome bits or rank bases written in a flush cycle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |=> $stable(outcome_valid_q))
+  else $error("outcome bits written in a flush cycle");
+
+  flush_writes_no_rank_base :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |=> $stable(rank_base_q))
+  else $error("rank bases written in a flush cycle");
 
   decision_after_last_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dup_merge_done |-> $past(intake_last, 3))
