@@ -1684,8 +1684,10 @@ by slot and phase. That change replaced the lemma ``age_matches_starts``, on
 which F05 failed, by ``slot_matches_starts``, and it rewrote the harnesses of
 ``bank_exclusive`` and ``latency_bound``. The ``make ci`` run of the Runs
 section ran all thirteen again on the changed RTL, with every proof holding and every
-bug caught, but the assertions on which the bugs failed in that run and its
-times are not recorded here.
+bug caught, and so did a ``make formal`` run after the Verible formatting of
+this release. In that run F03 failed on ``no_vote_during_scan``, F05 on
+``schedule_phase_lemma`` and F07 on ``unit_start_at_offset``. The assertions of
+the other bugs and the times of both runs are not recorded here.
 
 .. list-table::
    :header-rows: 1
