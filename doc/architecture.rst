@@ -3,9 +3,10 @@ Bodmin-HT architecture
 
 The block is one pipeline paced by the event period of 36 cycles. Every unit
 starts its work on an event at a fixed offset from the event's period start
-T0 and finishes it within one period, so nothing waits on data and nothing can
-stall. The latency, the FIFO depths and the buffer hand-offs follow from the
-offsets below and do not depend on occupancy, truncation or link errors.
+T0 and takes a fixed number of cycles over it, so nothing waits on data and
+nothing can stall. The latency, the FIFO depths and the buffer hand-offs
+follow from the offsets below and do not depend on occupancy, truncation or
+link errors.
 
 Units
 -----
@@ -19,8 +20,9 @@ Units
      - Storage
    * - ``bht_ingress``
      - 1
-     - link receivers (``bht_link_rx``, 18) and the link aligner
-       (``bht_link_align``): CRC check, event timer, lockstep read, link status
+     - link receivers (``bht_link_rx``, 18), event timer
+       (``bht_event_timer``) and link aligner (``bht_link_align``), with the
+       CRC check, lockstep read and link status
      - flops, six words per link
    * - ``bht_schedule``
      - 1
@@ -42,7 +44,7 @@ Units
    * - ``bht_stub_store``
      - 8
      - four event slots of 72 stubs
-     - two 144 x 60 memories per sector, each built from two 256 x 32
+     - two 144 x 64 memories per sector, each built from two 256 x 32
        macros
    * - ``bht_accumulator``
      - 8
@@ -68,8 +70,9 @@ Units
      - flops, constant tables indexed by the layer pattern
    * - ``bht_merger``
      - 1
-     - duplicate removal across sectors (``bht_dup_remover``), ranking by
-       counting sort
+     - track intake (``bht_merge_intake``), duplicate removal across sectors
+       (``bht_dup_remover``), ranking by counting sort (``bht_merge_rank``)
+       and output buffers (``bht_merge_output``)
      - flops, track buffers double-buffered, one duplicate bank
    * - ``bht_vertex``
      - 1
@@ -206,12 +209,12 @@ the build without the estimator.
      - 137 to 172
      - 197 (event N + 4)
    * - peak list N mod 2
-     - 100 to 132
+     - 100 to 131
      - 137 (copied)
      - 172 (event N + 2)
    * - candidate-stub buffer N mod 2
      - 144 to 179
-     - 181 to 212
+     - 182 to 213
      - 216 (event N + 2)
    * - merger track buffer N mod 2
      - 190 to 221
@@ -257,7 +260,7 @@ aligner's event descriptor enters its slot when it arrives and is carried to
 egress the same way. Each unit gets a copy of the fields that it reads at its
 start pulse, held for one period, and its other fields read as zero. A unit
 whose work on one event runs past the next start pulse carries the fields it
-needs down its pipeline. A re-lock or a reset drops every event in flight: the
+needs down its pipeline. A re-lock or a reset drops every event in flight. The
 schedule stops issuing their pulses and every unit clears its control state.
 
 Size parameters
@@ -300,7 +303,7 @@ tests at that size against the model.
      - ``SectorFifoDepth``
      - 108
      - 44
-     - the FIFO fill width; the depth must cover ``SectorFifoBound`` (106, 42)
+     - the FIFO fill width. The depth must cover ``SectorFifoBound`` (106, 42).
    * - ``BHT_NUM_COLS``
      - ``NumCols``
      - 32
@@ -348,10 +351,14 @@ schedule:
   (``LatEstimator + 2``) reach two periods, because the estimator works from
   the parity copy of its event's configuration and flags, which the event two
   periods later reloads;
-* the output frame is longer than a period.
+* the output frame is longer than a period;
+* in builds with the vertex histogrammer, its fill and search
+  (``OutSlots + 4``) are longer than a period, because the next rank start
+  clears its single histogram bank.
 
 The reduced period is 16 cycles rather than the 12 of four stubs per frame,
-because the estimator's 24-cycle pipeline must end within two periods. The
+because the estimator's candidate reads and pipeline
+(``2 NumCands + LatEstimator - 2``, 31 cycles) must end within two periods. The
 reduced build has a latency of 167 cycles, or 150 without the estimator, as
 the specification's latency table gives and the ``BUILD`` register reports.
 ``make reduced`` measures the first figure in build 1-1.
@@ -586,7 +593,7 @@ the units times their copies, not the result of one run of the whole block.
      - 229,181
      - 47,723
      - 46,123
-     - 37,892
+     - 37,956
      - 4,408,523
    * - \ \ ``bht_accumulator``
      - 8
@@ -602,7 +609,7 @@ the units times their copies, not the result of one run of the whole block.
      - 98,228
      - 21,311
      - 20,763
-     - 16,740
+     - 16,804
      - 2,092,722
    * - \ \ ``bht_peak_finder``
      - 8
@@ -741,7 +748,7 @@ bins of both parities, the two peak lists, the merger and register file
 storage of the back-end document, with the duplicate remover's beaten-by
 matrix of 10,112 flops, and the vertex storage of the vertex document. The
 flops above storage are pipeline registers. The largest of them are in the
-sectors and the estimators. A sector holds 8,231 flops above storage, in its
+sectors and the estimators. A sector holds 8,167 flops above storage, in its
 four bin functions, the associator pipeline and the three row copies of the
 peak finder. A bin function registers four column bases and P, 3P, 5P and 7P
 after its third stage, and every column forms its own offset from them by
@@ -1309,4 +1316,4 @@ Arrays of more than 4,096 bits are SRAM macros of the IHP SG13G2 kit, reached
 through ``bht_ram_1p`` and ``bht_ram_1r1w``. The geometry tables use the
 256 x 64 single-port macro and each stub store lane two 256 x 32 two-port
 macros side by side. Everything else is in flops. The accumulators hold
-163,840 bits and the candidate-stub buffers about 90,000.
+163,840 bits and the candidate-stub buffers 134,432.
