@@ -104,11 +104,11 @@ The buffer is held in flops, one copy per event parity:
    * - Content
      - Size per parity
      - Written
-   * - stub slots (valid, residual, z)
-     - 16 x 7 x 2 x 27 bits
+   * - stub slots (valid, residual, z, stub identity)
+     - 16 x 7 x 2 x 36 bits
      - from S + 7 to S + 42
    * - candidate bins
-     - 16 x 19 bits
+     - 16 x 21 bits
      - at S + 42
    * - truncation and overflow flags
      - 2 bits
@@ -146,7 +146,7 @@ figures in parentheses are those of the full size.
    * - flags
      - T - 1
      - T + 2 Period - 1 (T + 71)
-     - merger sample at T + ``LatEstimator`` (T + 24), or T + ``LatLine``
+     - merger sample at T + ``LatEstimator`` (T + 25), or T + ``LatLine``
        (T + 8) without the estimator
 
 The track line and the estimator take each candidate with one read at
@@ -200,15 +200,14 @@ Schedule
 
 Candidate i of sector 2q + j is read at T + 2i + j + 1 and its slot leaves at
 T + ``LatLine`` + 2i + j, with ``LatLine`` = 8, for i = 0 to 15 and j = 0, 1.
-The read sequencer steps at T + 2i + j, and the read address and parity
-leave from registers one cycle later. Every output of the track line comes
-from a flop.
-Both sectors are given the same candidate number in every cycle, and only the
-sector whose turn it is uses the data. Every slot carries the sector and the
-candidate number. ``track.valid`` is set only for a valid candidate whose
-association mask has at least ``min_layers`` layers, and it is 0 in every
-cycle outside the 32 slots. ``line_reg_reject_o`` is asserted in the slot of
-each valid candidate with fewer layers.
+The read sequencer steps at T + 2i + j, and the read address and parity leave
+from registers one cycle later. Every output of the track line that is not a
+constant comes from a flop. Both sectors are given the same candidate number
+in every cycle, and only the sector whose turn it is uses the data. Every slot
+carries the sector and the candidate number. ``track.valid`` is set only for a
+valid candidate whose association mask has at least ``min_layers`` layers, and
+it is 0 in every cycle outside the 32 slots. ``line_reg_reject_o`` is asserted
+in the slot of each valid candidate with fewer layers.
 
 Arithmetic
 ~~~~~~~~~~
