@@ -244,7 +244,7 @@ Intake FIFO
 ~~~~~~~~~~~
 
 Every entry holds a copy in the sector's local frame and the parity of its
-event (60 bits). The FIFO has nine write ports and two read ports. Its
+event (64 bits). The FIFO has nine write ports and two read ports. Its
 positions are interleaved over nine banks of 12 rows, and a head and a tail
 pointer step through them. The accepted copies of a cycle take consecutive
 positions behind the tail in lane order, so each falls into a bank of its own
@@ -361,60 +361,46 @@ Area and timing
 Each module of the distributor was mapped on its own to the IHP SG13G2 cells
 and timed at 80 MHz at the slow corner, before placement, with
 ``make synth-unit UNIT=<module>`` (build 1-1, full size). The FIFO was run
-with ``Width`` = 64, the entry width that the distributor gives it. The
-figures are those of one copy. Slack is the worst setup slack, with the
-inputs arriving and the outputs required at the 3.0 ns boundary of the
-constraints.
+with ``Width`` = 64, the entry width that the distributor gives it. Slack is
+the worst setup slack, with the inputs arriving and the outputs required at
+the 3.0 ns boundary of the constraints. The cells and flops of every module,
+as mapped in the run of the whole distributor, are given in the area table of
+the Synthesis and timing section of the Bodmin-HT architecture.
 
 .. list-table::
    :header-rows: 1
 
    * - Module
      - Copies
-     - Cells
-     - Flops
      - Setup slack (ns)
    * - ``bht_distributor``
      - 1
-     - 314,558
-     - 61,741
      - 2.448
    * - ``bht_sector_fifo``
      - 8
-     - 32,015
-     - 7,072
      - 2.425
    * - ``bht_dist_intake``
      - 1
-     - 777
-     - 130
      - 2.273
    * - ``bht_dist_lane``
      - 9
-     - 6,132
-     - 422
      - 2.447
    * - ``bht_dist_accept``
      - 1
-     - 1,672
-     - 104
      - 0.465
    * - ``bht_dist_pop``
      - 1
-     - 2,338
-     - 1,133
      - 1.017
 
-The ``bht_distributor`` row is the whole unit with its modules, of which
-59,766 cells lie outside the FIFOs, and every one of its 1,073 output bits
-leaves a flop. Its worst path between two flops (3.965 ns of slack) runs from
-a lane's payload flops through the acceptance into a FIFO bank. Every output
-of ``bht_dist_pop`` that reaches a sector leaves a flop. Its
-other outputs (the pop counts to the FIFOs and the window state for the
-checker) stay inside the distributor. The outputs of ``bht_dist_accept`` are
-the FIFO write ports, which the FIFO registers in its banks and head
-registers, and its worst slack lies on the path from the membership flops
-through the write offsets to that boundary.
+The ``bht_distributor`` row is the whole unit with its modules. Of its cells,
+59,766 lie outside the FIFOs, and every one of its 1,073 output bits leaves a
+flop. Its worst path between two flops runs from a lane's payload flops
+through the acceptance into a FIFO bank. Every output of ``bht_dist_pop`` that
+reaches a sector leaves a flop. Its other outputs (the pop counts to the FIFOs
+and the window state for the checker) stay inside the distributor. The outputs
+of ``bht_dist_accept`` are the FIFO write ports, which the FIFO registers in
+its banks and head registers, and its worst slack lies on the path from the
+membership flops through the write offsets to that boundary.
 
 Verification
 ------------
