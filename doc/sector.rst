@@ -75,10 +75,11 @@ t + ``LatVote`` (6). Stages 1 to 4 are the bin function, stage 5 registers the
 column hits and rows, and stage 6 splits the hits by bank and is the
 read-modify-write stage. Each bank is held as bit planes, with one vector over
 the 32 rows for every mask bit and every count bit of every column. A lane's
-vote in a column is its row decoded into a one-hot row vector. A vote ORs the stub's layer bit into the 7-bit mask and adds one to the
-3-bit count, which saturates at 7. The count planes take one bitwise
-saturating increment per lane, so a bin hit by both stubs of a cycle takes
-both votes in the same update.
+vote in a column is its row decoded into a one-hot row vector. A vote ORs the
+stub's layer bit into the 7-bit mask and adds one to the 3-bit count, which
+saturates at 7. The count planes take one bitwise saturating increment per
+lane, so a bin hit by both stubs of a cycle takes both votes in the same
+update.
 
 The bank is bit 0 of the pop index. The last pop of event n (T0 + 88) lands at
 the edge ending T0 + 94, one cycle before the scan of that bank starts, and the
@@ -102,12 +103,13 @@ Peak finder
 -----------
 
 The peak finder takes the scanned rows and keeps the layer counts (mask
-population counts) of three rows. Row r is tested three cycles after it
-arrives, when row r + 1 has arrived too. Rows outside the array and columns
-outside 0 to 31 count zero. A bin is a peak when its layer count is at least
-``max(1, peak_threshold)``, strictly greater than the counts of (r - 1, c - 1),
-(r - 1, c), (r - 1, c + 1) and (r, c + 1), and at least equal to the other four
-neighbours. The threshold is taken from ``sched_scan_cfg_i`` at the scan start.
+population counts) of three rows. Row r is tested two cycles after it arrives,
+when the counts of row r + 1 are registered too. Rows outside the array and
+columns outside 0 to 31 count zero. A bin is a peak when its layer count is at
+least ``max(1, peak_threshold)``, strictly greater than the counts of (r - 1,
+c - 1), (r - 1, c), (r - 1, c + 1) and (r, c + 1), and at least equal to the
+other four neighbours. The threshold is taken from ``sched_scan_cfg_i`` at the
+scan start.
 
 The peaks of a row are appended to the list in comparator order, columns from
 31 down to 0, one row per cycle. A first stage ranks every peak within its row
@@ -118,8 +120,8 @@ overflow flag of the event.
 
 Row 0 of an event starts a new list in the buffer of its parity, so the list
 of event n is written from T0 + 100 and is complete at T0 + 132. It is stable
-from T0 + ``OfsPeakDone`` until event n + 2 starts its list at T0 + 172, which
-is later than T0 + 72 + ``OfsScan``.
+from T0 + ``OfsPeakDone`` until event n + 2 starts its list at T0 + 172, well
+after the associator copies it at T0 + ``OfsAssoc``.
 
 .. list-table:: Peak finder outputs
    :header-rows: 1
@@ -190,13 +192,14 @@ Testbench
 
 ``dv/unit/accumulator`` drives the accumulator and the peak finder with popped
 stubs and schedule pulses and checks every scanned row and every candidate
-list against a model of the bin and peak rules. The directed events cover
-the plateau shapes of the table above, two votes of the last window cycle
-into row 0, saturation with both lanes on one bin, 16 peaks in one row
-followed by an overflow, an overflow across rows, the thresholds 0, 5 and 7,
-and a peak in row 0 right after an event with a high bin in row 31 (the window
-must not carry rows from one event to the next). Random events of tracks and noise follow back to back, and a flush during
-a scan and a reset during a fill window are followed by fresh events.
+list against a model of the bin and peak rules. The directed events cover the
+plateau shapes of the table above, two votes of the last window cycle into row
+0, saturation with both lanes on one bin, 16 peaks in one row followed by an
+overflow, an overflow across rows, the thresholds 0, 5 and 7, and a peak in
+row 0 right after an event with a high bin in row 31 (the window must not
+carry rows from one event to the next). Random events of tracks and noise
+follow back to back, and a flush during a scan and a reset during a fill
+window are followed by fresh events.
 
 Area and timing
 ---------------
