@@ -218,7 +218,7 @@ adders in one stage. A layer without stubs is given the cost
 difference unchanged and needs no gating.
 
 The pipeline fills ``LatEstimator`` with no delay stage. A ``LatEstimator``
-below 25 stops the elaboration with an error.
+other than 25 stops the elaboration with an error.
 
 Tables
 ------
