@@ -54,9 +54,9 @@ Ports
 The parameter ``FillCycles`` sets the number of cycles in which tracks are
 taken. It defaults to the output slots per link (``MaxTracks / NumOutLinks``),
 32 at the full size and 8 at the reduced size. Only the unit testbench builds
-it with another value. The elaboration stops when ``FillCycles + 4`` exceeds
-the period, because the next start pulse would then clear the bank during the
-search.
+it with another value. ``bht_top`` stops the elaboration when ``OutSlots + 4``
+exceeds the period, because the next start pulse would then clear the bank
+during the search.
 
 The parameter ``Bins`` sets the number of histogram bins. It defaults to
 ``NumVertexBins``, 256 at the full size and 32 at the reduced size, and must be
@@ -208,14 +208,13 @@ Timing
 ------
 
 The unit is synthesized and timed on its own by ``make synth-unit
-UNIT=bht_vertex``, which maps it to 70,140 cells and 5,123 flops. Synthesis
-keeps fewer flops than the storage table lists, because most bin bits of the
-search registers are constant. The worst slacks at the slow corner are
-5.462 ns from register to register and 2.782 ns from input to register. The
-latter runs from the q/pt of a track through the weight table and the lane
-merge, which holds three narrow adders in series. The histogram write is the
-deepest stage inside the unit: a bin decode, the AND-OR of four merged
-weights and a 16-bit saturating add.
+UNIT=bht_vertex``, and its cells, flops and slacks are given in the Synthesis
+and timing section of the Bodmin-HT architecture. Synthesis keeps fewer flops
+than the storage table lists, because most bin bits of the search registers
+are constant. The worst path from an input runs from the q/pt of a track
+through the weight table and the lane merge, which holds three narrow adders
+in series. The histogram write is the deepest stage inside the unit: a bin
+decode, the AND-OR of four merged weights and a 16-bit saturating add.
 
 Checks
 ------
