@@ -310,7 +310,7 @@ Output buffer and read port
 
 The output buffer holds no valid bits. A slot is filled when its rank,
 4 slot + link, is below the event's track count in the summary, so the buffer
-needs no clearing between events. The read port is registered: the slot
+needs no clearing between events. The read port is registered, and the slot
 addressed at cycle t appears on ``merge_egress_track_o`` at t + 1, with the
 valid bit, the sector and the candidate set, or as an all-zero lane when the
 slot is empty. The summary of parity p is written at the rank start of its
@@ -379,9 +379,12 @@ Register file
 -------------
 
 ``bht_regfile`` is an APB4 slave. A register access completes in its first
-access cycle, with ``PREADY`` and ``PRDATA`` driven combinationally from the
-address. The response is gated by the synchronized reset, so ``PREADY`` is low
-in reset and an access in the first cycle out of reset completes normally.
+access cycle. ``PREADY`` and ``PSLVERR`` are decoded from ``PADDR`` in that
+cycle. The read multiplexer is selected by a register that is loaded in the
+setup phase, in which ``PADDR`` already holds the address of the access, and
+this keeps the address decode off the path to ``PRDATA``. The response is
+gated by the synchronized reset, so ``PREADY`` is low in reset and an access
+in the first cycle out of reset completes normally.
 
 Configuration commit
 ~~~~~~~~~~~~~~~~~~~~
