@@ -374,10 +374,10 @@ stub with phi, z and r is sent to every sector of the product of these sets:
 With margins below half the narrowest sector, a stub goes to at most four
 sectors. The copy sent to a sector carries the local phi
 ``phi_local = phi - phi_origin[p]`` as a 15-bit signed value, together with z,
-r, layer, ``col_lo``, ``col_hi`` and its link number.
+r, layer, ``col_lo``, ``col_hi``, its link number and its slot index.
 
 Each sector accepts the first 72 copies of an event in intake order. Later
-copies are truncated: they are counted per sector and set the sector's
+copies are truncated. They are counted per sector and set the sector's
 truncation flag in the output header. Nothing else can drop a copy.
 
 Hough bins
@@ -910,11 +910,11 @@ Geometry table access
 A pair's table is busy in the 32 stub cycles of each event and free in the
 four cycles between events and whenever the timer is unlocked. A low-word
 write only stores the word in a holding register, one for the whole block and
-cleared by reset, and completes at once. A
-high-word write writes the whole entry, the held low word and the new high
-word, in one free cycle, so a lookup sees the old entry or the new one and
-never a mix. A read takes the whole entry in one free cycle and returns the
-addressed half one cycle later than a write would complete (see Access rules).
+cleared by reset, and completes at once. A high-word write writes the whole
+entry, the held low word and the new high word, in one free cycle, so a lookup
+sees the old entry or the new one and never a mix. A read takes the whole
+entry in one free cycle and returns the addressed half one cycle later than a
+write would complete (see Access rules).
 
 A table write whose access completes at cycle c is used by every event with
 ``T0 >= c - D - 8`` and by no earlier event.
