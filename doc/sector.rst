@@ -30,6 +30,51 @@ the schedule index n mod 4, and its parity is bit 0 of that index.
    * - ``bht_associator``
      - association of stored stubs to the candidates
 
+Ports
+-----
+
+.. list-table:: Ports of ``bht_sector``, besides ``clk_i``, ``rst_ni`` and ``flush_i``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``dist_sector_pop_valid_i``, ``dist_sector_pop_index_i``,
+       ``dist_sector_pop_addr_i``
+     - in
+     - fill window cycle w of the distributor's pop ports and the window's
+       event index, whose bit 0 selects the bank
+   * - ``dist_sector_pop_stub_i``
+     - in
+     - up to two copies in local coordinates, stored and voted in the same
+       cycle
+   * - ``dist_sector_truncated_i``
+     - in
+     - truncation flag of the window's event
+   * - ``sched_fill_i``, ``sched_fill_cfg_i``
+     - in
+     - fill start and configuration. The pulse is not used, because the pops
+       imply it, and only ``k_field`` is used, by the vote.
+   * - ``sched_scan_i``, ``sched_scan_cfg_i``
+     - in
+     - scan start with the event index. Only ``peak_threshold`` is used.
+   * - ``sched_assoc_i``, ``sched_assoc_cfg_i``, ``sched_assoc_desc_i``
+     - in
+     - association start, configuration and event record (see Stub
+       association and track line)
+   * - ``line_sector_rd_parity_i``, ``line_sector_rd_cand_i``
+     - in
+     - candidate-stub buffer read address
+   * - ``sector_line_rd_data_o``
+     - out
+     - the candidate addressed in the previous cycle
+   * - ``sector_merge_flags_o``
+     - out
+     - truncation and overflow flags of the event held in each buffer parity
+   * - ``sector_reg_overflow_o``
+     - out
+     - overflow pulse of the peak finder (``peak_reg_overflow_o``)
+
 Bin function
 ------------
 
