@@ -343,6 +343,39 @@ between frames is not used. The output flops are reset asynchronously and
 cleared by ``flush_i`` at the edge that ends the flush cycle, so a frame in
 progress is cut and the links are idle from the next cycle.
 
+.. list-table:: Egress ports, besides ``clk_i``, ``rst_ni`` and ``flush_i``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``sched_egress_i``
+     - in
+     - ``sched_t``
+     - frame start and event index, whose bit 0 selects the output buffer and
+       the vertex result
+   * - ``sched_egress_desc_i``
+     - in
+     - ``event_desc_t``
+     - event ID, resynchronization flag and link statuses of the event
+   * - ``egress_merge_rd_parity_o``, ``egress_merge_rd_slot_o``
+     - out
+     - 1, 5
+     - output buffer slot read, from flops
+   * - ``merge_egress_track_i``, ``merge_egress_summary_i``
+     - in
+     - 4 x ``track_lane_t``, 2 x ``merge_summary_t``
+     - slot read in the previous cycle and the summaries of both parities
+   * - ``vertex_egress_result_i``
+     - in
+     - 2 x ``vertex_result_t``
+     - vertex results of both parities
+   * - ``tx_valid_o``, ``tx_ctrl_o``, ``tx_data_o``
+     - out
+     - 4, 4, 4 x 64
+     - output links
+
 .. list-table:: Frame timing, cycles after ``sched_egress_i.start``
    :header-rows: 1
 
@@ -385,6 +418,38 @@ setup phase, in which ``PADDR`` already holds the address of the access, and
 this keeps the address decode off the path to ``PRDATA``. The response is
 gated by the synchronized reset, so ``PREADY`` is low in reset and an access
 in the first cycle out of reset completes normally.
+
+.. list-table:: Register file ports, besides the APB4 slave and the counters
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``align_reg_period_start_i``, ``align_reg_locked_i``
+     - in
+     - 1 each
+     - period start pulse and timer state of the event timer
+   * - ``align_reg_desc_valid_i``, ``align_reg_desc_i``
+     - in
+     - 1, ``event_desc_t``
+     - event record, of which only the event ID is kept for ``STATUS``
+   * - ``reg_cfg_o``
+     - out
+     - ``cfg_t``
+     - set for an event that starts in this cycle, from flops
+   * - ``reg_align_relock_o``
+     - out
+     - 1
+     - re-lock pulse, from a flop
+   * - ``reg_geom_lut_o``
+     - out
+     - ``lut_req_t``
+     - table request, from flops
+   * - ``geom_reg_lut_ack_i``, ``geom_reg_lut_rdata_i``
+     - in
+     - 9, 9 x 64
+     - acknowledge and registered read data of each pair
 
 Configuration commit
 ~~~~~~~~~~~~~~~~~~~~
