@@ -718,6 +718,51 @@ module tb_vertex_hist;
     run_until_idle();
   endtask
 
+  // A kept track and its dropped duplicate (same q/pt and z0, valid bit low) in
+  // two lanes of one cycle, entries 4 and 5 first, against a lone track in
+  // another bin whose weight is one above or one below. The kept track alone
+  // decides the vertex, and a merge that counted the dropped copy, or let it
+  // hide the kept lane, would move the vertex and the flags.
+  task automatic test_lane_duplicates();
+    int pairs[4][2] = '{'{0, 1}, '{1, 2}, '{2, 3}, '{0, 3}};
+    for (int n = 0; n < 16; n++) begin
+      int indices[$];
+      int weight = $urandom_range(2, WeightMax - 1);
+      bit kept_low = n % 2 == 0;
+      int low = pairs[(n/2)%4][0];
+      int high = pairs[(n/2)%4][1];
+      int group = n < 2 ? 1 : $urandom_range(FillOf[Short] - 1);
+      int kept_address = NumOutLinks * group + (kept_low ? low : high);
+      int copy_address = NumOutLinks * group + (kept_low ? high : low);
+      int p = $urandom_range(1, Bins - 2);
+      int q;
+      int qpt;
+      int z0;
+      int other;
+      cfg_t cfg = window_cfg($urandom_range(2));
+      track_lane_t copy;
+      vertex_event ev;
+      do q = $urandom_range(1, Bins - 2); while (distance(p, q) < 4);
+      pick_indices(2, indices);
+      cfg.vertex_weight[indices[0]] = 8'(weight);
+      cfg.vertex_weight[indices[1]] = 8'(kept_low ? weight + 1 : weight - 1);
+      ev = new_event(Short, cfg, "dropped duplicate beside its kept track");
+      qpt = qpt_of_index(indices[0]);
+      z0 = z0_of_bin(p);
+      ev.put(kept_address, qpt, z0);
+      copy = vertex_event::random_entry(1'b0);
+      copy.track.qpt = QptWidth'(qpt);
+      copy.track.z0 = Z0Width'(z0);
+      ev.entries[copy_address] = copy;
+      do other = ev.free_address(); while (other == copy_address);
+      ev.put(other, qpt_of_index(indices[1]), z0_of_bin(q));
+      schedule_next(Short, ev);
+      expect_setup(ev.expected.found && int'(ev.expected.bin) == (kept_low ? q : p) - 1,
+                   "the kept track alone decides the vertex", ev);
+    end
+    run_until_idle();
+  endtask
+
   // the same tracks under two configurations that favour different bins,
   // back to back and with gaps
   task automatic test_config_changes();
@@ -921,6 +966,7 @@ module tb_vertex_hist;
     last_start[Short] = cycle;
     last_start[Long] = cycle;
 
+    test_lane_duplicates();
     test_weights();
     test_bins();
     test_range_ends();
