@@ -571,6 +571,106 @@ module tb_ingress;
     end
   endtask
 
+  // A re-lock whose flush falls three cycles before to one cycle after the
+  // descriptor cycle of an event with a resync, a missing link and a CRC error.
+  // The increments are expected from the re-lock rule alone: outputs up to the
+  // flush cycle are those of normal operation, nothing is counted after it
+  // until the timer has locked again.
+  task automatic case_relock_count();
+    longint start;
+    longint base;
+    longint cut_t0;
+    longint desc_at;
+    longint flush_at;
+    longint relocked_at;
+    longint last_at;
+    int skew[NumLinks];
+    int done_before;
+    int done_after;
+    int locks_seen;
+    bit counted;
+    frame_spec frames[int][NumLinks];
+    align_count_t at_desc;
+    int offsets[5] = '{-2, -1, 0, 1, -3};
+    foreach (offsets[i]) begin
+      int offset = offsets[i];
+      open_case(4, start);
+      base = start + 40;
+      spread_skew(skew);
+      // at offset -3 the re-lock request meets the header read of the next
+      // event, and link 7 sends that header in the last cycle of its window
+      skew[7] = Skew;
+      skew[0] = 0;
+      train(base, 0, 9, skew, 16'h1400 + 16'(offset * 32), frames);
+      for (int n = 3; n <= 9; n++) begin
+        for (int link = 0; link < NumLinks; link++) frames[n][link].event_id += 16'd100;
+      end
+      frames[3][11] = null;
+      frames[3][2].bad_crc = 1'b1;
+      send(frames);
+
+      cut_t0 = base + Len * 3;
+      desc_at = cut_t0 + DescOffset;
+      flush_at = desc_at + offset;
+      relocked_at = base + Len * 5 + 2 * Skew + 1;
+      last_at = base + Len * 9 + DescOffset;
+      relock_plan[flush_at-1] = 1'b1;
+      counted = offset >= 0;
+
+      done_before = 0;
+      done_after = 0;
+      locks_seen = 0;
+      at_desc = '0;
+      while (now < last_at) begin
+        step();
+        if (now < base) continue;
+        if (now == desc_at) at_desc = count;
+        if (count.lock) begin
+          locks_seen++;
+          if (now > flush_at && now != relocked_at) begin
+            fail($sformatf("relock count %0d: lock after the re-lock, expected at %0d", offset,
+                           relocked_at), now);
+          end
+        end
+        if (!count.event_done) continue;
+        if (now <= flush_at) done_before++;
+        else if (now < relocked_at) fail($sformatf("relock count %0d: event counted after the flush",
+                                                 offset), now);
+        else done_after++;
+      end
+
+      // events 1 and 2 are counted, event 3 only when its descriptor cycle is
+      // not later than the flush, and events 6 to 9 after the lock to cluster 5
+      if (done_before != 2 + int'(counted) || done_after != 4 || locks_seen != 2) begin
+        fail($sformatf(
+             "relock count %0d: %0d events before the flush, %0d after, %0d locks; expected %0d, 4, 2",
+             offset,
+             done_before,
+             done_after,
+             locks_seen,
+             2 + int'(counted)
+             ), now);
+      end
+      check_lock_at("relock count", base);
+      if (at_desc.event_done !== counted || at_desc.resync !== counted ||
+          at_desc.link_error[11][int'(LinkMissing)-1] !== counted ||
+          at_desc.link_error[2][int'(LinkCrcError)-1] !== counted ||
+          $countones(at_desc.link_error) != (counted ? 2 : 0)) begin
+        fail($sformatf(
+             "relock count %0d: increments done %b resync %b missing %b crc %b, all %0d, expected %b",
+             offset,
+             at_desc.event_done,
+             at_desc.resync,
+             at_desc.link_error[11][int'(LinkMissing)-1],
+             at_desc.link_error[2][int'(LinkCrcError)-1],
+             $countones(at_desc.link_error),
+             counted
+             ), desc_at);
+      end
+      frames.delete();
+    end
+  endtask
+
   // reset in the middle of an event, traffic running on
   task automatic case_reset_mid();
     longint start;
@@ -651,6 +751,7 @@ module tb_ingress;
     case_reset_mid();
     case_reset_phase();
     case_random(30);
+    case_relock_count();
   endtask
 
   initial begin
