@@ -53,8 +53,17 @@ for id in "${ids[@]}"; do
   test=$(awk -F '\t' -v id="$id" 'NR > 2 && $1 == id { print $6; exit }' "$table")
   message=$(awk -F '\t' -v id="$id" 'NR > 2 && $1 == id { print $7; exit }' "$table")
   [[ -n $test ]] || { record "$id" FAIL fail " (no row in $table)"; continue; }
-  line=$(awk -v test="$test" '$1 == test { print NR; exit }' dv/tb/tests.list)
-  [[ -n $line ]] || { record "$id" FAIL fail " ($test is not in dv/tb/tests.list)"; continue; }
+
+  # a test named dv/unit/NAME is that unit testbench with seed 1, any other name a
+  # top-level test of build 1-1
+  if [[ $test == dv/unit/* ]]; then
+    [[ -f $test/files.f ]] || { record "$id" FAIL fail " ($test has no files.f)"; continue; }
+    target=unit.${test#dv/unit/}.1
+  else
+    line=$(awk -v test="$test" '$1 == test { print NR; exit }' dv/tb/tests.list)
+    [[ -n $line ]] || { record "$id" FAIL fail " ($test is not in dv/tb/tests.list)"; continue; }
+    target=top.1-1.$line
+  fi
 
   copy=$build/bugs/$id
   rm -rf "$copy" && mkdir -p "$copy/build/test"
@@ -64,14 +73,14 @@ for id in "${ids[@]}"; do
     continue
   fi
 
-  # the default build of the copy runs the one test, which must fail with the row's message,
-  # so a build error, a time-out or another error is no catch
+  # the copy runs the one test, which must fail with the row's message, so a build error,
+  # a time-out or another error is no catch
   rc=0
-  make -C "$copy" BUILD=build BUILDS=1-1 NPROC="$jobs" TOP_BUILD_JOBS="$jobs" "top.1-1.$line" \
-    > "$copy/make.log" 2>&1 || rc=$?
-  result=$(head -n 1 "$copy/build/test/top.1-1.$line" 2> /dev/null | awk '{ print $1 }')
-  kind=$(sed -n 2p "$copy/build/test/top.1-1.$line" 2> /dev/null)
-  log=$copy/build/test/top.1-1.$line.log
+  make -C "$copy" BUILD=build BUILDS=1-1 NPROC="$jobs" TOP_BUILD_JOBS="$jobs" UNIT_BUILD_JOBS="$jobs" \
+    "$target" > "$copy/make.log" 2>&1 || rc=$?
+  result=$(head -n 1 "$copy/build/test/$target" 2> /dev/null | awk '{ print $1 }')
+  kind=$(sed -n 2p "$copy/build/test/$target" 2> /dev/null)
+  log=$copy/build/test/$target.log
   if [[ $result == FAIL && $kind == fail && -n $message ]] && grep -qF -- "$message" "$log"; then
     record "$id" PASS pass " (caught by $test, $(grep -m 1 -F -- "$message" "$log"))"
   else
