@@ -477,7 +477,21 @@ that relies on the model's words alone, the row says so.
      - lesser
      - The registered event-done and status bits are set only when no flush
        is asserted in that cycle, as the descriptor output was before.
-     - The count assertions of ``bht_link_align_chk`` in every run, and
+     - The count assertions of ``bht_link_align_chk`` in every run,
        ``relock`` (three re-locks at random phases under traffic, counters
-       compared with the model). No test places a re-lock in that cycle on
-       purpose, so the case is reached only by chance.
+       compared with the model), and the ``ingress`` unit testbench, case
+       ``case_relock_count``. That case places the flush in every cycle from
+       three cycles before the descriptor cycle of an event with a resync, a
+       missing link and a CRC error to one cycle after it. The flush one cycle
+       before is the case of this row. The testbench expects the
+       increments from the re-lock rule of the ingress document alone (the
+       event is counted exactly when its descriptor cycle is not later than
+       the flush) and also compares every cycle with the model. On seeds 1 to
+       3 the counts are correct at the four offsets that run first. At three
+       cycles before, which runs last,
+       the re-lock request meets the header read of the next event, and a
+       link whose header arrives in the last cycle of its window keeps its
+       frame open after the flush. Its elastic buffer then overflows
+       (``assert_no_overflow`` of ``bht_link_rx_chk``), so the testbench fails
+       there on every seed, before its counts are checked. That fault of
+       the receivers is outside this row and is not fixed.
