@@ -365,9 +365,18 @@ that relies on the model's words alone, the row says so.
        The unit testbench adds a dropped entry in a lower lane than a kept
        track of the same bin. The RTL already merged valid lanes only, and
        the vertex document now says so.
-     - ``vertex_hist`` unit testbench, case "empty entries in a kept bin".
-       No deliberate test bug keeps a copy whose merge ignores the valid bit,
-       so no recorded run shows that the case catches that fault.
+     - ``vertex_hist`` unit testbench, cases "dropped duplicate beside its
+       kept track" and "empty entries in a kept bin". The first puts entries
+       4 and 5 in one bin in lanes 0 and 1 of cycle 2, one of them with its
+       valid bit low, and then the other lane pairs, against a lone track one
+       weight above or below, so that the vertex bin and the flags depend on
+       the merge. Deliberate test bugs T02 and T03 (``dv/tb/bugs``) apply a
+       merge that ignores the valid bit to a copy. The unit testbench catches
+       T02 in the first event of the new case, and ``merger_same_sector``
+       catches T03 at the top level. Both fail on
+       ``histogram_is_sum_of_weights`` of ``bht_vertex_chk``, and with that
+       assertion's stop lifted the case's own comparison and the top-level
+       scoreboard report a wrong vertex bin as well.
    * - W3
      - At the reduced size (period 16, 32 tracks) the merger presents tracks
        in cycles 1 to 8 of the ranking, but the vertex document keeps

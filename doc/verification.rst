@@ -1600,12 +1600,13 @@ a copy of the RTL, never to the source tree. Its proof must fail on the copy.
 The testbench has its own table of deliberate test bugs,
 ``dv/tb/bugs/bugs.tsv``, in the same form with a test and the error message
 that the test must print in place of the proof. A row whose line is ``-`` adds
-that file to the copy's file list. ``dv/tb/bugs/run.sh`` copies the tree,
-applies the rows of each bug, builds the testbench of build 1-1 on the copy
-and runs the row's test. It runs outside ``make ci``, because every bug needs
-its own build of ``tb_top``. A bug counts as caught only when its test fails
-with the row's message, so a build error, a time-out or another error is not
-a catch.
+that file to the copy's file list. The test is either a top-level test, run in
+build 1-1, or a unit testbench named by its folder (``dv/unit/vertex_hist``),
+run with seed 1. ``dv/tb/bugs/run.sh`` copies the tree, applies the rows of
+each bug, builds that testbench on the copy and runs the test. It runs outside
+``make ci``, because every bug needs its own build of the testbench. A bug
+counts as caught only when its test fails with the row's message, so a build
+error, a time-out or another error is not a catch.
 
 .. list-table::
    :header-rows: 1
@@ -1618,10 +1619,28 @@ a catch.
        in ``latency()``, so the design and its ``BUILD`` value agree on a
        latency one cycle longer than the specification's
      - ``latency``
+   * - T02
+     - the vertex lane merge compares each lane's bin with every other lane,
+       valid or not. A dropped entry in a higher lane than a kept track of its
+       bin adds its weight to the track's, and one in a lower lane suppresses
+       the track.
+     - ``dv/unit/vertex_hist``
+   * - T03
+     - the fault of T02
+     - ``merger_same_sector``
 
-On the RTL of this release ``dv/tb/bugs/run.sh`` reported T01 caught. The
-``latency`` test measured 316 cycles for its first event against the
-specified 315 and failed with a latency mismatch.
+On the RTL of this release ``dv/tb/bugs/run.sh`` reported T01, T02 and T03
+caught. The ``latency`` test measured 316 cycles for its first event against
+the specified 315 and failed with a latency mismatch. In T02 and T03 the
+checker ``bht_vertex_chk`` stopped the run at the first histogram that
+differed from the weights of the kept tracks (``histogram_is_sum_of_weights``).
+For T02 that was the first event of the vertex unit case "dropped duplicate
+beside its kept track", with entry 4 kept and entry 5 dropped in one bin. Both
+copies were also run once by hand with ``+verilator+error+limit+1000``, so that
+the assertion does not stop them. The unit case then reported vertex bin 240
+against the expected 126, and in ``merger_same_sector`` the scoreboard found
+a wrong vertex bin in the header of event 5 and wrong vertex flags in its
+track words.
 
 Results
 ~~~~~~~
