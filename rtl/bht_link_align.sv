@@ -123,7 +123,9 @@ module bht_link_align
     end
   end
 
-  assign align_rx_window_o = enable_q & {Links{window_s1}};
+  // the flush closes the window in its own cycle too, so a header registered then
+  // is dropped with the events in flight
+  assign align_rx_window_o = enable_q & {Links{window_s1 & ~timer_align_flush_i}};
 
   // read pipeline, stage 2 sees every word that reached the pins by the read time
   assign read_in = '{valid: timer_align_read_i, index: timer_align_read_index_i};
