@@ -18,7 +18,9 @@ arithmetic of the interface specification. A review of the registered unit bound
 (the intake FIFO's head registers, the registered pop ports, the registered
 table read data and configuration outputs, and the ingress counts taken from
 flops) added X1 to X5. It worked each change cycle by cycle against the
-schedule offsets and the access rules of the interface specification. Each row
+schedule offsets and the access rules of the interface specification. A
+re-lock case of the ingress unit testbench, written from the specification,
+added X6. Each row
 gives the failing case, its severity, the fix now in the
 specification or the reason for none, and the test or run that covers it.
 Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
@@ -496,11 +498,31 @@ that relies on the model's words alone, the row says so.
        increments from the re-lock rule of the ingress document alone (the
        event is counted exactly when its descriptor cycle is not later than
        the flush) and also compares every cycle with the model. On seeds 1 to
-       3 the counts are correct at the four offsets that run first. At three
-       cycles before, which runs last,
-       the re-lock request meets the header read of the next event, and a
-       link whose header arrives in the last cycle of its window keeps its
-       frame open after the flush. Its elastic buffer then overflows
-       (``assert_no_overflow`` of ``bht_link_rx_chk``), so the testbench fails
-       there on every seed, before its counts are checked. That fault of
-       the receivers is outside this row and is not fixed.
+       3 the counts are correct at all five offsets. At three cycles before,
+       which runs last, the re-lock request meets the header read of the next
+       event. That offset first failed on every seed before its counts were
+       checked, because of the fault of row X6.
+   * - X6
+     - A re-lock request in the header read cycle T0 + D puts the flush at
+       T0 + D + 1. A link with D cycles of skew sends its header at T0 + D,
+       and its receiver registers it in the flush cycle, while the header
+       window that the receivers see was masked by the flush only from the
+       next cycle. The header opened a frame after the flush had cleared the
+       link, the timer unlocked, and with no reads the elastic buffer
+       overflowed 12 cycles later. The next header reads then found stale
+       words at the head of the buffer. Any header that a receiver registers
+       in a flush cycle inside its window does the same.
+     - data corruption
+     - The flush closes the receivers' header window in its own cycle as
+       well, so every link is idle and every buffer empty when the timer
+       unlocks. The ingress and interface documents now state that input
+       words arriving up to cycle c + 2 of a re-lock (c the completing access)
+       are never used, even a header inside its window.
+     - Unit ``ingress``, case ``case_relock_count`` (the failing case, with
+       link 7 at D cycles of skew) and case ``case_relock_window`` (the flush
+       in every cycle from T0 to T0 + D + 2 with links at every skew from 0
+       to D, the lock to the next cluster and every later event good), on
+       seeds 1 to 3. The buffer assertions of ``bht_link_rx_chk`` include
+       ``assert_drop_clears`` (a drop leaves the link idle with an empty
+       buffer unless a header is accepted in the same cycle). At the top
+       level, ``relock``.

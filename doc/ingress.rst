@@ -127,7 +127,8 @@ The buffer holds ``ElasticDepth`` words (6). Word k of a frame arrives no
 earlier than T0 + 2k and is read at T0 + D + 2k, so at most D/2 + 1 words wait
 at a time, and this holds across frame boundaries because no header is
 accepted before its window. The receiver's checker asserts that the buffer
-never overflows or underflows.
+never overflows or underflows, and that a drop leaves the link idle with an
+empty buffer unless a header is accepted in the same cycle.
 
 Lock rule
 ---------
@@ -162,6 +163,12 @@ c + 2. The timer, the read pipeline, the link states and all buffers are
 cleared at the end of that cycle. From c + 3 the timer is unlocked, the lanes,
 descriptors and period starts stop, and the lock rule starts again with
 t_ready = c + 3 + D. Outputs up to cycle c + 2 are those of normal operation.
+
+The flush also closes the header window that the receivers see in its own
+cycle. A header that reached the pins at c + 1 inside its window is therefore
+dropped with its event instead of opening a frame, and every word that reaches
+the pins up to c + 2 is dropped. Every link is idle and every buffer empty
+from c + 3.
 
 Event ID and link status
 ------------------------
@@ -219,7 +226,10 @@ cluster spanning the skew budget, a link 12 cycles early, an out-of-phase link,
 ten silent links masked while unlocked, a slipped link and a common ID jump, a
 single misaligned link, CRC errors, a missing link, links at D and D + 1 cycles
 of skew, timeouts, framing faults, a second header in one window, a link ID
-mismatch, a disabled link, a re-lock and a reset in mid-traffic, words on
+mismatch, a disabled link, a re-lock and a reset in mid-traffic, a re-lock
+at five phases around the descriptor cycle (one of them in the header read
+cycle of the next event, with a link whose header arrives in the last cycle
+of its window), words on
 consecutive cycles, equal lock windows across t_ready, a majority window
 overridden by a larger one D cycles later, and a random fault run. The test
 runs with seeds 1 to 3. The event timer and the schedule have a formal proof

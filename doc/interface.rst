@@ -206,8 +206,10 @@ A re-lock request is a write of ``CTRL.RELOCK``. When its access completes at
 cycle c, the timer is unlocked from cycle c + 3, t_ready is c + 3 + D, and
 every event in flight is dropped as in a reset. Output words up to cycle c + 2
 are sent as they would have been, and the output links are idle from cycle
-c + 3, so a frame in progress is cut there. Registers, tables and counters keep
-their values.
+c + 3, so a frame in progress is cut there. Input link words that arrive up to
+cycle c + 2 belong to the dropped events and are never used, even a header
+inside its window, and every link is idle from cycle c + 3. Registers, tables
+and counters keep their values.
 
 Period, header window and read times
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

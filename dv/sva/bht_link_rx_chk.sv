@@ -9,6 +9,7 @@ module bht_link_rx_chk
     input logic                 write,
     input logic                 pop,
     input logic                 accept_header,
+    input logic                 in_frame_q,
     input logic                 align_rx_pop_i,
     input logic                 align_rx_drop_i,
     input logic                 align_rx_window_i,
@@ -26,6 +27,11 @@ module bht_link_rx_chk
   assert_fill_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_q <= FillWidth'(Depth));
 
+  // a drop ends the frame and empties the buffer, apart from a header taken in that cycle
+  assert_drop_clears :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      align_rx_drop_i && !accept_header |=> fill_q == '0 && !in_frame_q);
+
   // headers only open a frame inside a window
   assert_header_in_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept_header |-> align_rx_window_i);
@@ -40,6 +46,7 @@ bind bht_link_rx bht_link_rx_chk #(
     .write            (write),
     .pop              (pop),
     .accept_header    (accept_header),
+    .in_frame_q       (in_frame_q),
     .align_rx_pop_i   (align_rx_pop_i),
     .align_rx_drop_i  (align_rx_drop_i),
     .align_rx_window_i(align_rx_window_i),

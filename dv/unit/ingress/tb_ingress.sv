@@ -671,6 +671,37 @@ module tb_ingress;
     end
   endtask
 
+  // re-lock flush at every cycle of a header window and the two after it, with
+  // links at every skew, so headers and stubs reach the pins and the receivers
+  // in the flush cycle
+  task automatic case_relock_window();
+    longint start;
+    longint base;
+    longint flush_at;
+    int skew[NumLinks];
+    frame_spec frames[int][NumLinks];
+    for (int phase = 0; phase <= Skew + 2; phase++) begin
+      open_case(4, start);
+      base = start + 40;
+      for (int link = 0; link < NumLinks; link++) skew[link] = link % (Skew + 1);
+      train(base, 0, 8, skew, 16'h1500 + 16'(phase * 16), frames);
+      send(frames);
+      flush_at = base + Len * 4 + phase;
+      relock_plan[flush_at-1] = 1'b1;
+      run_until(base + Len * 9 + 60);
+      if (model.locks != 2) $fatal(1, "relock window %0d: %0d locks", phase, model.locks);
+      if (model.lock_cycle != base + Len * 5) begin
+        $fatal(1, "relock window %0d: locked at %0d, want %0d", phase, model.lock_cycle,
+               base + Len * 5);
+      end
+      if (model.find(base + Len * 4) != null) begin
+        $fatal(1, "relock window %0d: event in flight was kept", phase);
+      end
+      check_good_range("relock window", base, 6, 8, '0);
+      frames.delete();
+    end
+  endtask
+
   // reset in the middle of an event, traffic running on
   task automatic case_reset_mid();
     longint start;
@@ -752,6 +783,7 @@ module tb_ingress;
     case_reset_phase();
     case_random(30);
     case_relock_count();
+    case_relock_window();
   endtask
 
   initial begin
