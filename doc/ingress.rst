@@ -226,13 +226,13 @@ cluster spanning the skew budget, a link 12 cycles early, an out-of-phase link,
 ten silent links masked while unlocked, a slipped link and a common ID jump, a
 single misaligned link, CRC errors, a missing link, links at D and D + 1 cycles
 of skew, timeouts, framing faults, a second header in one window, a link ID
-mismatch, a disabled link, a re-lock and a reset in mid-traffic, a re-lock
-at five phases around the descriptor cycle (one of them in the header read
-cycle of the next event, with a link whose header arrives in the last cycle
-of its window), words on
-consecutive cycles, equal lock windows across t_ready, a majority window
-overridden by a larger one D cycles later, and a random fault run. The test
-runs with seeds 1 to 3. The event timer and the schedule have a formal proof
+mismatch, a disabled link, a re-lock and a reset in mid-traffic, a re-lock at
+five phases around the descriptor cycle (one of them in the header read cycle
+of the next event, with a link whose header arrives in the last cycle of its
+window), a flush in every cycle of a header window and the two after it with
+links at every skew, words on consecutive cycles, equal lock windows across
+t_ready, a majority window overridden by a larger one D cycles later, and a
+random fault run. The test runs with seeds 1 to 3. The event timer and the schedule have a formal proof
 of the latency bound (Formal proofs section of the verification document).
 Checkers bound to the receivers, the timer and the aligner assert the buffer
 bounds, the read and descriptor times relative to the period start, the lane
