@@ -906,8 +906,10 @@ every unit of build 1-1 leaves a flop, and no output of a unit comes from one
 of its inputs, so every path between two units is timed in the runs of the
 units on either side of the boundary.
 
-The parts of the distributor and the merger, which the layout takes on their
-own, do have outputs that come from their inputs. The acceptance stage forms
+The parts of the ingress, the distributor and the merger, which the layout
+takes on their own, do have outputs that come from their inputs. The link
+aligner closes the receivers' header window with the timer's flush in the
+flush cycle itself (18 bits, one gate). The acceptance stage forms
 the FIFO write ports from the lanes' flops (4,848 bits, 4.738 ns through the
 part), and a few bits pass through the pop stage (17), the distributor's
 intake (1), the merger's intake (11) and its ranking (7). These paths are timed

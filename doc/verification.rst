@@ -862,7 +862,9 @@ their checkers start after the first three clock edges.
      - The elastic buffer neither overflows nor underflows and its fill
        stays within its depth (``assert_no_overflow``,
        ``assert_no_underflow``, ``assert_fill_range``). A header opens a
-       frame only inside a header window (``assert_header_in_window``).
+       frame only inside a header window (``assert_header_in_window``). A
+       drop leaves the link idle with an empty buffer unless a header is
+       accepted in the same cycle (``assert_drop_clears``).
    * - ``bht_event_timer_chk``
      - unit ``ingress``, ``latency_bound``, ``latency_bound_line``,
        ``bank_exclusive`` (without ``lock_on_header``)

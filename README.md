@@ -265,8 +265,9 @@ unit's netlist has run the class testbench (see Layout and Gate level).
   with one bit per compared pair halved the flops, but its pair comparisons
   raised the elaborated cell count from 298,812 to 364,283 and it was not
   synthesized, so it was not taken.
-- Inside the distributor and the merger, the parts that are laid out on their
-  own have paths from an input to an output (the acceptance, from the lanes'
+- Inside the ingress, the distributor and the merger, the parts that are laid
+  out on their own have paths from an input to an output (the aligner's
+  header window, closed by the timer's flush, the acceptance, from the lanes'
   flops to the FIFO banks, and a few bits of the pop stage, the merger intake
   and the ranking). `make synth-unit` of the parent times them across the
   parts; a layout run of one part does not.
