@@ -781,7 +781,10 @@ specification. The mutants of a unit run against its testbench.
        overriding lock windows, an early and an out-of-phase link, silent
        links masked, slipped links and a jump of every event ID, single
        faults on several links, a disabled link, a re-lock and a reset in
-       mid-event, random faults
+       mid-event, random faults, a re-lock placed from three cycles before an
+       event's descriptor cycle to one after it (counts of that event), and a
+       flush in every cycle from T0 to T0 + D + 2 with links at every skew
+       from 0 to D (a header registered in the flush cycle)
    * - ``geom``
      - geometry unit with its table
      - Hand-computed entries (phi wrap, z below zero, clipped columns, bend
