@@ -21,5 +21,6 @@ package bht_tb_pkg;
   `include "tests/merger_tests.svh"
   `include "tests/coverage_tests.svh"
   `include "tests/interface_tests.svh"
+  `include "tests/status_tests.svh"
   `include "tests/bht_test_list.svh"
 endpackage

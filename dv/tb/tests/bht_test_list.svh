@@ -196,6 +196,22 @@ function automatic bht_test create_test(string name, bht_env env);
       bht_event_id_test test = new(env);
       return test;
     end
+    "counter_clear_edges": begin
+      bht_counter_clear_test test = new(env);
+      return test;
+    end
+    "truncation_saturation": begin
+      bht_truncation_saturation_test test = new(env);
+      return test;
+    end
+    "reset_words": begin
+      bht_reset_words_test test = new(env);
+      return test;
+    end
+    "status_precedence": begin
+      bht_status_precedence_test test = new(env);
+      return test;
+    end
     default: return null;
   endcase
 endfunction
