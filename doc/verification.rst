@@ -728,6 +728,52 @@ The last column names the design review cases that the test covers.
      - The event ID used, the resynchronization flag, the link status of
        each combination, every link error counter and the resync counter
      - R7
+   * - ``counter_clear_edges``
+     - 75
+     - 1-1
+     - 14 events with link 5 missing and a CRC error on link 13 in each,
+       counter clears completing one cycle before, in and one cycle after the
+       increment cycle T0 + D + 40 of three events that also carry an ID jump
+     - Exact values of the event, link error and resynchronization counters
+       read on both sides of the increment cycle and of each clear. The
+       increment is lost only when the clear completes in its cycle.
+     -
+   * - ``truncation_saturation``
+     - 76
+     - 1-1
+     - Sector bounds that send every stub to sector 0 alone, 303 full events,
+       a gap, one full event, a gap and two more
+     - The sector 0 truncation counter reads 65,448 (216 copies per event)
+       before the saturating event and 65,535 after it and after two more,
+       the other sectors read 0, and every full event sets the sector 0
+       truncation flag. No per-link error counter is run to saturation,
+       because one count per event would take 65,535 events.
+     -
+   * - ``reset_words``
+     - 77
+     - 1-1
+     - Two resets, one unlocked and one under traffic, with valid words in
+       the last reset cycle (a header, a valid held through the reset, a
+       stub, a trailer) on the links that send a header in the first cycle
+       out of reset, and a majority cluster D cycles later whose lock window
+       those headers tie
+     - The tied cluster is not taken as the lock point (``STATUS.LOCKED``
+       stays low), the timer locks to the next cluster, whose event does not
+       leave, and the lock counter reads 1
+     -
+   * - ``status_precedence``
+     - 78
+     - 1-1
+     - One event with misaligned headers (wrong event ID or link ID) whose
+       word 1, 2 or 9 comes one cycle after its read time, and CRC errors
+       whose word 5, 16 or 17 comes late. The links late at word 16 or 17
+       send their next frames 6 and 8 cycles late, and one more link late
+       at word 16 sends its next header on time.
+     - Link error flags in the output header and all 90 link error counters.
+       Misaligned wins over timeout and timeout over CRC error. The header
+       that takes slot 16 is a framing fault, and that link misses the next
+       event.
+     -
 
 A truth track is found when exactly one output track lies within 24 q/pt units
 (1.5 columns) and 384 phi units (1.5 rows) of it. In ``efficiency`` each output

@@ -319,7 +319,7 @@ endclass
 // A late word comes D + 1 cycles after its slot, one cycle past its read time. For a timeout at
 // slot 16 or 17 the link's next header must come after that read time, so links 10 and 12 run
 // late by 8 and 6 cycles from the next event on. On link 15 the next header comes on time and
-// takes slot 16, which is a framing fault.
+// takes slot 16, which is a framing fault, so link 15 misses the next event.
 class bht_status_precedence_test extends bht_status_test;
   function new(bht_env env);
     super.new(env, "status_precedence");
@@ -394,18 +394,19 @@ class bht_status_precedence_test extends bht_status_test;
     env.phy.skew[12] = SkewBudget - 2;
     env.send(t[3], events[3]);
     env.send(t[4], events[4]);
-    fillers(t[5], 24);
+    fillers(t[4] + PeriodCycles, 24);
 
     // counters while the fillers keep every link busy
     env.wait_until(t[4] + CountCycle + 2);
     for (int l = 0; l < NumLinks; l++)
       for (int k = 0; k < 5; k++)
-        env.read_check(link_counter(l, k), k == kind[l] ? 1 : 0, $sformatf(
-                       "link %0d error counter %0d", l, k));
+        env.read_check(link_counter(l, k), k == kind[l] || (l == 15 && k == 0) ? 1 : 0,
+                       $sformatf("link %0d error counter %0d", l, k));
     env.drain();
 
     for (int i = 0; i < 5; i++)
-      check_output(t[i], events[i].id, 0, i == 2 ? errors : '0, $sformatf("event index %0d", i));
+      check_output(t[i], events[i].id, 0, i == 2 ? errors : i == 3 ? 18'h08000 : '0, $sformatf(
+                   "event index %0d", i));
     $display("status_precedence: misaligned with timeouts at slots 1, 2 and 9, CRC errors with timeouts at slots 5, 16 and 17 and with slot 16 overtaken");
   endtask
 endclass
