@@ -7,6 +7,7 @@ FORMAL_PROOFS := dist_conservation:dist_conservation: \
   bank_exclusive:bank_exclusive: \
   latency_bound:latency_bound:estimator \
   latency_bound_line:latency_bound:line
+FORMAL_PROOFS += rank_exclusive:rank_exclusive:
 FORMAL_BUGS := $(shell awk -F '\t' 'NR > 2 && $$1 ~ /^F[0-9]+$$/ { print $$1 }' dv/formal/bugs.tsv)
 
 formal_name = $(firstword $(subst :, ,$(1)))
