@@ -1405,10 +1405,12 @@ eight cores, which gave the same figures.
 Formal proofs
 -------------
 
-SymbiYosys runs four proofs of three properties at small sizes. Each property
+SymbiYosys runs five proofs of four properties at small sizes. Each property
 is a set of assertions of the bound checkers in ``dv/sva``, so the same
 assertions also run in every simulation. The lemmas of the harnesses and
 ``latency_within_limit`` are the exceptions, and they run in the proofs only.
+The ranking proof restates two assertions of ``bht_merger_chk`` in its
+harness, because that checker binds to the whole merger.
 A proof reads the units, their checkers and a small harness in
 ``dv/formal``, which drives the inputs of the units freely within the
 assumptions listed below, resets them in the first cycle and may reset them
@@ -1449,6 +1451,12 @@ failure.
      - as ``latency_bound``, build without the estimator
      - smtbmc, yices
      - unbounded, k-induction of depth 20
+   * - ``rank_exclusive``
+     - ``bht_merge_rank`` at the reduced size (8 sectors of 4 candidates, so
+       32 tracks, 4 read lanes, 8 quality levels, period of 16 cycles), with
+       the intake replaced by free inputs
+     - smtbmc, bitwuzla
+     - unbounded, k-induction of depth 2
 
 Distributor conservation
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1558,6 +1566,73 @@ timer runs with 3 links instead of 18, which changes only the width of the
 majority count. The ``latency`` and ``full_occupancy`` tests measure L at the
 pins.
 
+Output slot ownership
+~~~~~~~~~~~~~~~~~~~~~
+
+The merger writes each kept track of an event to the output slot of its rank.
+Two kept tracks of one event must never get the same rank, and every rank
+must lie below the event's track count in the summary (``no_shared_rank``
+and ``rank_below_count`` of ``bht_merger_chk``). The proof
+``rank_exclusive`` shows both for ``bht_merge_rank``. Its harness
+``dv/formal/rank_top.sv`` starts intake events at least a period apart and
+each ranking exactly one period after its intake start, as the latency proof
+shows for ``bht_schedule``. Flushes and resets may come in any cycle.
+
+The intake is replaced by free inputs that keep to the bounds of a counting
+sort. At each rank start the rank bases and the total are free, except that
+the base of a level is at most the base of every level above it, the base of
+level 0 is at most the total, and the total is at most 32. The entries read
+then arrive one cycle after a ranking step, four per cycle, with free valid
+bits and qualities. Over the ranking, the entries of a level may not
+outnumber the difference between its base and the base of the level above
+(the total, for level 0). The real intake reads exactly the kept tracks that
+its quality histogram counted and meets these bounds with equality. The
+other fields of a track and the sector flags never reach a rank, and they
+are held at zero.
+
+``bht_merger_chk`` states its assertions with implications and binds to
+``bht_merger``, so the harness restates them as immediate assertions.
+``rank_below_count`` keeps the checker's expression. ``no_shared_rank``
+follows one rank, chosen freely by the solver and held constant, from each
+rank start, and fails on a second write of that rank or on two writes of it
+in one cycle. Because any rank can be the chosen one, this is the checker's
+assertion for all ranks at once.
+
+Lemmas make the property one-step inductive. They tie the next-rank counter of
+each level to its base plus the entries of that level read so far, give each
+rank in the output stage as that counter less the entries of the stage plus
+the earlier entries of the same level in the cycle, keep the range of each
+level below the ranges of the levels above it, match the total with the
+event summary, and place no rank start inside a ranking in progress. They read
+signals inside ``bht_merge_rank`` (``next_rank_q``, ``next_rank_d``,
+``lane_rank``, ``read_live_s1``, ``read_parity_s1`` and the busy, step and
+parity flops of its sequencer), and a rename there must be made in the
+harness too. The proof uses bitwuzla because yices had not finished the
+induction step after 3 minutes, where bitwuzla needs less than one.
+
+A cover run of the same harness (mode cover, depth 24, outside ``make
+formal``) reached four entries of one quality in one read cycle with a first
+rank above zero, and the last rank of an event of more than 8 tracks, each 19
+cycles after reset. The assumptions therefore leave such rankings possible.
+
+The proof leaves out the following:
+
+* The intake's quality histogram and its track buffers. That the rank bases
+  count exactly the kept tracks that the ranking then reads, from the buffer
+  of the right parity and with the outcome bits of the same event, is assumed.
+  It is checked only in simulation, where ``no_shared_rank`` and
+  ``rank_below_count`` run on the whole merger in every test. A first
+  harness with the real intake did not get past the first cycles of a ranking
+  within 5 minutes, in bounded runs and in the induction alike, because the
+  solvers have to relate popcounts over all 32 entries.
+* The timing margin between the rank bases and the rank start, which the
+  intake sets. The bases are ready 4 cycles before the rank start at the
+  reduced size and in the cycle of the rank start at full size.
+* The duplicate remover, the output buffer and the egress read port, which
+  places rank r at link r mod 4, slot r div 4.
+* The full size. The ranking logic is the same for 128 tracks, with wider
+  counters and 32 read cycles.
+
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -1597,6 +1672,13 @@ a copy of the RTL, never to the source tree. Its proof must fail on the copy.
    * - F09
      - every copy takes the local phi of phi sector 0
      - ``dist_conservation``
+   * - F10
+     - the ranking stage does not count earlier entries of the same quality
+       in its read cycle
+     - ``rank_exclusive``
+   * - F11
+     - the event summary reports one track fewer than the total
+     - ``rank_exclusive``
 
 The testbench has its own table of deliberate test bugs,
 ``dv/tb/bugs/bugs.tsv``, in the same form with a test and the error message
@@ -1702,15 +1784,33 @@ times are not recorded here.
      - fails, ``watched_copy_in_place``
      - 110
      - 32
+   * - ``rank_exclusive``
+     - proved
+     - 33
+     - 28
+   * - F10
+     - induction step fails, ``lane_rank_lemma``
+     - 4
+     - 2
+   * - F11
+     - induction step fails, ``total_lemma``
+     - 4
+     - 2
 
 In the runs of the table, F03 to F07 show up as a failed induction step,
 with no counterexample from reset within the depth of the base case. ``make
 formal`` counts a failed step as a failed proof, for the proofs and for the
 bugs alike. A failed step shows that the property is no longer inductive on
 the changed copy, not that a trace from reset reaches the fault, so these
-five bugs are weaker evidence than F01, F02, F08 and F09. The merger's exclusive ownership (each kept track in exactly one
-output slot) has no proof yet. It is checked in simulation by
-``no_shared_rank`` of ``bht_merger_chk``.
+five bugs are weaker evidence than F01, F02, F08 and F09.
+
+The rows of ``rank_exclusive``, F10 and F11 come from a later run of ``make
+-j2 formal.rank_exclusive formal.bug.F10 formal.bug.F11`` at a load of about
+17 on 8 cores. Both bugs also fail only
+a lemma of the induction step. A bounded run from reset on each copy, with the
+lemmas removed (mode bmc, depth 22, outside ``make formal``), failed
+``no_shared_rank`` for F10 and ``rank_below_count`` for F11, each 19 cycles
+after reset.
 
 Mutants
 -------

@@ -6,21 +6,21 @@ module rank_top
     parameter int unsigned Candidates = NumCands,
     parameter int unsigned OutLinks = NumOutLinks,
     localparam int unsigned NumTracks = Sectors * Candidates,
+    localparam int unsigned AddrWidth = $clog2(NumTracks),
     localparam int unsigned TallyWidth = $clog2(NumTracks + 1),
     localparam int unsigned NumQuality = 2 ** QualityWidth
 ) (
-    input logic                                             clk_i,
-    input logic                                             rst_ni,
-    input logic                                             flush_i,
-    input logic                                             period_start_i,
-    input logic [NumQuality-1:0][TallyWidth-1:0]            intake_rank_base_i,
-    input logic [TallyWidth-1:0]                            intake_rank_total_i,
-    input logic [OutLinks-1:0]                              intake_rank_valid_s1_i,
-    input logic [OutLinks-1:0][QualityWidth-1:0]            intake_rank_quality_s1_i,
-    input logic [$clog2(Sectors*Candidates)-1:0]            watch_rank_i
+    input logic                                    clk_i,
+    input logic                                    rst_ni,
+    input logic                                    flush_i,
+    input logic                                    period_start_i,
+    input logic [NumQuality-1:0][  TallyWidth-1:0] intake_rank_base_i,
+    input logic [TallyWidth-1:0]                   intake_rank_total_i,
+    input logic [  OutLinks-1:0]                   intake_rank_valid_s1_i,
+    input logic [  OutLinks-1:0][QualityWidth-1:0] intake_rank_quality_s1_i,
+    input logic [ AddrWidth-1:0]                   watch_rank_i
 );
 
-  localparam int unsigned AddrWidth = $clog2(NumTracks);
   localparam int unsigned RankStepWidth = $clog2(NumTracks / OutLinks);
 
   // reset in the first cycle, the only initial value the proof relies on
@@ -107,7 +107,7 @@ module rank_top
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  // intake abstraction: the bases and the total at the rank start, then the kept entries read
+  // intake stand-in, bases and total at the rank start and the kept entries read
   logic rank_start;
   logic rank_parity_q;
   logic read_live_q;
@@ -120,7 +120,7 @@ module rank_top
 
   // entries of each level in the read stage, and ahead of each lane in that stage
   logic [NumQuality-1:0][TallyWidth-1:0] read_level_count;
-  logic [OutLinks-1:0][TallyWidth-1:0] read_ahead;
+  logic [  OutLinks-1:0][TallyWidth-1:0] read_ahead;
 
   always_comb begin
     for (int level = 0; level < NumQuality; level++) begin
@@ -143,9 +143,9 @@ module rank_top
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       rank_parity_q <= 1'b0;
-      read_live_q  <= 1'b0;
+      read_live_q <= 1'b0;
       first_rank_q <= '0;
-      end_rank_q   <= '0;
+      end_rank_q <= '0;
       read_count_q <= '0;
     end else begin
       read_live_q <= rank_intake_live;
@@ -153,7 +153,7 @@ module rank_top
         rank_parity_q <= sched_rank.index[0];
         for (int level = 0; level < NumQuality; level++) begin
           first_rank_q[level] <= intake_rank_base_i[level];
-          end_rank_q[level] <= (level == 0) ? intake_rank_total_i : intake_rank_base_i[level-1];
+          end_rank_q[level]   <= (level == 0) ? intake_rank_total_i : intake_rank_base_i[level-1];
         end
         read_count_q <= '0;
       end else begin
@@ -187,8 +187,7 @@ module rank_top
     end
   end
 
-  // one rank, free and held, is followed from each rank start; no_shared_rank of
-  // bht_merger_chk keeps every rank at once, which is the same for a free rank
+  // one free rank, held constant, stands for every rank that no_shared_rank keeps
   logic [AddrWidth-1:0] watch_rank;
   logic [AddrWidth-1:0] watch_rank_q;
   logic watch_taken_q;
@@ -210,7 +209,7 @@ module rank_top
 
   always_comb begin
     for (int lane = 0; lane < OutLinks; lane++) begin
-      watch_hit[lane] = rank_valid_s2[lane] && rank_s2[lane] == watch_rank;
+      watch_hit[lane]  = rank_valid_s2[lane] && rank_s2[lane] == watch_rank;
       rank_clash[lane] = watch_hit[lane] && watch_taken_q;
       for (int prior = 0; prior < lane; prior++) begin
         if (watch_hit[prior]) begin
@@ -240,8 +239,7 @@ module rank_top
 
   always_comb begin
     if (rst_n) begin
-      no_shared_rank :
-      assert (rank_clash == '0);
+      no_shared_rank : assert (rank_clash == '0);
     end
   end
 
@@ -257,7 +255,7 @@ module rank_top
   // lemmas for the induction: the ranks of each level fill its range from the bottom
   logic [NumQuality-1:0][TallyWidth-1:0] stage_count;
   logic [NumQuality-1:0][TallyWidth-1:0] written;
-  logic [OutLinks-1:0][TallyWidth-1:0] stage_rank;
+  logic [  OutLinks-1:0][TallyWidth-1:0] stage_rank;
 
   always_comb begin
     for (int level = 0; level < NumQuality; level++) begin
@@ -297,8 +295,8 @@ module rank_top
     end
   end
 
-  // a ranking in progress started as many cycles ago as its step shows, so the
-  // line holds no start beyond that
+  // a ranking in progress started as many cycles ago as its step shows, and
+  // the line holds no start older than that
   localparam int unsigned RankCycles = NumTracks / OutLinks;
 
   logic rank_busy;
@@ -324,8 +322,7 @@ module rank_top
 
   always_comb begin
     if (rst_n) begin
-      line_after_rank_start_lemma :
-      assert ((line_q & ~line_allowed) == '0);
+      line_after_rank_start_lemma : assert ((line_q & ~line_allowed) == '0);
     end
   end
 
@@ -340,8 +337,7 @@ module rank_top
 
   always_comb begin
     if (rst_n) begin
-      one_start_in_line_lemma :
-      assert ((line_q & (line_q - 1'b1)) == '0);
+      one_start_in_line_lemma : assert ((line_q & (line_q - 1'b1)) == '0);
     end
   end
 
@@ -355,8 +351,7 @@ module rank_top
 
   always_comb begin
     if (rst_n) begin
-      stage_parity_lemma :
-      assert (rank_valid_s2 == '0 || rank_parity_s2 == rank_parity_q);
+      stage_parity_lemma : assert (rank_valid_s2 == '0 || rank_parity_s2 == rank_parity_q);
     end
   end
 
