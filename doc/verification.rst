@@ -1622,9 +1622,10 @@ The proof leaves out the following:
   of the right parity and with the outcome bits of the same event, is assumed.
   It is checked only in simulation, where ``no_shared_rank`` and
   ``rank_below_count`` run on the whole merger in every test. A first
-  harness with the real intake did not get past the first cycles of a ranking
-  within 5 minutes, in bounded runs and in the induction alike, because the
-  solvers have to relate popcounts over all 32 entries.
+  harness with the real intake and no lemmas, run with yices to a depth of 30,
+  had neither passed the first ranking cycles of its base case nor finished
+  its induction step after 5 minutes. The solvers have to relate popcounts
+  over all 32 entries there.
 * The timing margin between the rank bases and the rank start, which the
   intake sets. The bases are ready 4 cycles before the rank start at the
   reduced size and in the cycle of the rank start at full size.
