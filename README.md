@@ -162,9 +162,11 @@ outside `make ci`).
 | Distributor conservation (`formal.dist_conservation`) | abc bmc3 | bounded, 16 cycles from reset | 2 lanes, cap 4, FIFO 8, period 6, sectors 0 and 1 checked | proved |
 | Bank never voted and scanned in one cycle (`formal.bank_exclusive`) | smtbmc yices | k-induction, depth 4, unbounded | event timer with 2 links, schedule, one fill lane, accumulator 2 x 32, full period | proved |
 | Latency bound, schedule controller (`formal.latency_bound`, `formal.latency_bound_line`) | smtbmc yices | k-induction, depth 20, unbounded | event timer with 3 links and schedule, full period, both track builds | proved |
+| No two kept tracks of an event share an output slot, every slot below the event's count (`formal.rank_exclusive`) | smtbmc bitwuzla | k-induction, depth 2, unbounded | the merger's ranking at the reduced size (32 tracks, 4 read lanes), its intake replaced by free inputs within the histogram's order | proved |
 
-Each of the nine deliberate test bugs of `dv/formal/bugs.tsv` makes its proof
-fail. The Formal proofs section of `doc/verification.rst` says what each
+Each of the eleven deliberate test bugs of `dv/formal/bugs.tsv` makes its proof
+fail. The ownership proof assumes the intake's counting, which simulation
+checks. The Formal proofs section of `doc/verification.rst` says what each
 proof leaves out: the latency proof covers the timer and the schedule, and
 the pin-to-pin figure rests on the fixed offsets of the units, which the
 simulation's latency checker measures.
@@ -255,8 +257,9 @@ unit's netlist has run the class testbench (see Layout and Gate level).
   split across two rows can fail to reach the peak threshold in either sector
   (seen in the model on seed 11), which the test does not expect.
 - The distributor proof is bounded at 16 cycles from reset, and the latency
-  proof covers the event timer and the schedule only. The merger's exclusive
-  ownership of output slots has no proof. The bin function's four column
+  proof covers the event timer and the schedule only. The proof of the
+  merger's output slots covers its ranking, with the intake's counting
+  assumed. The bin function's four column
   bases were compared with the former offsets by random simulation only; the
   equivalence proof did not finish. The elaboration check that stops a size
   whose vertex search outlasts the period has never been seen to fire.
