@@ -39,19 +39,39 @@ GATE_TIMEOUT ?= 3600
 GATE_SVA := $(shell grep '^dv/sva/' dv/tb/files.f)
 GATE_TB := $(shell grep -v '^\(-f\|dv/sva/\)' dv/tb/files.f)
 
+# bht_sector has no index, so its gate build takes a copy of rtl/bht_top.sv that passes the
+# generate index to the wrapper's added parameter, and only sector 0 runs the netlist
+GATE_COPY_bht_sector := GateIndex
+gate_copy_params = $(if $(GATE_COPY_$(1)),$(GATE_COPY_$(1))=0)
+gate_top = $(if $(GATE_COPY_$(1)),$(GATE_DIR)/$(1)/bht_top.sv)
+
 # the checker bound to the unit itself looks at its internals, which a netlist does not have
 gate_checker = $(shell grep -l '^bind $(1) ' $(GATE_SVA))
 
-# outputs that may stay unknown after reset, because they carry data that is used only
-# under a valid bit or after the first event has loaded it; an output written as <output>:<n>
-# is n structs, and the valid field on top of each must still be known
+# outputs that may stay unknown after reset, because the unit documents give them meaning only
+# under a valid bit or a start pulse; an output written as <output>:<n> is n structs, and the
+# valid field on top of each must still be known, and <output>:<n>:<k> keeps the k lowest bits
+# of each struct known as well
+
+# copies read by each unit at its start pulse in sched_<unit>_o, unset until the first event
 GATE_DATA_bht_schedule := sched_geom_cfg_o sched_dist_in_cfg_o sched_fill_cfg_o sched_scan_cfg_o \
   sched_assoc_cfg_o sched_assoc_desc_o sched_track_cfg_o sched_merge_cfg_o sched_rank_cfg_o \
   sched_egress_desc_o
+
+# descriptor under align_sched_desc_valid_o
 GATE_DATA_bht_ingress := align_sched_desc_o
+
+# stub fields under the stub's valid, and table read data from the acknowledge of a read on
 GATE_DATA_bht_geom := geom_dist_stub_o:1 geom_reg_lut_rdata_o
+
+# fields of each popped copy under its own valid
 GATE_DATA_bht_distributor := dist_sector_pop_stub_o:16
-GATE_DATA_bht_estimator := line_merge_track_o:1
+
+# track fields under track.valid; sector and candidate number (3 + 4 bits at the bottom) come
+# from the control pipeline and must be known
+GATE_DATA_bht_estimator := line_merge_track_o:1:7
+
+# lane fields under the lane's valid
 GATE_DATA_bht_merger := merge_vertex_track_o:4
 
 GATE_ENV = GATE_UNIT=$(1) GATE_UNIT_DIR=$(GATE_DIR)/$(1) GATE_NETLIST=$(GATE_NETLISTS)/$(1)/netlist.v \
@@ -82,24 +102,34 @@ $(GATE_DIR)/%/cells.time: $(GATE_NETLISTS)/%/netlist.v dv/gate/cells.tcl | gate-
 
 # the unit's module name over the netlist where its parameters are those of the synthesis and
 # over the renamed RTL elsewhere
-$(GATE_DIR)/%/wrapper.sv: rtl/%.sv dv/gate/wrapper.awk syn/synth.mk
+$(GATE_DIR)/%/wrapper.sv: rtl/%.sv dv/gate/wrapper.awk syn/synth.mk dv/gate/gate.mk
 	@mkdir -p $(@D)
-	@awk -v unit=$* -v params="$(params_$*)" -f dv/gate/wrapper.awk $< > $@ || { rm -f $@; exit 1; }
+	@awk -v unit=$* -v params="$(params_$*) $(call gate_copy_params,$*)" -v copy=$(GATE_COPY_$*) \
+	  -f dv/gate/wrapper.awk $< > $@ || { rm -f $@; exit 1; }
 	@sed 's/^module $*\b/module $*_rtl/' $< > $(@D)/$*_rtl.sv
 
+# the instance is found whatever its spacing, and exactly one must be changed
+gate_loop := (for\s*\(\s*genvar\s+(\w+)\b[^;]*;[^;]*;[^)]*\)\s*begin\s*:\s*\w+\s+)
+$(GATE_DIR)/%/bht_top.sv: rtl/bht_top.sv dv/gate/gate.mk
+	@mkdir -p $(@D)
+	@perl -0777 -pe '$$count = s/$(gate_loop)$*(\s+\w+\s*\()/$$1$* #(.$(GATE_COPY_$*)($$2))$$3/g; END { exit($$count != 1) }' \
+	  $< > $@ || { rm -f $@; echo "error: gate $*: no single generate loop of $* in $<"; exit 1; }
+
 # the class testbench with one unit in gates, without coverage and without the unit's own checker
-gate_files = $(filter-out rtl/$(1).sv,$(RTL)) $(filter-out $(call gate_checker,$(1)),$(GATE_SVA)) \
+gate_files = $(filter-out rtl/$(1).sv $(if $(call gate_top,$(1)),rtl/bht_top.sv),$(RTL)) \
+  $(call gate_top,$(1)) $(filter-out $(call gate_checker,$(1)),$(GATE_SVA)) \
   $(GATE_DIR)/$(1)/wrapper.sv $(GATE_DIR)/$(1)/$(1)_rtl.sv $(GATE_DIR)/$(1)/$(1)_gate.v \
   $(GATE_SRAM_MODELS) $(GATE_TB)
 
 define gate_rules
 $(BUILD)/tb/gate-$(1)/sim: COVERAGE_FLAGS :=
-$(BUILD)/tb/gate-$(1)/sim: $(GATE_DIR)/$(1)/cells.time $(GATE_DIR)/$(1)/wrapper.sv $(RTL) $(GATE_SVA) \
+$(BUILD)/tb/gate-$(1)/sim: $(GATE_DIR)/$(1)/cells.time $(GATE_DIR)/$(1)/wrapper.sv $(call gate_top,$(1)) $(RTL) $(GATE_SVA) \
   $(wildcard dv/tb/*.sv dv/tb/*/*.svh) | gate-tools
 	@echo "gate $(1): verilator build of tb_top, log in $$(@D)/build.log"
 	@rm -rf $$(@D) && mkdir -p $$(@D)
 	@/usr/bin/time -f '%e %M' -o $(GATE_DIR)/$(1)/verilator.time \
-	  $$(VERILATOR_SIM) -Wno-lint -Wno-style -DFUNCTIONAL -fno-inline -GEstimatorEnable=1 -GVertexEnable=1 \
+	  $$(VERILATOR_SIM) -Wno-lint -Wno-style -DFUNCTIONAL -fno-inline --output-groups $(TOP_OUTPUT_GROUPS) \
+	  -GEstimatorEnable=1 -GVertexEnable=1 \
 	  $$(call gate_files,$(1)) --top-module tb_top -Mdir $$(@D) -o sim > $$(@D)/build.log 2>&1 \
 	  || { tail -n 25 $$(@D)/build.log; echo "error: gate $(1) verilator run failed, log in $$(@D)/build.log"; exit 1; }
 	@/usr/bin/time -f '%e %M' -o $(GATE_DIR)/$(1)/compile.time \
@@ -109,13 +139,13 @@ $(BUILD)/tb/gate-$(1)/sim: $(GATE_DIR)/$(1)/cells.time $(GATE_DIR)/$(1)/wrapper.
 
 $(call top_run_rule,gate-$(1),$(GATE_TEST_LINE))
 
-# the run must pass and must have used the netlist
+# the run must pass and must have used the netlist in exactly one copy of the unit
 gate-test.$(1): gate-tools
 	@mkdir -p $(BUILD)/test
 	@$(MAKE) TEST_TIMEOUT=$(GATE_TIMEOUT) COVERAGE_FLAGS= top.gate-$(1).$(GATE_TEST_LINE)
 	@grep -q '^PASS' $(BUILD)/test/top.gate-$(1).$(GATE_TEST_LINE)
-	@grep -q '^gate: .* runs the netlist' $(BUILD)/test/top.gate-$(1).$(GATE_TEST_LINE).log \
-	  || { echo "error: gate $(1): the testbench did not run the netlist"; exit 1; }
+	@copies=$$$$(grep -c '^gate: .* runs the netlist' $(BUILD)/test/top.gate-$(1).$(GATE_TEST_LINE).log || true); \
+	  [[ $$$$copies == 1 ]] || { echo "error: gate $(1): $$$$copies copies ran the netlist, not one"; exit 1; }
 
 # reset from X in Icarus on the PDK's cell models; outputs other than those of GATE_DATA must
 # be known in every cycle after reset

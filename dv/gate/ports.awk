@@ -1,13 +1,16 @@
 # awk -v unit=<module> -v data="<output> ..." -f dv/gate/ports.awk netlist.v
 # declarations and instance of one unit of a Yosys netlist for dv/gate/gate_reset_tb.sv; the
 # outputs named in data are reported but not counted, and one written as <output>:<n>, an array
-# of n structs, keeps the top bit of each, its valid field, counted
+# of n structs, keeps the top bit of each, its valid field, counted; <output>:<n>:<k> also
+# keeps the k lowest bits of each struct counted
 
 BEGIN {
   count = split(data, names, / +/)
   for (i = 1; i <= count; i++) {
+    delete part
     split(names[i], part, ":")
     if (part[2] != "") elements[part[1]] = part[2]
+    if (part[3] != "") low_bits[part[1]] = part[3]
     is_data[part[1]] = 1
   }
   count = 0
@@ -62,8 +65,12 @@ END {
     name = outputs[i]
     if (name in elements) {
       bits = ""
+      size = width[name] / elements[name]
       for (j = 1; j <= elements[name]; j++) {
-        bits = bits (bits == "" ? "" : ", ") name "[" j * width[name] / elements[name] - 1 "]"
+        bits = bits (bits == "" ? "" : ", ") name "[" j * size - 1 "]"
+        if (low_bits[name] > 0) {
+          bits = bits ", " name "[" (j - 1) * size + low_bits[name] - 1 ":" (j - 1) * size "]"
+        }
       }
       name = "{" bits "}"
     } else if (name in is_data) {

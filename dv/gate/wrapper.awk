@@ -1,9 +1,26 @@
-# awk -v unit=<module> -v params="<name>=<value> ..." -f dv/gate/wrapper.awk rtl/<module>.sv
+# awk -v unit=<module> -v params="<name>=<value> ..." [-v copy=<name>] -f dv/gate/wrapper.awk rtl/<module>.sv
 # keeps the header of the module and puts the netlist where the parameters match those it was
-# synthesized with, and the renamed RTL elsewhere
+# synthesized with, and the renamed RTL elsewhere; copy adds an int parameter of that name,
+# -1 by default, for a unit whose copies the RTL does not number
 
 $1 == "module" && $2 ~ "^" unit "($|[ (])" {
   header = 1
+}
+
+# the added parameter goes first in the parameter list, or makes one
+header && copy != "" && !added && $0 ~ /^ *#\( *$/ {
+  print
+  print "    parameter int " copy " = -1,"
+  added = 1
+  next
+}
+
+header && copy != "" && !added && $0 ~ /^ *\( *$/ {
+  print "#("
+  print "    parameter int " copy " = -1"
+  print ") ("
+  added = 1
+  next
 }
 
 header {
@@ -24,6 +41,10 @@ header {
 END {
   if (!found) {
     print "error: no header of module " unit > "/dev/stderr"
+    exit 1
+  }
+  if (copy != "" && !added) {
+    print "error: no place for parameter " copy " in the header of " unit > "/dev/stderr"
     exit 1
   }
 
