@@ -115,7 +115,9 @@ $(GATE_DIR)/%/bht_top.sv: rtl/bht_top.sv dv/gate/gate.mk
 	@perl -0777 -pe '$$count = s/$(gate_loop)$*(\s+\w+\s*\()/$$1$* #(.$(GATE_COPY_$*)($$2))$$3/g; END { exit($$count != 1) }' \
 	  $< > $@ || { rm -f $@; echo "error: gate $*: no single generate loop of $* in $<"; exit 1; }
 
-# the class testbench with one unit in gates, without coverage and without the unit's own checker
+# the class testbench with one unit in gates, without coverage and without the unit's own checker;
+# the C++ is compiled without optimization, because the build takes the compiler most of an hour
+# on a loaded machine and the smoke run takes seconds
 gate_files = $(filter-out rtl/$(1).sv $(if $(call gate_top,$(1)),rtl/bht_top.sv),$(RTL)) \
   $(call gate_top,$(1)) $(filter-out $(call gate_checker,$(1)),$(GATE_SVA)) \
   $(GATE_DIR)/$(1)/wrapper.sv $(GATE_DIR)/$(1)/$(1)_rtl.sv $(GATE_DIR)/$(1)/$(1)_gate.v \
@@ -133,7 +135,7 @@ $(BUILD)/tb/gate-$(1)/sim: $(GATE_DIR)/$(1)/cells.time $(GATE_DIR)/$(1)/wrapper.
 	  $$(call gate_files,$(1)) --top-module tb_top -Mdir $$(@D) -o sim > $$(@D)/build.log 2>&1 \
 	  || { tail -n 25 $$(@D)/build.log; echo "error: gate $(1) verilator run failed, log in $$(@D)/build.log"; exit 1; }
 	@/usr/bin/time -f '%e %M' -o $(GATE_DIR)/$(1)/compile.time \
-	  env MAKEFLAGS= nice -n 5 make -j$(TOP_BUILD_JOBS) -C $$(@D) -f Vtb_top.mk OBJCACHE=ccache OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
+	  env MAKEFLAGS= nice -n 5 make -j$(TOP_BUILD_JOBS) -C $$(@D) -f Vtb_top.mk OBJCACHE=ccache OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
 	  >> $$(@D)/build.log 2>&1 \
 	  || { rm -f $$@; tail -n 25 $$(@D)/build.log; echo "error: gate $(1) testbench build failed, log in $$(@D)/build.log"; exit 1; }
 
