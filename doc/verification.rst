@@ -1621,7 +1621,7 @@ a whole. Each unit of build 1-1 (the units of ``SYNTH_UNITS`` in
 checks every netlist twice:
 
 * ``smoke`` on the class testbench in Verilator, with the netlist in place of
-  the unit's RTL and the rest of the block in RTL.
+  one copy of the unit and the rest of the block in RTL.
 * Reset from X in Icarus on the netlist alone.
 
 For Verilator, Yosys reads the netlist with the function of every cell from
@@ -1634,15 +1634,26 @@ unit's RTL (``dv/gate/wrapper.awk``) keeps the module name, parameters and
 ports. It places the netlist where the instance's parameters are those of the
 synthesis and the unit's RTL, renamed, elsewhere. Pair 0 of ``bht_geom`` and
 pipe 0 of ``bht_estimator`` therefore run in gates while the other copies stay
-RTL. ``bht_sector`` has no parameter, so all eight sectors would run the
-netlist. The netlist prints a line when the simulation starts, and the run
-fails without it. The bound checker of the unit itself looks at its internal
-signals and is left out of that unit's build (``bht_schedule_chk``,
-``bht_geom_chk``, ``bht_distributor_chk``, ``bht_estimator_chk``,
-``bht_merger_chk``, ``bht_vertex_chk``, ``bht_egress_chk`` and
-``bht_regfile_chk``). The checkers of modules inside a unit have nothing to
-bind to in its gate copies. Coverage counters are off, and the C++ is
-compiled at ``-O1`` with two jobs.
+RTL.
+
+``bht_sector`` has no parameter that tells its eight copies apart, and
+``rtl/`` is not changed for the gate level. Its build therefore reads a copy
+of ``rtl/bht_top.sv``, made in the build folder, in which the instance inside
+the sector generate loop passes the loop index to an added wrapper parameter
+(``GateIndex``, -1 by default). Only sector 0 runs the netlist. The copy is
+made by a pattern that allows any spacing and line breaks, and the build stops
+unless exactly one instance was changed.
+
+The netlist prints a line when the simulation starts, and the run fails
+unless exactly one such line is printed. The bound checker of the unit itself
+looks at its internal signals and is left out of that unit's build
+(``bht_schedule_chk``, ``bht_geom_chk``, ``bht_distributor_chk``,
+``bht_estimator_chk``, ``bht_merger_chk``, ``bht_vertex_chk``,
+``bht_egress_chk`` and ``bht_regfile_chk``). The checkers of modules inside
+a unit have nothing to bind to in its gate copy and still check the RTL
+copies. Coverage counters are off. The C++ is written in output groups and
+compiled without optimization with two jobs, because the compiler takes
+nearly all of the build time and the ``smoke`` run only seconds.
 
 The reset check runs the netlist in Icarus on the PDK's own cell models
 (``sg13g2_stdcell.v`` and ``sg13g2_udp.v``, ``-gno-specify``) and SRAM models,
@@ -1658,33 +1669,43 @@ check shows that reset alone brings every control output to a known value.
 For the block, this covers the output links' valid and ctrl (``bht_egress``)
 and ``PREADY`` and ``PSLVERR`` (``bht_regfile``).
 
+The data outputs are those that the unit's own document defines only under a
+valid bit or a start pulse, and every other output is checked.
+
 .. list-table:: Data outputs that may stay unknown after reset (``GATE_DATA`` in ``dv/gate/gate.mk``)
    :header-rows: 1
 
    * - Unit
      - Outputs
      - Reason
-   * - ``bht_ingress``
-     - ``align_sched_desc_o``
-     - event descriptor, used under ``align_sched_desc_valid_o``
    * - ``bht_schedule``
      - the configuration copies (``sched_*_cfg_o``) and descriptors
        (``sched_*_desc_o``)
-     - loaded at the first period start and used under the stage strobes
+     - each unit reads its copy at its start pulse, and the copies are first
+       loaded for the first event (Bodmin-HT architecture, Configuration and
+       events in flight)
+   * - ``bht_ingress``
+     - ``align_sched_desc_o``
+     - event descriptor, read under ``align_sched_desc_valid_o`` (Link
+       ingress, Ports)
    * - ``bht_geom``
      - ``geom_dist_stub_o`` except its valid field, ``geom_reg_lut_rdata_o``
-     - stub fields under valid, and the table's read data, which is unknown
-       until the table is written
+     - stub fields under valid, and the entry of the last table read, which
+       holds nothing before the first read (Geometry transform and sector
+       distributor, Geometry transform)
    * - ``bht_distributor``
      - ``dist_sector_pop_stub_o`` except the valid field of each of its 16
-       lanes
-     - stub fields under valid
+       copies
+     - a sector votes a copy only when its valid bit is set (Sector pipeline,
+       Bin function)
    * - ``bht_estimator``
-     - ``line_merge_track_o`` except its valid field
-     - track fields under valid
+     - ``line_merge_track_o`` except its valid, sector and candidate fields
+     - track fields come from data registers without reset and are used under
+       ``track.valid``, while the valid bit, sector and candidate number come
+       from the reset control pipeline (Track estimator, Reset and flush)
    * - ``bht_merger``
      - ``merge_vertex_track_o`` except the valid field of each lane
-     - track fields under valid
+     - a lane carries a track only when valid (Back end, Merger)
 
 ``make gate`` runs every unit in turn, so that one large testbench build runs
 at a time, and ``make gate-test.<unit>`` and ``make gate-reset.<unit>`` run one
@@ -1698,174 +1719,151 @@ and both results, and fails unless every unit has passed both checks.
 Results
 ~~~~~~~
 
-The runs below were made at this tree's RTL while other builds and layouts
-kept the 8-core machine at a load of 20 to 50. The RTL of the ingress,
-geometry unit, distributor, estimator, merger, vertex histogrammer, egress and
-register file was being changed on other branches at the time, so their rows
-are of the RTL before those changes and must be run again on the merged tree.
-Cells are those of the synthesized netlist (``make synth-unit``), gates those
-of its cell functions.
+Every netlist below was synthesized again, by ``make synth-unit``'s rule,
+from the RTL of commit 5b4c23d, and every run used it. Each unit was run
+with ``make gate-test.<unit>`` and ``make gate-reset.<unit>``, the steps of
+``make gate``, and the report with ``make gate-report``. The testbench builds
+ran one at a time, beside the reset checks, while other builds, proofs and
+four layouts kept the machine at a load of 13 to 27. Cells are those of the
+synthesized netlist and gates those of its cell functions. Each time is the
+wall time and peak memory of one step, as recorded by ``/usr/bin/time`` in
+``make gate``: Yosys writing the cell functions, the Verilator step and the
+C++ compile of ``tb_top``, and the Icarus build and run of the reset check.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Cells
-     - Simulator and cell models
-     - Test
-     - Outcome
-     - Make target
+     - Gates
+     - ``smoke``
+     - Reset from X
+     - Yosys
+     - Verilator
+     - Compiler
+     - Icarus
    * - ``bht_reset_sync``
-     - 3 (4 gates)
-     - Verilator, Liberty functions
-     - ``smoke``
-     - passed, 27 of 27 tracks found, every word matched the model
-     - ``make gate-test.bht_reset_sync``
-   * - ``bht_reset_sync``
-     - 3 (4 gates)
-     - Icarus, PDK cell models
-     - reset from X
+     - 3
+     - 4
      - passed
-     - ``make gate-reset.bht_reset_sync``
+     - passed
+     - under 1 s, under 0.1 GB
+     - 64 s, 1.0 GB
+     - 82 s, 0.6 GB
+     - under 1 s, under 0.1 GB
    * - ``bht_ingress``
-     - 70,658
-     - Verilator, Liberty functions
-     - ``smoke``
-     - not run
-     - ``make gate-test.bht_ingress``
-   * - ``bht_ingress``
-     - 70,658
-     - Icarus, PDK cell models
-     - reset from X
+     - 70,769
+     - 178,881
      - passed
-     - ``make gate-reset.bht_ingress``
+     - passed
+     - 23 s, 1.2 GB
+     - 3 min, 2.4 GB
+     - 2 min, 1.1 GB
+     - 74 s, 0.7 GB
    * - ``bht_schedule``
-     - 7,954 (23,787 gates)
-     - Verilator, Liberty functions
-     - ``smoke``
-     - passed, 27 of 27 tracks found, every word matched the model
-     - ``make gate-test.bht_schedule``
-   * - ``bht_schedule``
-     - 7,954 (23,787 gates)
-     - Icarus, PDK cell models
-     - reset from X
+     - 7,954
+     - 23,788
      - passed
-     - ``make gate-reset.bht_schedule``
+     - passed
+     - 2 s, 0.1 GB
+     - 87 s, 1.1 GB
+     - 3 min, 0.6 GB
+     - 16 s, 0.1 GB
    * - ``bht_geom``
-     - 2,088
-     - Verilator, Liberty functions
-     - ``smoke``
-     - not run
-     - ``make gate-test.bht_geom``
-   * - ``bht_geom``
-     - 2,088
-     - Icarus, PDK cell models
-     - reset from X
+     - 2,222
+     - 5,826
      - passed
-     - ``make gate-reset.bht_geom``
+     - passed
+     - under 1 s, under 0.1 GB
+     - 80 s, 1.1 GB
+     - 3 min, 0.6 GB
+     - 2 s, 0.0 GB
    * - ``bht_distributor``
-     - 294,549
-     - Verilator, Liberty functions
-     - ``smoke``
-     - not run
-     - ``make gate-test.bht_distributor``
-   * - ``bht_distributor``
-     - 294,549
-     - Icarus, PDK cell models
-     - reset from X
+     - 314,558
+     - 980,177
      - passed
-     - ``make gate-reset.bht_distributor``
+     - passed
+     - 3 min, 5.7 GB
+     - 10 min, 10.0 GB
+     - 3 min, 1.1 GB
+     - 7 min, 3.4 GB
    * - ``bht_sector``
-     - 229,181 (722,477 gates)
-     - Verilator, Liberty functions
-     - ``smoke``
-     - not run, Verilator ran out of memory (see below)
-     - ``make gate-test.bht_sector``
-   * - ``bht_sector``
-     - 229,181 (722,477 gates)
-     - Icarus, PDK cell models
-     - reset from X
+     - 229,181
+     - 722,477
      - passed
-     - ``make gate-reset.bht_sector``
+     - passed
+     - 2 min, 4.4 GB
+     - 8 min, 7.4 GB
+     - 3 min, 1.2 GB
+     - 2 min, 2.5 GB
    * - ``bht_estimator``
-     - 105,514
-     - Verilator, Liberty functions
-     - ``smoke``
-     - not run
-     - ``make gate-test.bht_estimator``
-   * - ``bht_estimator``
-     - 105,514
-     - Icarus, PDK cell models
-     - reset from X
+     - 105,428
+     - 255,471
      - passed
-     - ``make gate-reset.bht_estimator``
+     - passed
+     - 38 s, 1.6 GB
+     - 4 min, 3.0 GB
+     - 3 min, 0.8 GB
+     - 38 s, 1.0 GB
    * - ``bht_merger``
-     - 267,251
-     - Verilator, Liberty functions
-     - ``smoke``
-     - not run
-     - ``make gate-test.bht_merger``
-   * - ``bht_merger``
-     - 267,251
-     - Icarus, PDK cell models
-     - reset from X
+     - 267,438
+     - 865,832
      - passed
-     - ``make gate-reset.bht_merger``
+     - passed
+     - 2 min, 5.3 GB
+     - 9 min, 8.7 GB
+     - 3 min, 0.9 GB
+     - 84 s, 3.0 GB
    * - ``bht_vertex``
-     - 70,140
-     - Verilator, Liberty functions
-     - ``smoke``
-     - not run
-     - ``make gate-test.bht_vertex``
-   * - ``bht_vertex``
-     - 70,140
-     - Icarus, PDK cell models
-     - reset from X
+     - 69,843
+     - 172,884
      - passed
-     - ``make gate-reset.bht_vertex``
+     - passed
+     - 17 s, 0.8 GB
+     - 2 min, 2.1 GB
+     - 3 min, 0.6 GB
+     - 68 s, 0.7 GB
    * - ``bht_egress``
-     - 6,528 (13,816 gates)
-     - Verilator, Liberty functions
-     - ``smoke``
-     - passed, 27 of 27 tracks found, every word matched the model
-     - ``make gate-test.bht_egress``
-   * - ``bht_egress``
-     - 6,528 (13,816 gates)
-     - Icarus, PDK cell models
-     - reset from X
+     - 6,483
+     - 13,831
      - passed
-     - ``make gate-reset.bht_egress``
-   * - ``bht_regfile``
-     - 15,171
-     - Verilator, Liberty functions
-     - ``smoke``
-     - not run
-     - ``make gate-test.bht_regfile``
-   * - ``bht_regfile``
-     - 15,171
-     - Icarus, PDK cell models
-     - reset from X
      - passed
-     - ``make gate-reset.bht_regfile``
+     - 2 s, 0.1 GB
+     - 2 min, 1.1 GB
+     - 3 min, 0.7 GB
+     - 4 s, 0.1 GB
+   * - ``bht_regfile``
+     - 14,375
+     - 42,307
+     - passed
+     - passed
+     - 4 s, 0.2 GB
+     - 81 s, 1.3 GB
+     - 4 min, 0.6 GB
+     - 9 s, 0.2 GB
 
-Every unit's netlist passed the reset check. Of the ``smoke`` runs only those
-of ``bht_reset_sync``, ``bht_schedule`` and ``bht_egress`` have been made, so
-release 1.0 still misses, for the other units, the sign-off step in which a
-synthesized netlist passes a top-level test. On the loaded machine one
-testbench build took 20 to 73 minutes (3 to 6 minutes in Verilator at about
-1 GB, the rest compiling 561 C++ files with two jobs), so only these three
-builds, that of ``bht_sector`` and that of ``bht_geom`` were started. The
-build of ``bht_geom`` had not finished when these results were recorded.
+Every ``smoke`` run printed exactly one netlist line, from ``u_reset_sync``,
+``u_ingress``, ``u_schedule``, ``g_geom[0]``, ``u_distributor``,
+``g_sector[0]``, ``g_track[0]``, ``u_merger``, ``u_vertex``, ``u_egress`` and
+``u_regfile``. Each found 27 of 27 tracks, checked 48 output frames (1,704
+words) against the model with no mismatch and measured a latency of 315 cycles
+on all 10 events, as the RTL does. Every reset check ended with no unknown
+control output in the 400 cycles after reset. ``make gate-report`` then
+passed.
 
-The build with the netlist of ``bht_sector`` did not finish. Its cell
-functions come to 722,477 gates (Yosys took 4.5 GB to write them), and the
-Verilator step grew to 10.3 GB in 18 minutes and was then stopped by the
-kernel, because the machine had no memory left. All eight sectors run the
-netlist in that build, because the wrapper cannot tell the copies apart
-without a parameter.
+The largest build was that of ``bht_distributor``, whose Verilator step
+peaked at 10.0 GB, and with one sector in gates the Verilator step of
+``bht_sector`` peaked at 7.4 GB. Compiling the C++ without optimization took
+1 to 4 minutes per unit. The first build of ``bht_reset_sync`` was compiled at
+``-O1`` and took 26 minutes, so its testbench was built again without
+optimization and the run repeated. The row gives the second build.
 
-The units whose ``smoke`` run is missing are run with
-``make gate-test.<unit>`` on the merged tree, one at a time.
+The other eight pairs of ``bht_geom``, the other three pipes of
+``bht_estimator`` and the other seven sectors ran in RTL. They differ from
+copy 0 only in the index that they compare or forward, and the sectors not at
+all. The builds without the estimator or
+the histogrammer and the timing of the netlists are not part of
+``make gate`` and were not run.
 
 Runs
 ----
