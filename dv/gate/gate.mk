@@ -116,8 +116,8 @@ $(GATE_DIR)/%/bht_top.sv: rtl/bht_top.sv dv/gate/gate.mk
 	  $< > $@ || { rm -f $@; echo "error: gate $*: no single generate loop of $* in $<"; exit 1; }
 
 # the class testbench with one unit in gates, without coverage and without the unit's own checker;
-# the C++ is compiled without optimization, because the build takes the compiler most of an hour
-# on a loaded machine and the smoke run takes seconds
+# the C++ is compiled without optimization, which makes the build several times shorter, because
+# the smoke run takes seconds either way
 gate_files = $(filter-out rtl/$(1).sv $(if $(call gate_top,$(1)),rtl/bht_top.sv),$(RTL)) \
   $(call gate_top,$(1)) $(filter-out $(call gate_checker,$(1)),$(GATE_SVA)) \
   $(GATE_DIR)/$(1)/wrapper.sv $(GATE_DIR)/$(1)/$(1)_rtl.sv $(GATE_DIR)/$(1)/$(1)_gate.v \
