@@ -66,6 +66,18 @@ else ifeq ($(UNIT),bht_stub_store)
 export DIE_AREA = 0 0 800 800
 export CORE_AREA = 20 20 780 780
 export MACRO_PLACEMENT_TCL = $(pnr_config_dir)stub_store_macros.tcl
+else ifeq ($(UNIT),bht_dist_accept)
+export DIE_AREA = 0 0 720 720
+export CORE_AREA = 20 20 700 700
 else
 export CORE_UTILIZATION ?= 40
+endif
+
+# These parts have more port bits than pin positions two tracks apart on the
+# edge of a core at 40 percent utilization, so their pins are placed one track
+# apart. The acceptance stage, with 5,796 port bits and 1,672 cells, also
+# takes a die sized for its pins.
+PNR_PIN_LIMITED = bht_dist_accept bht_dist_pop bht_schedule
+ifneq ($(filter $(UNIT),$(PNR_PIN_LIMITED)),)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
