@@ -182,14 +182,17 @@ class bht_env;
       item.rdata  = rdata;
       item.slverr = slverr;
     end
-    if (exact && (slverr != item.slverr || (!item.write && rdata != item.rdata)))
+    if (exact && (slverr != item.slverr || (!item.write && rdata != item.rdata &&
+                                             !(model.read_alternative_valid &&
+                                               model.read_alternative == item.rdata))))
       fail($sformatf(
-           "apb %s %h: seen %h slverr %0d, model %h slverr %0d",
+           "apb %s %h: seen %h slverr %0d, model %h%s slverr %0d",
            item.write ? "write" : "read",
            item.addr,
            item.rdata,
            item.slverr,
            rdata,
+           model.read_alternative_valid ? $sformatf(" or %h", model.read_alternative) : "",
            slverr
            ));
     item.done = 1;

@@ -20,6 +20,13 @@ localparam int unsigned LatencyEstimator =
     ReducedSize ? SpecLatencyReducedEstimator : SpecLatencyFullEstimator;
 localparam int unsigned LatencyLine = ReducedSize ? SpecLatencyReducedLine : SpecLatencyFullLine;
 
+// skew budget D of the specification, as BUILD reports it
+localparam int unsigned SpecSkewFull = 8;
+localparam int unsigned SpecSkewReduced = 4;
+
+// cycles from an event's header window end (T0 + D) to the first STATUS read that returns its ID
+localparam int unsigned SpecStatusIdDelay = 41;
+
 class bht_out_frame;
   int link;
   longint start_cycle;
@@ -46,6 +53,11 @@ typedef struct {
   longint cycle;
   int link;
 } bht_model_header_t;
+
+typedef struct {
+  longint cycle;
+  bit [15:0] id;
+} bht_model_status_id_t;
 
 typedef enum int {
   BhtModelRegNone,
@@ -94,10 +106,17 @@ class bht_model;
   bit [31:0] active[16];
   bit commit_pending;
   longint commit_cycle;
+  bit [31:0] active_before_commit[16];
   bit [31:0] holding;
   bit [15:0] prev_id;
-  bit [15:0] last_id;
-  bit last_id_known;
+
+  // STATUS.EVENT_ID and the IDs still on their way to it
+  bit [15:0] status_id;
+  bht_model_status_id_t status_queue[$];
+
+  // a read whose outcome the specification leaves free also accepts this value
+  bit read_alternative_valid;
+  bit [31:0] read_alternative;
 
   // geometry tables
   bht_model_lut lut_now;
@@ -189,8 +208,8 @@ class bht_model;
     commit_cycle = -1;
     holding = '0;
     prev_id = '0;
-    last_id = '0;
-    last_id_known = 1'b1;
+    status_id = '0;
+    status_queue.delete();
     flush_lut();
     for (int i = 0; i < NumCounters; i++) begin
       count_low[i]  = 0;
@@ -223,6 +242,8 @@ class bht_model;
       void'(unlock_at.pop_front());
       unlock(cycle);
     end
+    while (status_queue.size() > 0 && status_queue[0].cycle <= cycle)
+    status_id = status_queue.pop_front().id;
     if (in_reset) return;
     foreach (open_events[i]) begin
       if (!open_events[i].id_decided && open_events[i].t0 + Skew < cycle) decide_id(open_events[i]);
@@ -234,6 +255,7 @@ class bht_model;
     bht_model_cfg   cfg;
     bht_model_event event_new;
     if (commit_pending) begin
+      active_before_commit = active;
       active = staging;
       commit_pending = 1'b0;
       commit_cycle = cycle;
@@ -253,11 +275,13 @@ class bht_model;
       foreach (maybe[j]) if (maybe[j]) count_high[j] = CounterMax;
     end
     foreach (sent_events[i]) add_counts(sent_events[i], 1'b0);
-    if (open_events.size() > 0 || sent_events.size() > 0) last_id_known = 1'b0;
     open_events.delete();
     sent_events.delete();
     locked = 1'b0;
     t_ready = cycle + Skew;
+
+    // dropped events whose ID has not reached STATUS never do
+    while (status_queue.size() > 0 && status_queue[$].cycle > cycle) void'(status_queue.pop_back());
     lock_change = cycle;
     headers.delete();
     for (int link = 0; link < 18; link++) begin
@@ -295,8 +319,7 @@ class bht_model;
     ev.event_id = id;
     ev.id_decided = 1'b1;
     prev_id = id;
-    last_id = id;
-    last_id_known = 1'b1;
+    status_queue.push_back('{cycle: ev.t0 + Skew + SpecStatusIdDelay, id: id});
   endfunction
 
   // timeouts and misaligned headers that have taken effect before this cycle
@@ -464,10 +487,6 @@ class bht_model;
     while (lut_queue.size() > 0) apply_lut(lut_queue.pop_front());
   endfunction
 
-  function bit in_flight();
-    return open_events.size() > 0 || sent_events.size() > 0 || unlock_at.size() > 0;
-  endfunction
-
   // inputs
   function void reset_assert(longint cycle);
     advance(cycle);
@@ -583,11 +602,12 @@ class bht_model;
     int index;
     int pair;
     int entry;
-    bit counters_settled;
     advance(cycle);
     rdata = '0;
     slverr = 1'b0;
     exact = 1'b1;
+    read_alternative_valid = 1'b0;
+    read_alternative = '0;
     word_addr = {addr[15:2], 2'b00};
     kind = decode(word_addr, index);
     pair = index / 256;
@@ -630,19 +650,28 @@ class bht_model;
       return;
     end
 
-    counters_settled = !in_flight() && cycle - lock_change >= 3 * Period;
     case (kind)
       BhtModelRegId: rdata = 32'h4248_5401;
-      BhtModelRegBuild: rdata = {16'(latency()), 8'(Skew), 6'b0, vertex_en, estimator_en};
+      BhtModelRegBuild:
+      rdata = {16'(latency()), 8'(ReducedSize ? SpecSkewReduced : SpecSkewFull), 6'b0, vertex_en,
+               estimator_en};
       BhtModelRegCtrl: rdata = '0;
+
+      // a read in the cycle a commit takes effect may still see it pending
       BhtModelRegStatus: begin
-        rdata = {last_id, 14'b0, commit_pending, locked};
-        exact = counters_settled && !locked && last_id_known && commit_cycle != cycle;
+        rdata = {status_id, 14'b0, commit_pending, locked};
+        if (commit_cycle == cycle) begin
+          read_alternative_valid = 1'b1;
+          read_alternative = rdata | 32'h2;
+        end
       end
       BhtModelRegStage: rdata = staging[index];
       BhtModelRegActive: begin
         rdata = active[index];
-        exact = commit_cycle != cycle;
+        if (commit_cycle == cycle) begin
+          read_alternative_valid = 1'b1;
+          read_alternative = active_before_commit[index];
+        end
       end
       BhtModelRegCounter: begin
         rdata = 32'(count_low[index]);
