@@ -762,14 +762,60 @@ class bht_apb_test extends bht_physics_test;
     super.new(env, "apb");
   endfunction
 
-  task run();
+  // BUILD of each build, fields from the register map and L from the latency table
+  function bit [31:0] build_word();
+    bit [31:0] units = {30'd0, env.vertex_en, env.estimator_en};
+    if (ReducedSize) return (env.estimator_en ? 32'h00A7_0400 : 32'h0096_0400) | units;
+    return (env.estimator_en ? 32'h013B_0800 : 32'h012A_0800) | units;
+  endfunction
+
+  task read_all_counters(bit expect_zero);
     bit [31:0] data;
+    for (int l = 0; l < NumLinks; l++)
+      for (int k = 0; k < NumErrorKinds; k++) begin
+        env.read(16'(AddrLinkCountBase + 32 * l + 4 * k), data);
+        if (expect_zero && data != 0) env.fail($sformatf("link %0d counter %0d reads %0d", l, k, data));
+      end
+    for (int s = 0; s < NumSectors; s++) begin
+      env.read(16'(AddrTruncCountBase + 4 * s), data);
+      if (expect_zero && data != 0) env.fail($sformatf("truncation counter %0d reads %0d", s, data));
+      env.read(16'(AddrOverflowCountBase + 4 * s), data);
+      if (expect_zero && data != 0) env.fail($sformatf("overflow counter %0d reads %0d", s, data));
+    end
+    for (int a = AddrBendDropCount; a <= AddrDupDropCount; a += 4) begin
+      env.read(16'(a), data);
+      if (expect_zero && data != 0) env.fail($sformatf("counter %h reads %0d", a, data));
+    end
+  endtask
+
+  // STATUS in a loop until a field reaches a value
+  task poll_status(int bit_index, bit value, string what);
+    bit [31:0] data;
+    for (int n = 0; n < 200; n++) begin
+      env.read(AddrStatus, data, n % 2);
+      if (data[bit_index] == value) return;
+    end
+    env.fail($sformatf("STATUS bit %0d not %0d after 200 reads: %s", bit_index, value, what));
+  endtask
+
+  task expect_status(bit [1:0] flags, string what);
+    bit [31:0] data;
+    env.read(AddrStatus, data);
+    if (data[15:0] != 16'(flags))
+      env.fail($sformatf("%s: STATUS reads %h, expected COMMIT_PENDING %0d and LOCKED %0d", what,
+                         data, flags[1], flags[0]));
+  endtask
+
+  task run();
+    bit [31:0] data, status_early, status_late, old_word;
     bht_config c = new();
-    longint first;
+    bht_config next;
+    longint first, second, relock_cycle, t0;
     env.wait_until(10);
 
     // reset values
-    env.read_check(AddrId, IdValue, "ID");
+    env.read_check(AddrId, 32'h4248_5401, "ID");
+    env.read_check(AddrBuild, build_word(), "BUILD");
     for (int i = 0; i < NumStageWords; i++) begin
       env.read_check(16'(AddrStageBase + 4 * i), c.word(i), $sformatf(
                      "staging word %0d reset value", i));
@@ -778,24 +824,19 @@ class bht_apb_test extends bht_physics_test;
     end
     env.read_check(AddrCtrl, 0, "CTRL");
     env.read_check(AddrStatus, 0, "STATUS");
-    for (int l = 0; l < NumLinks; l++)
-      for (int k = 0; k < NumErrorKinds; k++)
-        env.read_check(16'(AddrLinkCountBase + 32 * l + 4 * k), 0, "link counter");
-    for (int s = 0; s < NumSectors; s++) begin
-      env.read_check(16'(AddrTruncCountBase + 4 * s), 0, "truncation counter");
-      env.read_check(16'(AddrOverflowCountBase + 4 * s), 0, "overflow counter");
-    end
-    for (int a = AddrBendDropCount; a <= AddrLockCount; a += 4)
-      env.read_check(16'(a), 0, "counter");
+    read_all_counters(1);
 
     // errors
     env.write(16'h0010, 32'h1, 4'hF, 0, 1);
     env.read(16'h0010, data, 0, 1);
     env.read(16'h0300, data, 0, 1);
+    env.read(16'h085C, data, 0, 1);
     env.write(AddrId, 32'h0, 4'hF, 0, 1);
+    env.write(AddrBuild, 32'h0, 4'hF, 0, 1);
     env.write(AddrStatus, 32'h0, 4'hF, 0, 1);
     env.write(AddrActiveBase, 32'h0, 4'hF, 0, 1);
     env.write(AddrBendDropCount, 32'h0, 4'hF, 0, 1);
+    env.write(AddrDupDropCount, 32'h0, 4'hF, 0, 1);
     env.write(16'h0900, 32'h0, 4'hF, 0, 1);
     env.write(AddrStageBase + 4, 32'h1234_5678, 4'b0011, 0, 1);
     env.read_check(AddrStageBase + 4, c.word(1), "staging word after a partial write");
@@ -828,8 +869,95 @@ class bht_apb_test extends bht_physics_test;
                data);
       env.read(AddrStatus, data);
     end
+    env.read_check(AddrBuild, build_word(), "BUILD under traffic");
     env.drain();
-    $display("apb: reset values, errors, staging fields, table access and reads under traffic");
+    read_all_counters(0);
+
+    // more traffic in step with the free-running timer, every event checked by the model only,
+    // because a re-lock below cuts frames
+    second = first + PeriodCycles * ((env.cycle + 40 - first) / PeriodCycles + 1);
+    for (int i = 0; i < 30; i++)
+      env.send(second + PeriodCycles * i, env.gen.physics_event(3, 0, 0, 30), 0);
+
+    // STATUS on every phase of the period
+    env.wait_until(second + PeriodCycles);
+    for (int i = 0; i < 60; i++) env.read(AddrStatus, data, $urandom % 2);
+
+    // EVENT_ID around its update cycle, T0 + D + 41
+    t0 = second + PeriodCycles * ((env.cycle + PeriodCycles - second) / PeriodCycles);
+    env.wait_until(t0 + Skew + SpecStatusIdDelay - 3);
+    env.read(AddrStatus, status_early);
+    env.read(AddrStatus, status_late);
+    if (status_late[31:16] != status_early[31:16] + 16'd1)
+      env.fail($sformatf("EVENT_ID %0d at T0 + D + 40 and %0d at T0 + D + 42 of period %0d",
+                         status_early[31:16], status_late[31:16], t0));
+    env.wait_until(t0 + PeriodCycles + Skew + SpecStatusIdDelay - 2);
+    env.read(AddrStatus, data);
+    if (data[31:16] != status_late[31:16] + 16'd1)
+      env.fail($sformatf("EVENT_ID %0d at T0 + D + 41 of period %0d, expected %0d", data[31:16],
+                         t0 + PeriodCycles, status_late[31:16] + 16'd1));
+
+    // commit and clear in one write while locked
+    next = env.active.copy();
+    next.vertex_window = 6;
+    env.write(16'(AddrStageBase + 4 * 7), next.word(7));
+    old_word = env.active.word(7);
+    env.write(AddrCtrl, 32'h5);
+    expect_status(2'b11, "commit with clear");
+    env.read_check(AddrLockCount, 0, "locks after a clear");
+    env.read_check(16'(AddrActiveBase + 4 * 7), old_word, "active word 7 while the commit waits");
+    poll_status(1, 0, "commit with clear");
+    env.read_check(16'(AddrActiveBase + 4 * 7), next.word(7), "active word 7 after the commit");
+    env.active = next.copy();
+
+    // commit, re-lock and clear in one write while locked
+    env.monitor.allow_cut = 1;
+    env.wait_cycles(2 * PeriodCycles + $urandom % PeriodCycles);
+    next = env.active.copy();
+    next.vertex_window = 2;
+    env.write(16'(AddrStageBase + 4 * 7), next.word(7));
+    old_word = env.active.word(7);
+    env.write(AddrCtrl, 32'h7);
+    relock_cycle = env.cycle;
+    expect_status(2'b11, "two cycles after commit, re-lock and clear");
+    expect_status(2'b10, "four cycles after commit, re-lock and clear");
+    env.read_check(16'(AddrActiveBase + 4 * 7), old_word, "active word 7 during the re-lock");
+    env.read_check(AddrLockCount, 0, "locks after commit, re-lock and clear");
+    poll_status(0, 1, "lock after commit, re-lock and clear");
+    env.read(AddrStatus, data);
+    if (!data[1]) env.fail("commit of a write of 7 applied before the first period after the lock");
+    poll_status(1, 0, "commit of a write of 7");
+    env.read_check(16'(AddrActiveBase + 4 * 7), next.word(7), "active word 7 after the re-lock");
+    env.read_check(AddrLockCount, 1, "locks after the re-lock");
+    env.active = next.copy();
+    $display("apb: write of 7 at cycle %0d, locked again and committed by cycle %0d", relock_cycle,
+             env.cycle);
+    env.drain();
+    read_all_counters(0);
+
+    // the same writes while unlocked, where a commit applies at once
+    env.write(AddrCtrl, 32'h2);
+    env.wait_cycles(4);
+    expect_status(2'b00, "re-lock without traffic");
+    next = env.active.copy();
+    next.vertex_window = 5;
+    env.write(16'(AddrStageBase + 4 * 7), next.word(7));
+    env.write(AddrCtrl, 32'h5);
+    expect_status(2'b00, "commit with clear while unlocked");
+    env.read_check(16'(AddrActiveBase + 4 * 7), next.word(7), "commit with clear while unlocked");
+    read_all_counters(1);
+    next.vertex_window = 4;
+    env.write(16'(AddrStageBase + 4 * 7), next.word(7));
+    env.write(AddrCtrl, 32'h7);
+    expect_status(2'b00, "commit, re-lock and clear while unlocked");
+    env.read_check(16'(AddrActiveBase + 4 * 7), next.word(7),
+                   "commit, re-lock and clear while unlocked");
+    env.wait_cycles(4);
+    expect_status(2'b00, "after commit, re-lock and clear while unlocked");
+    read_all_counters(1);
+    env.active = next.copy();
+    env.read_check(AddrBuild, build_word(), "BUILD at the end");
+    $display("apb: reset values, errors, staging fields, table access, STATUS and control writes");
   endtask
 endclass
 

@@ -23,8 +23,9 @@ virtual class bht_directed_test extends bht_test;
       env.read(16'(AddrTruncCountBase + 4 * s), data);
       env.read(16'(AddrOverflowCountBase + 4 * s), data);
     end
-    for (int a = AddrBendDropCount; a <= AddrLockCount; a += 4) env.read(16'(a), data);
+    for (int a = AddrBendDropCount; a <= AddrDupDropCount; a += 4) env.read(16'(a), data);
     env.read(AddrStatus, data);
+    env.read(AddrBuild, data);
     for (int i = 0; i < NumStageWords; i++) env.read(16'(AddrActiveBase + 4 * i), data);
   endtask
 
