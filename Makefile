@@ -142,10 +142,10 @@ selected = $(if $(ONLY),$(filter $(ONLY),$(1)),$(1))
 UNIT_RUNS := $(foreach unit,$(call selected,$(UNITS)),$(foreach seed,$(SEEDS),unit.$(unit).$(seed)))
 
 # the builds without the estimator or the histogrammer run the main path
-# (smoke to efficiency) and the tests whose tracks, qualities, counters, flags or
-# skips the omission changes; the default build runs every test
+# (smoke to efficiency) and the tests whose tracks, qualities, counters, flags,
+# BUILD register or skips the omission changes; the default build runs every test
 OMISSION_TESTS := smoke random full_occupancy latency efficiency \
-  counters config_traffic dup_sweep dup_quality_first dup_chain merger_fit_reject merger_full_event fit_residual_cut fit_chi2 \
+  counters apb config_traffic dup_sweep dup_quality_first dup_chain merger_fit_reject merger_full_event fit_residual_cut fit_chi2 \
   vertex vertex_cases vertex_config
 build_tests = $(if $(filter 1-1,$(1)),$(TOP_TESTS),\
   $(foreach test,$(TOP_TESTS),$(if $(filter $(lastword $(subst @, ,$(test))),$(OMISSION_TESTS)),$(test))))
