@@ -876,7 +876,7 @@ class bht_apb_test extends bht_physics_test;
     // more traffic in step with the free-running timer, every event checked by the model only,
     // because a re-lock below cuts frames
     second = first + PeriodCycles * ((env.cycle + 40 - first) / PeriodCycles + 1);
-    for (int i = 0; i < 30; i++)
+    for (int i = 0; i < 50; i++)
       env.send(second + PeriodCycles * i, env.gen.physics_event(3, 0, 0, 30), 0);
 
     // STATUS on every phase of the period
@@ -932,6 +932,18 @@ class bht_apb_test extends bht_physics_test;
     env.active = next.copy();
     $display("apb: write of 7 at cycle %0d, locked again and committed by cycle %0d", relock_cycle,
              env.cycle);
+
+    // re-locks that drop an event one cycle before, at and one cycle after its EVENT_ID update
+    for (int delta = -1; delta <= 1; delta++) begin
+      t0 = second + PeriodCycles * ((env.cycle + PeriodCycles - second) / PeriodCycles);
+      env.wait_until(t0 + Skew + SpecStatusIdDelay + delta - 5);
+      env.write(AddrCtrl, 32'h2);
+      env.read(AddrStatus, status_early);
+      env.read(AddrStatus, status_late);
+      $display("apb: re-lock effective at T0 + D + %0d, EVENT_ID %0d before and %0d after",
+               SpecStatusIdDelay + delta, status_early[31:16], status_late[31:16]);
+      poll_status(0, 1, "lock after a re-lock");
+    end
     env.drain();
     read_all_counters(0);
 
