@@ -935,13 +935,14 @@ class bht_apb_test extends bht_physics_test;
 
     // re-locks that drop an event one cycle before, at and one cycle after its EVENT_ID update
     for (int delta = -1; delta <= 1; delta++) begin
+      int offset = int'(SpecStatusIdDelay) + delta;
       t0 = second + PeriodCycles * ((env.cycle + PeriodCycles - second) / PeriodCycles);
-      env.wait_until(t0 + Skew + SpecStatusIdDelay + delta - 5);
+      env.wait_until(t0 + Skew + offset - 5);
       env.write(AddrCtrl, 32'h2);
       env.read(AddrStatus, status_early);
       env.read(AddrStatus, status_late);
-      $display("apb: re-lock effective at T0 + D + %0d, EVENT_ID %0d before and %0d after",
-               SpecStatusIdDelay + delta, status_early[31:16], status_late[31:16]);
+      $display("apb: re-lock effective at T0 + D + %0d, EVENT_ID %0d before and %0d after", offset,
+               status_early[31:16], status_late[31:16]);
       poll_status(0, 1, "lock after a re-lock");
     end
     env.drain();
