@@ -178,7 +178,8 @@ build in ``BUILDS`` (1-1, 0-1, 1-0 and 0-0 unless set otherwise). Build 1-1
 runs every test of ``dv/tb/tests.list`` with the seed given there. The other
 builds run the main path (``smoke``, ``random``, ``full_occupancy``,
 ``latency``, ``efficiency``) and the tests whose tracks, qualities, counters,
-flags or vertex tags the omission changes (``counters``, ``config_traffic``,
+flags, vertex tags or ``BUILD`` value the omission changes (``counters``,
+``apb``, ``config_traffic``,
 ``dup_sweep``, ``dup_quality_first``, ``dup_chain``, ``merger_fit_reject``,
 ``merger_full_event``,
 ``fit_residual_cut``, ``fit_chi2``, ``vertex``, ``vertex_cases``,
@@ -280,10 +281,12 @@ Tests
 Every test compares all output words with the model, so the model is the
 reference for every bit that leaves the links. A register read is compared
 with the model unless the model cannot predict it exactly. That is the case
-for a counter that an event in flight can still change, for ``STATUS`` while
-the timer is locked, for the active set in the cycle of a commit and for a
-table entry that was never written, and such reads are checked only by a
-test's own checks. The column "Builds" gives the builds that run the test
+for a counter that an event in flight can still change and for a table entry
+that was never written, and such reads are checked only by a test's own
+checks. Every ``STATUS`` read is compared, with ``EVENT_ID`` taken from the
+latest event with T0 + D + 41 at or before the read. In the cycle a commit
+takes effect, a read of ``STATUS`` or of the active set may return the old or
+the new value, and either is accepted. The column "Builds" gives the builds that run the test
 in ``make test`` (see Builds for those that skip it). "Own checks" lists what
 a test checks besides, either against the generator's truth or against an
 outcome that the test works out from the specification without the model.
@@ -433,11 +436,18 @@ The last column names the design review cases that the test covers.
      -
    * - ``apb``
      - 12
-     - 1-1
+     - all
      - Reads of every readable register, unmapped addresses, writes to
        read-only registers, partial ``PSTRB``, table access through the
-       holding register, reads under traffic
-     - Reset values, ``PSLVERR`` and no effect on failed writes, field masks
+       holding register, reads under traffic, ``STATUS`` read on every phase
+       of a period and on both sides of the ``EVENT_ID`` update, ``CTRL``
+       writes of 5 and 7 while locked under traffic and while unlocked,
+       re-locks one cycle before, at and after an ``EVENT_ID`` update
+     - Reset values, ``BUILD`` of the build, ``PSLVERR`` and no effect on
+       failed writes, field masks, ``EVENT_ID`` rising by one across its
+       update cycle, ``LOCKED`` and ``COMMIT_PENDING`` around each control
+       write, the active set before and after a pending commit, counters
+       zero after each clear and one lock after the re-lock
      - S5, X3
    * - ``hough_fill``
      - 13
