@@ -467,15 +467,18 @@ class bht_model;
     bht_out_frame kept[$];
     foreach (frames[i]) begin
       if (frames[i].start_cycle >= cycle) continue;
-      if (frames[i].start_cycle + OutWords > cycle)
-        frames[i].words = int'(cycle - frames[i].start_cycle);
+      frames[i].words = cut_words(frames[i], cycle);
       kept.push_back(frames[i]);
     end
     frames = kept;
-    foreach (on_air[i]) begin
-      if (on_air[i].start_cycle + OutWords > cycle)
-        on_air[i].words = on_air[i].start_cycle >= cycle ? 0 : int'(cycle - on_air[i].start_cycle);
-    end
+    foreach (on_air[i]) on_air[i].words = cut_words(on_air[i], cycle);
+  endfunction
+
+  // a frame cut by an earlier re-lock stays as short as that cut left it
+  static function int cut_words(bht_out_frame frame, longint cycle);
+    longint sent = cycle - frame.start_cycle;
+    if (sent < 0) sent = 0;
+    return sent < frame.words ? int'(sent) : frame.words;
   endfunction
 
   // geometry tables
