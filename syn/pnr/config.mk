@@ -66,18 +66,20 @@ else ifeq ($(UNIT),bht_stub_store)
 export DIE_AREA = 0 0 800 800
 export CORE_AREA = 20 20 780 780
 export MACRO_PLACEMENT_TCL = $(pnr_config_dir)stub_store_macros.tcl
+# The acceptance and pop stages of the distributor and the schedule have more
+# port bits (5,796, 2,127 and 4,331) than a core at 40 percent utilization has
+# pin positions two tracks apart on its edge, and pins one track apart crowd
+# the edge beyond what the global router can take. Their dies are sized for
+# their pins instead, at about 1.1 pins per um of die edge.
 else ifeq ($(UNIT),bht_dist_accept)
-export DIE_AREA = 0 0 720 720
-export CORE_AREA = 20 20 700 700
+export DIE_AREA = 0 0 1400 1400
+export CORE_AREA = 20 20 1380 1380
+else ifeq ($(UNIT),bht_dist_pop)
+export DIE_AREA = 0 0 560 560
+export CORE_AREA = 20 20 540 540
+else ifeq ($(UNIT),bht_schedule)
+export DIE_AREA = 0 0 1060 1060
+export CORE_AREA = 20 20 1040 1040
 else
 export CORE_UTILIZATION ?= 40
-endif
-
-# These parts have more port bits than pin positions two tracks apart on the
-# edge of a core at 40 percent utilization, so their pins are placed one track
-# apart. The acceptance stage, with 5,796 port bits and 1,672 cells, also
-# takes a die sized for its pins.
-PNR_PIN_LIMITED = bht_dist_accept bht_dist_pop bht_schedule
-ifneq ($(filter $(UNIT),$(PNR_PIN_LIMITED)),)
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
