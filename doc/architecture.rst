@@ -1080,24 +1080,25 @@ the decap cells break rule M1.b of the kit's DRC deck. The flow finds no
 numeric clock period in the constraints, so the configuration gives the
 mapping period (12.5 ns) from ``syn/bht.sdc``.
 
-The platform's global routing script derates the capacity of every routing
-layer (Metal2 to Metal5) by 5 percent only. In the accumulator, whose bin
-plane is a dense array of flops with their enable and vote logic, the pins
-take much of Metal2, so the global router finds room there that the detailed
-router does not. The earlier run of the accumulator at the reduced size routed
-globally without overflow, with Metal4 and Metal5 almost unused, and still had
-5,627 violations after an hour of detailed routing, most of them Metal2
-spacing and shorts. The accumulator therefore skips the platform script and
-takes the flow's own derating of 0.5 on every routing layer
-(``ROUTING_LAYER_ADJUSTMENT``). In its global routing by ``make pnr`` Metal2
-and Metal3 then carry 36 and 34 percent of their derated capacity, and Metal4
-and Metal5 about 6 percent each, with no overflow. The other units keep the
-platform setting.
+Every unit without SRAM macros skips the platform's global routing script
+(``FASTROUTE_TCL`` is empty) and takes the flow's usual derating of 0.5 on
+every routing layer (``ROUTING_LAYER_ADJUSTMENT``). The platform script
+derates Metal2 to Metal5 by 5 percent only. Over a dense array of flops the
+pins then take much of Metal2, and the global router finds room there that
+the detailed router does not. With the platform script the accumulator at the
+reduced size routed globally without overflow, with Metal4 and Metal5 almost
+unused, and still had 5,627 violations after an hour of detailed routing,
+most of them Metal2 spacing and shorts. With the usual derating its global
+routing put 36 and 34 percent of the derated capacity on Metal2 and Metal3
+and about 6 percent on Metal4 and Metal5, and the detailed router cleared
+every violation. The geometry unit and the stub store keep the platform
+script, with which both have routed clean.
 
-After clock tree synthesis the flow repairs setup and hold without the stock
-limit of new buffers (a fifth of the instances), because a small unit with
-wide inputs needs more hold buffers than that. The repair is
-``syn/pnr/cts_repair.tcl``.
+After clock tree synthesis ``syn/pnr/cts_repair.tcl`` sets the port timing
+(see Constraints) and then repairs setup and hold itself
+(``SKIP_CTS_REPAIR_TIMING``). The stock repair stops once it has added buffers
+for a fifth of the instances, and a small unit with wide inputs needs more
+hold buffers than that, so this repair runs without the limit.
 
 A unit with SRAM macros reads the macros' LEF, GDS and Liberty views at the
 slow, typical and fast corners, which ``syn/sram.mk`` names in the PDK. The
@@ -1122,19 +1123,21 @@ Constraints
 ~~~~~~~~~~~
 
 A layout run applies the constraints of ``syn/bht.sdc`` with these changes
-for a unit on its own, all in ``syn/pnr/unit.sdc``:
+for a unit on its own, all in ``syn/pnr/unit.sdc`` and
+``syn/pnr/cts_repair.tcl``:
 
-* The port delays refer to a virtual clock, ``clk_port``. After clock tree
-  synthesis its latency is set to the earliest clock arrival at the unit's
-  registers and macros (0.44 to 0.51 ns at the slow corner and 0.20 to
-  0.26 ns at the fast corner in the runs below). The flops beyond a
-  port sit on the same balanced clock tree at the top, so a port timed
-  against an ideal clock would lose the insertion delay on outputs and gain
-  it as hold on inputs. The tool applies one latency pair to both corners.
-  The slow-corner arrival serves as the late latency and the fast-corner
-  arrival as the early one, so setup capture at the ports uses the fast
-  figure and hold capture the slow one, and both checks are pessimistic
-  rather than optimistic.
+* The port delays are given against the clock arrival at one register clock
+  pin of the unit. The flops beyond a port sit on the same balanced clock
+  tree at the top, so a port timed against the ideal clock would lose the
+  insertion delay on outputs and gain it as hold margin on inputs. Until
+  clock tree synthesis the ports are timed against the ideal clock. After it,
+  ``syn/pnr/cts_repair.tcl`` takes the register clock pin that the clock
+  reaches first at the slow corner, names it in ``port_reference`` and reads
+  the constraints again, so that every port delay carries ``-reference_pin``
+  with that pin. Each corner then uses its own clock arrival at the pin, for
+  setup and for hold. The pin's name and the clock latencies are printed in
+  the clock tree log (``4_1_cts.log``), and the constraints written with the
+  final layout (``6_final.sdc``) hold the port delays in this form only.
 * A path from a unit input straight to a unit output is not timed, as in the
   synthesis timing, because it continues in the units on either side and is
   added up across them there.
