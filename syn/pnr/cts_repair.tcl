@@ -14,7 +14,7 @@ foreach pin [all_registers -clock_pins] {
 }
 if {$port_pin ne {}} {
   set port_reference [list -reference_pin $port_pin]
-  source $::env(SDC_FILE)
+  source $::env(PNR_SDC)
   set_propagated_clock [get_clocks clk]
   puts "port reference pin [get_full_name $port_pin]"
 }
