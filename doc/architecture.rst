@@ -981,7 +981,7 @@ The states are those at the end of this release's work.
    * - ``bht_link_align``
      - full
      - 16,179
-     - not laid out. Earlier runs had not finished detailed routing, and the RTL has changed since
+     - make pnr stopped at clock tree synthesis, where the constraints could not be read again (since fixed). Not run again yet
    * - ``bht_egress``
      - full
      - 6,483
@@ -1029,7 +1029,7 @@ The states are those at the end of this release's work.
    * - ``bht_peak_finder``
      - full
      - 14,203
-     - running, in detailed routing. After clock tree synthesis its setup slack at the slow corner was -0.17 ns, on the outputs to the associator behind the hold buffers of the port repair
+     - make pnr stopped at clock tree synthesis, where the constraints could not be read again (since fixed). The second run is in progress
    * - ``bht_associator``
      - reduced
      - 98,228
@@ -1041,11 +1041,11 @@ The states are those at the end of this release's work.
    * - ``bht_estimator_select``
      - full
      - 52,286
-     - not started. It is past 40,000 cells and the reduced size does not change it
+     - not laid out. It is past 40,000 cells at both sizes and has no parts (see below)
    * - ``bht_estimator``
      - reduced
-     - 105,428 with its parts, reduced 279,058 in the flow
-     - not started. The flow's synthesis at the reduced size now passes (largest memory 3,200 bits), but flattens the parts and gives 279,058 cells, 131,557 of them buffers
+     - 105,428 with its parts, reduced 104,913 with its parts and 16,140 of its own, 279,058 in the flow
+     - not laid out. Past 40,000 cells at the reduced size, because its parts do not shrink (see below)
    * - ``bht_merge_intake``
      - reduced
      - 52,203, reduced 14,089
@@ -1070,6 +1070,35 @@ The states are those at the end of this release's work.
      -
      - 3
      - not in ``PNR_UNITS``, two flops
+
+The selection stage and the estimator as a whole are not laid out. The
+selection stage has 52,318 cells at the reduced size, as at full size, because its 21 gain products and its
+distances to the three lines depend only on the layer count and the
+fixed-point formats, which the reduced size keeps. It has no parts, so it
+can be laid out only once the module is split, for example with the gain
+products of each line in a module of their own.
+
+The figures at the reduced size in this and the next paragraph come from
+Yosys runs of the steps of ``syn/synth.tcl`` and of the flow's synthesis on
+``rtl/bht_reduced.f``, which no make target runs. At the reduced size the
+estimator holds 16,140 cells and 3,364 flops of its
+own outside its parts, in the read sequencer, the control pipeline, the
+carried fields and the back end from the saturation to the grade. With its
+parts it has 104,913 cells in the same mapping, so it stays past 40,000
+cells. The flow's synthesis flattens the parts into it and gives 279,058
+cells, 145,318 of them buffers. The buffers come from the last steps of the
+flow's ABC script (``buffer -c``, ``upsize``, ``dnsize``), which buffer a net
+by its load against a target gain. They sit on 100,157 nets, one buffer on
+78,536 of them and chains up to 63 buffers deep on the nets of highest
+fanout. The same script without those steps maps the estimator to 131,912
+cells with no buffer, and Yosys's default ABC script to 119,942. The flow removes
+the buffers again at the start of global placement (``remove_buffers``), so
+they never reach a layout, but the core is sized from the synthesized area,
+which they enlarge by about 60 percent here. The estimator becomes layable once its own logic is
+a module of its own, so that the estimator is covered by its parts, or by
+the flow's hierarchical mode, which lays out the parts first and places them
+as macros in the estimator. Either way the selection stage has to be split
+first.
 
 Flow configuration
 ~~~~~~~~~~~~~~~~~~
