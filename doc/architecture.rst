@@ -1071,34 +1071,34 @@ The states are those at the end of this release's work.
      - 3
      - not in ``PNR_UNITS``, two flops
 
-The selection stage and the estimator as a whole are not laid out. The
-selection stage has 52,318 cells at the reduced size, as at full size, because its 21 gain products and its
-distances to the three lines depend only on the layer count and the
-fixed-point formats, which the reduced size keeps. It has no parts, so it
-can be laid out only once the module is split, for example with the gain
+The selection stage and the estimator as a whole are not laid out. The figures
+at the reduced size in this and the next paragraph come from Yosys runs of the
+steps of ``syn/synth.tcl`` and of the flow's synthesis on
+``rtl/bht_reduced.f``, which no make target runs. The selection stage has
+52,318 cells at the reduced size, as at full size, because its 21 gain
+products and its distances to the three lines depend only on the layer count
+and the fixed-point formats, which the reduced size keeps. It has no parts, so
+it can be laid out only once the module is split, for example with the gain
 products of each line in a module of their own.
 
-The figures at the reduced size in this and the next paragraph come from
-Yosys runs of the steps of ``syn/synth.tcl`` and of the flow's synthesis on
-``rtl/bht_reduced.f``, which no make target runs. At the reduced size the
-estimator holds 16,140 cells and 3,364 flops of its
+At the reduced size the estimator holds 16,140 cells and 3,364 flops of its
 own outside its parts, in the read sequencer, the control pipeline, the
 carried fields and the back end from the saturation to the grade. With its
-parts it has 104,913 cells in the same mapping, so it stays past 40,000
-cells. The flow's synthesis flattens the parts into it and gives 279,058
-cells, 145,318 of them buffers. The buffers come from the last steps of the
-flow's ABC script (``buffer -c``, ``upsize``, ``dnsize``), which buffer a net
-by its load against a target gain. They sit on 100,157 nets, one buffer on
-78,536 of them and chains up to 63 buffers deep on the nets of highest
-fanout. The same script without those steps maps the estimator to 131,912
-cells with no buffer, and Yosys's default ABC script to 119,942. The flow removes
-the buffers again at the start of global placement (``remove_buffers``), so
-they never reach a layout, but the core is sized from the synthesized area,
-which they enlarge by about 60 percent here. The estimator becomes layable once its own logic is
-a module of its own, so that the estimator is covered by its parts, or by
-the flow's hierarchical mode, which lays out the parts first and places them
-as macros in the estimator. Either way the selection stage has to be split
-first.
+parts it has 104,913 cells in the same mapping, so it stays past 40,000 cells.
+The flow's synthesis flattens the parts into it and gives 279,058 cells,
+145,318 of them buffers. The buffers come from the last steps of the flow's
+ABC script (``buffer -c``, ``upsize``, ``dnsize``), which buffer a net by its
+load against a target gain. They sit on 100,157 nets, one buffer on 78,536 of
+them, and form trees of up to 249 buffers and chains up to 63 deep on the nets
+of highest fanout. The same script without those steps maps the estimator to
+131,912 cells with no buffer, and Yosys's default ABC script to 119,942. The
+flow removes the buffers again at the start of global placement
+(``remove_buffers``), so they never reach a layout, but the core is sized from
+the synthesized area, which they enlarge by about 60 percent here. The
+estimator becomes layable once its own logic is a module of its own, so that
+the estimator is covered by its parts, or by the flow's hierarchical mode,
+which lays out the parts first and places them as macros in the estimator.
+Either way the selection stage has to be split first.
 
 Flow configuration
 ~~~~~~~~~~~~~~~~~~
