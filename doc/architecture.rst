@@ -973,71 +973,71 @@ The states are those at the end of this release's work.
    * - ``bht_link_rx``
      - full
      - 2,978
-     - laid out (Results), RTL unchanged since
+     - laid out with the earlier port timing (Results), RTL unchanged since. Its run of this release had not started by the end of this release's work
    * - ``bht_event_timer``
      - full
      - 985
-     - laid out before its period start came from a flop, not run again
+     - laid out before its period start came from a flop. Its run of this release had not started by the end of this release's work
    * - ``bht_link_align``
      - full
      - 16,179
-     - make pnr stopped at clock tree synthesis, where the constraints could not be read again (since fixed). Not run again yet
+     - running, in detailed routing at the end of this release's work. Its first run stopped at clock tree synthesis on the constraints error, since fixed (see Results)
    * - ``bht_egress``
      - full
      - 6,483
-     - laid out before its read slot came from a flop, not run again
+     - laid out before its read slot came from a flop. Its run of this release had not started by the end of this release's work
    * - ``bht_regfile``
      - full
      - 14,380
-     - not laid out. Earlier runs had not finished detailed routing, and the RTL has changed since
+     - running, in detailed routing at the end of this release's work
    * - ``bht_geom``
      - full
      - 2,222 and one macro
-     - laid out before its table read data were registered, not run again
+     - laid out before its table read data were registered. Its run of this release had not started by the end of this release's work
    * - ``bht_schedule``
      - full
      - 7,954
-     - not started
+     - not laid out. Its run of this release had not started by the end of this release's work
    * - ``bht_dist_intake``
      - full
      - 775
-     - not started
+     - not laid out. Its run of this release had not started by the end of this release's work. A trial run, stopped to free its threads, still had five Metal3 spacing violations in the 16th stubborn-tile pass of detailed routing
    * - ``bht_dist_lane``
      - full
      - 6,112, one of nine
-     - not started
+     - not laid out. Its run of this release had not started by the end of this release's work
    * - ``bht_dist_accept``
      - full
      - 1,672
-     - not started
+     - not laid out. Its run of this release had not started by the end of this release's work
    * - ``bht_dist_pop``
      - full
      - 2,314
-     - not started
+     - not laid out. Its run of this release had not started by the end of this release's work
    * - ``bht_sector_fifo``
      - reduced
      - 31,849
-     - not run since its head registers were added. An earlier run without them missed setup after clock tree synthesis by 2.044 ns at the slow corner on ``head_data_o``
+     - running, in detailed routing at the end of this release's work. Clock tree synthesis and global routing passed
    * - ``bht_stub_store``
      - full
      - 23 and four macros
-     - laid out (Results)
+     - laid out with the earlier port timing (Results). Its run of this release had not started by the end of this release's work
    * - ``bht_accumulator``
      - reduced
      - 116,727, reduced 15,618
-     - laid out (Results), at the first attempt with the flow's usual layer derating
+     - laid out with the earlier port timing (Results), at the first attempt with the flow's usual layer derating. Not run again in this release
    * - ``bht_peak_finder``
      - full
      - 14,203
-     - make pnr stopped at clock tree synthesis, where the constraints could not be read again (since fixed). The second run is in progress
+     - not laid out, two attempts (see Results). The first stopped at clock tree synthesis on the constraints error, since fixed. The second left 20 global routing cells over capacity
    * - ``bht_associator``
      - reduced
      - 98,228
-     - not started
+     - not laid out. Its run of this release had not started by the end of this release's work
    * - ``bht_estimator_regress``
      - full
      - 36,430
-     - running, in detailed routing
+     - running, in detailed routing at the end of this release's work
    * - ``bht_estimator_select``
      - full
      - 52,286
@@ -1049,23 +1049,23 @@ The states are those at the end of this release's work.
    * - ``bht_merge_intake``
      - reduced
      - 52,203, reduced 14,089
-     - not started
+     - running, in detailed routing at the end of this release's work
    * - ``bht_dup_remover``
      - reduced
      - 126,614
-     - not started
+     - not laid out. Its run of this release had not started by the end of this release's work
    * - ``bht_merge_rank``
      - full
      - 1,992
-     - not started
+     - not laid out. Its run of this release had not started by the end of this release's work
    * - ``bht_merge_output``
      - reduced
      - 87,586, reduced 21,970
-     - not started
+     - running, in detailed routing at the end of this release's work
    * - ``bht_vertex``
      - reduced
      - reduced 10,663
-     - not started
+     - not laid out. Its run of this release had not started by the end of this release's work
    * - ``bht_reset_sync``
      -
      - 3
@@ -1200,7 +1200,17 @@ finished run has no metrics, so it fails the target.
 Results
 ~~~~~~~
 
-.. list-table:: Layout results, ``make pnr``
+Each row is one run of ``make pnr-<unit>``, read by ``make pnr-report``. The
+runs of this release used the port timing and the layer derating described
+above. They ran four to five at a time on two threads each, on a machine
+shared with other jobs, so a run took several times as long as it would alone.
+The rows marked earlier port timing come from runs in which the ports were
+timed against a virtual clock with one latency pair for both corners. The hold
+check at the fast corner then used the slow-corner clock arrival, so the hold
+repair added more delay to the ports than the fast corner needs. The rows
+marked earlier RTL come from runs of units whose RTL has changed since.
+
+.. list-table:: Layout results, ``make pnr-report``
    :header-rows: 1
 
    * - Unit
@@ -1213,6 +1223,7 @@ Results
      - DRC
      - Unrouted
      - Run time
+     - Run
    * - ``bht_link_rx``
      - full
      - 3,843
@@ -1223,6 +1234,7 @@ Results
      - 0
      - 0
      - 21 min, 3 threads
+     - earlier port timing
    * - ``bht_event_timer``
      - full
      - 1,664
@@ -1233,6 +1245,7 @@ Results
      - 0
      - 0
      - 17 min, 3 threads
+     - earlier RTL
    * - ``bht_egress``
      - full
      - 6,755
@@ -1243,6 +1256,7 @@ Results
      - 0
      - 0
      - not recorded
+     - earlier RTL
    * - ``bht_geom``
      - full
      - 4,442
@@ -1253,6 +1267,7 @@ Results
      - 0
      - 0
      - not recorded, 2 threads
+     - earlier RTL
    * - ``bht_accumulator``
      - reduced
      - 18,667
@@ -1263,6 +1278,7 @@ Results
      - 0
      - 0
      - 2 h 45 min, 2 threads
+     - earlier port timing
    * - ``bht_stub_store``
      - full
      - 1,858
@@ -1273,21 +1289,50 @@ Results
      - 0
      - 0
      - 10 min, 2 threads
+     - earlier port timing
 
-Cells and area count the standard cells of the final layout without fill,
-so they include the clock tree and the buffers of the timing repair. The
-flow's mapping buffers nets that ``make synth`` leaves to the resizer, and the
-hold repair adds buffers on ports against the pessimistic port clock, so a
-unit has more cells here than in the synthesis table. Every run in the table
-has every net routed, no DRC violation left by the router, and no negative
-slack. Run time is the wall-clock time of ``make pnr-<unit>`` on a machine
-shared with other jobs, with the threads given by ``PNR_CORES``.
+Cells and area count the standard cells of the final layout without fill, so
+they include the clock tree and the buffers of the timing repair, most of them
+hold buffers for the 0.2 ns margin. Every run in the table has every net
+routed, no DRC violation left by the router, and no negative slack. Run time
+is the wall-clock time of ``make pnr-<unit>`` on a machine shared with other
+jobs, with the threads given by ``PNR_CORES``. The link receiver and the stub
+store are in this release's run list again, and the accumulator is not run
+again, so its row keeps the earlier port timing.
+
+No run of this release had finished when the release was made. The intake
+FIFO, the regression, the register file, the merger's intake and output buffer
+and the aligner were in detailed routing, each past clock tree synthesis and
+global routing, and the other units had not started. The first two runs, of
+the peak finder and the aligner, stopped at clock tree synthesis, because
+``syn/pnr/cts_repair.tcl`` looked for the constraints in ``SDC_FILE``, which
+the flow erases from the environment of every stage but synthesis. It now
+reads ``PNR_SDC``, and both units were run again.
+
+The peak finder's second run stopped in global routing. After clock tree
+synthesis it had no setup violation, and the hold repair added 2,514 buffers,
+nearly all of them for the 0.2 ns margin, since the worst hold slack before
+the repair was -0.013 ns. Each output to the associator now carries one delay
+cell (``sg13g2_dlygate4sd3_1``, 0.73 ns at the slow corner) and its output
+buffer, where the earlier port timing put two delay cells and left -0.17 ns of
+setup slack. Timed in OpenROAD from the clock tree database of that run, with
+the libraries of ``make pnr-report`` and placement parasitics, the worst setup
+slack is 1.290 and 2.077 ns and the worst hold slack 0.382 and 0.196 ns at the
+slow and fast corners. Global routing at the derating of 0.5 then left 20
+routing cells over capacity, 7 on Metal3 and 13 on Metal5, all in the
+horizontal direction and in a band from 517 to 699 um across the full height
+of the 852 um core. Metal2 to Metal5 carried 71, 79, 58 and 63 percent of
+their derated capacity. The router proposes a derating of 0.41. An earlier run
+with the platform's derating of 5 percent routed globally but had 45,869
+violations a tenth of the way into the first repair pass of detailed routing.
+A derating between the two for this unit, or a core sized for less than 40
+percent utilization, is the next step. It has not been run.
 
 The link receiver and the event timer needed no more than 0.9 GB and the stub
 store 0.7 GB. The stub store's utilization counts the macros, and most of its
-cells are hold buffers on the macro inputs. Its worst setup path runs from
-the read port of a macro to ``store_assoc_rd_data_o``, which it reaches
-6.40 ns after the clock edge.
+cells are hold buffers on the macro inputs. Its worst setup path runs from the
+read port of a macro to ``store_assoc_rd_data_o``, which it reaches 6.40 ns
+after the clock edge.
 
 The geometry unit's worst setup path runs from the macro's read port to
 ``geom_reg_lut_rdata_o``, the table read data for the register file, with
@@ -1296,42 +1341,22 @@ The geometry unit's worst setup path runs from the macro's read port to
 and its access time is 5.22 ns, so only an output buffer and the wire follow.
 The path from the macro into the transform has 1.95 ns of slack. An earlier
 run, timed against an ideal port clock, missed the same path by 0.236 ns.
-Registering the read data inside the unit, at unchanged latency, gave the
-same slack after global routing. The read data are now registered with one
-more wait state on the APB table read, and the unit has not been laid out
-again since.
-
-The accumulator, the peak finder and the regression were started together on
-two threads each. The accumulator finished, and the peak finder and the
-regression were still in detailed routing when this release was made. Every
-run keeps its log in ``$(BUILD)/pnr/<unit>/flow.log``, and ``make pnr-report``
-reads a finished one.
+Registering the read data inside the unit, at unchanged latency, gave the same
+slack after global routing. The read data are now registered with one more
+wait state on the APB table read.
 
 The repair after clock tree synthesis added 2,492 hold buffers to the
-accumulator. The platform's global routing script derates Metal2 to Metal5 by
-5 percent only, which had left Metal4 and Metal5 nearly empty and the earlier
-run with over 5,000 violations on Metal2. With the flow's usual derating of
-0.5 for this unit (``syn/pnr/config.mk``) the first pass of detailed routing
-ended with 7,542 violations, and the later passes cleared them (3,162, 86,
-then none). The run time includes about 18 minutes in which the run was
-paused while ``make ci`` was measured.
+accumulator. With the platform's derating the earlier run had over 5,000
+violations on Metal2. With the flow's usual derating of 0.5 the first pass of
+detailed routing ended with 7,542 violations, and the later passes cleared
+them (3,162, 86, then none). The run time includes about 18 minutes in which
+the run was paused while ``make ci`` was measured.
 
-The repair after clock tree synthesis added 3,599 hold buffers to the peak
-finder. After global routing it had 24,840 cells at 52.0 percent utilization
-and a worst setup slack of -0.17 ns at the slow corner, on
-``peak_assoc_list_o``. These outputs leave from flops, but the hold repair
-puts two delay cells (``sg13g2_dlygate4sd3_1``) and the output buffer on each
-of them. The three take 2.03 ns at the slow corner, and the flop's clock
-arrives 0.52 ns after the port clock. The hold check at the fast corner captures the port with the late
-latency of the port clock, which is the slow-corner arrival, and so asks for
-more delay than the fast corner needs. The flow does not repair timing after
-detailed routing, so the run is likely to end with a setup violation near
-this figure.
-
-The regression's repair after clock tree synthesis added 2,623 hold buffers
-and found no setup violation. Its core is sized for 40 percent of the flow's
-first netlist, and the resizer then removed about half of that area, so the
-unit sits at 22 percent utilization.
+The core of a unit is sized for 40 percent of the area of the flow's
+synthesized netlist, which includes the buffers of the flow's ABC script (see
+Units). Global placement removes them, so a unit with many of them sits well
+below 40 percent. The regression's synthesized netlist held 48,975 buffers,
+and its earlier run ended clock tree synthesis at 22 percent.
 
 Memories
 --------
