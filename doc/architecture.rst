@@ -941,17 +941,16 @@ hours per unit, so it runs outside ``make ci``.
 Units
 ~~~~~
 
-The block is far past 40,000 cells, so it is laid out unit by unit. A unit
-of up to about 40,000 cells runs at full size. A unit past that is split into
-the modules that it instantiates, and each part runs at full size where it
-stays below about 40,000 cells, or else at the reduced size, where its size
+The block is far past 40,000 cells, so it is laid out unit by unit. A unit of
+up to about 40,000 cells runs at full size. A unit past that is split into the
+modules that it instantiates, and each part runs at full size where it stays
+below about 40,000 cells, or else at the reduced size, where its size
 parameters make it smaller. The link receiver, the link aligner and the event
 timer are the parts of the ingress. The stub store, the accumulator, the peak
 finder and the associator are the parts of the sector, the intake FIFO is a
-part of the distributor with its intake, lanes, acceptance and pop stage,
-the merger's parts are its intake, duplicate remover, ranking and output
-buffer, and the line selection and the regression are parts of the track
-estimator. A
+part of the distributor with its intake, lanes, acceptance and pop stage, the
+merger's parts are its intake, duplicate remover, ranking and output buffer,
+and the line selection and the regression are parts of the track estimator. A
 part is read with the parameters that its parent gives it, where they differ
 from its defaults (``PNR_PARAMS_<unit>`` in ``syn/pnr/config.mk``). The
 schedule takes an ``EstimatorEnable`` of 1 and the intake FIFO an entry width
