@@ -976,11 +976,11 @@ The states are those at the end of this release's work.
    * - ``bht_event_timer``
      - full
      - 985
-     - laid out before its period start came from a flop. Its run of this release had not started by the end of this release's work
+     - laid out (Results)
    * - ``bht_link_align``
      - full
      - 16,179
-     - running, in detailed routing at the end of this release's work. Its first run stopped at clock tree synthesis on the constraints error, since fixed (see Results)
+     - laid out (Results), at the second attempt. The first stopped at clock tree synthesis on the constraints error, since fixed
    * - ``bht_egress``
      - full
      - 6,483
@@ -1008,7 +1008,7 @@ The states are those at the end of this release's work.
    * - ``bht_dist_accept``
      - full
      - 1,672
-     - not laid out. Its run of this release had not started by the end of this release's work
+     - running at the end of this release's work
    * - ``bht_dist_pop``
      - full
      - 2,314
@@ -1056,7 +1056,7 @@ The states are those at the end of this release's work.
    * - ``bht_merge_rank``
      - full
      - 1,992
-     - not laid out. Its run of this release had not started by the end of this release's work
+     - running at the end of this release's work
    * - ``bht_merge_output``
      - reduced
      - 87,586, reduced 21,970
@@ -1223,6 +1223,28 @@ marked earlier RTL come from runs of units whose RTL has changed since.
      - Unrouted
      - Run time
      - Run
+   * - ``bht_event_timer``
+     - full
+     - 1,632
+     - 28,419
+     - 51.0%
+     - 1.329 / 2.166
+     - 0.371 / 0.190
+     - 0
+     - 0
+     - 7 min, 2 threads
+     - this release
+   * - ``bht_link_align``
+     - full
+     - 29,221
+     - 496,257
+     - 54.6%
+     - 0.169 / 1.737
+     - 0.361 / 0.117
+     - 0
+     - 0
+     - 60 min, 2 threads
+     - this release, second attempt
    * - ``bht_link_rx``
      - full
      - 3,843
@@ -1234,17 +1256,6 @@ marked earlier RTL come from runs of units whose RTL has changed since.
      - 0
      - 21 min, 3 threads
      - earlier port timing
-   * - ``bht_event_timer``
-     - full
-     - 1,664
-     - 28,698
-     - 51.4%
-     - 0.188 / 1.801
-     - 0.223 / 0.163
-     - 0
-     - 0
-     - 17 min, 3 threads
-     - earlier RTL
    * - ``bht_egress``
      - full
      - 6,755
@@ -1299,14 +1310,22 @@ jobs, with the threads given by ``PNR_CORES``. The link receiver and the stub
 store are in this release's run list again, and the accumulator is not run
 again, so its row keeps the earlier port timing.
 
-No run of this release had finished when the release was made. The intake
-FIFO, the regression, the register file, the merger's intake and output buffer
-and the aligner were in detailed routing, each past clock tree synthesis and
-global routing, and the other units had not started. The first two runs, of
+Of the runs of this release, the event timer and the aligner had finished when
+the release was made, both clean. The intake FIFO, the regression, the
+register file and the merger's intake and output buffer were in detailed
+routing, each past clock tree synthesis and global routing, a few small units
+had just started, and the other units had not started. The first two runs, of
 the peak finder and the aligner, stopped at clock tree synthesis, because
 ``syn/pnr/cts_repair.tcl`` looked for the constraints in ``SDC_FILE``, which
 the flow erases from the environment of every stage but synthesis. It now
 reads ``PNR_SDC``, and both units were run again.
+
+The aligner's worst setup path runs from the event-ID register through the
+drop decision to ``align_rx_drop_o``, against its 5.0 ns boundary. After clock
+tree synthesis the repair left it at -0.255 ns with placement parasitics, and
+the flow gave -0.081 ns after global routing, but the routed layout meets it
+with 0.169 ns. Its repair after clock tree synthesis added 4,756 hold buffers,
+and the run needed 1.75 GB.
 
 The peak finder's second run stopped in global routing. After clock tree
 synthesis it had no setup violation, and the hold repair added 2,514 buffers,
@@ -1327,11 +1346,11 @@ violations a tenth of the way into the first repair pass of detailed routing.
 A derating between the two for this unit, or a core sized for less than 40
 percent utilization, is the next step. It has not been run.
 
-The link receiver and the event timer needed no more than 0.9 GB and the stub
-store 0.7 GB. The stub store's utilization counts the macros, and most of its
-cells are hold buffers on the macro inputs. Its worst setup path runs from the
-read port of a macro to ``store_assoc_rd_data_o``, which it reaches 6.40 ns
-after the clock edge.
+The link receiver needed no more than 0.9 GB and the stub store 0.7 GB. The
+stub store's utilization counts the macros, and most of its cells are hold
+buffers on the macro inputs. Its worst setup path runs from the read port of a
+macro to ``store_assoc_rd_data_o``, which it reaches 6.40 ns after the clock
+edge.
 
 The geometry unit's worst setup path runs from the macro's read port to
 ``geom_reg_lut_rdata_o``, the table read data for the register file, with
