@@ -1056,7 +1056,7 @@ The states are those at the end of this release's work.
    * - ``bht_merge_rank``
      - full
      - 1,992
-     - running at the end of this release's work
+     - laid out (Results)
    * - ``bht_merge_output``
      - reduced
      - 87,586, reduced 21,970
@@ -1234,6 +1234,17 @@ marked earlier RTL come from runs of units whose RTL has changed since.
      - 0
      - 7 min, 2 threads
      - this release
+   * - ``bht_merge_rank``
+     - full
+     - 4,391
+     - 66,010
+     - 55.6%
+     - 1.365 / 2.158
+     - 0.402 / 0.176
+     - 0
+     - 0
+     - 13 min, 2 threads
+     - this release
    * - ``bht_link_align``
      - full
      - 29,221
@@ -1310,15 +1321,15 @@ jobs, with the threads given by ``PNR_CORES``. The link receiver and the stub
 store are in this release's run list again, and the accumulator is not run
 again, so its row keeps the earlier port timing.
 
-Of the runs of this release, the event timer and the aligner had finished when
-the release was made, both clean. The intake FIFO, the regression, the
-register file and the merger's intake and output buffer were in detailed
-routing, each past clock tree synthesis and global routing, a few small units
-had just started, and the other units had not started. The first two runs, of
-the peak finder and the aligner, stopped at clock tree synthesis, because
-``syn/pnr/cts_repair.tcl`` looked for the constraints in ``SDC_FILE``, which
-the flow erases from the environment of every stage but synthesis. It now
-reads ``PNR_SDC``, and both units were run again.
+Of the runs of this release, the event timer, the merger's ranking and the
+aligner had finished when the release was made, all clean. The intake FIFO,
+the regression, the register file and the merger's intake and output buffer
+were in detailed routing, each past clock tree synthesis and global routing, a
+few small units had just started, and the other units had not started. The
+first two runs, of the peak finder and the aligner, stopped at clock tree
+synthesis, because ``syn/pnr/cts_repair.tcl`` looked for the constraints in
+``SDC_FILE``, which the flow erases from the environment of every stage but
+synthesis. It now reads ``PNR_SDC``, and both units were run again.
 
 The aligner's worst setup path runs from the event-ID register through the
 drop decision to ``align_rx_drop_o``, against its 5.0 ns boundary. After clock
