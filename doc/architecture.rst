@@ -992,7 +992,7 @@ The states are those at the end of this release's work.
    * - ``bht_geom``
      - full
      - 2,222 and one macro
-     - laid out before its table read data were registered. Its run of this release had not started by the end of this release's work
+     - laid out before its table read data were registered. Its run of this release was running at the end of this release's work
    * - ``bht_schedule``
      - full
      - 7,954
@@ -1012,7 +1012,7 @@ The states are those at the end of this release's work.
    * - ``bht_dist_pop``
      - full
      - 2,314
-     - not laid out. Its run of this release had not started by the end of this release's work
+     - not laid out. Its first run of this release failed global routing beside the pins, and its second, with a larger core, had not finished by the end of this release's work (see Results)
    * - ``bht_sector_fifo``
      - reduced
      - 31,849
@@ -1020,7 +1020,7 @@ The states are those at the end of this release's work.
    * - ``bht_stub_store``
      - full
      - 23 and four macros
-     - laid out with the earlier port timing (Results). Its run of this release had not started by the end of this release's work
+     - laid out with the earlier port timing (Results). Its run of this release was running at the end of this release's work
    * - ``bht_accumulator``
      - reduced
      - 116,727, reduced 15,618
@@ -1048,7 +1048,7 @@ The states are those at the end of this release's work.
    * - ``bht_merge_intake``
      - reduced
      - 52,203, reduced 14,089
-     - running, in detailed routing at the end of this release's work
+     - laid out (Results)
    * - ``bht_dup_remover``
      - reduced
      - 126,614
@@ -1103,7 +1103,9 @@ Flow configuration
 ~~~~~~~~~~~~~~~~~~
 
 The core is sized for 40 percent utilization and placed at a density of
-0.6. The fill cells are ``sg13g2_fill_1`` and ``sg13g2_fill_2`` only, because
+0.6. The distributor's pop stage has a core sized for 20 percent, because
+most of its 2,127 port bits pass straight through it and need more edge for
+their pins than its cells give. The fill cells are ``sg13g2_fill_1`` and ``sg13g2_fill_2`` only, because
 the decap cells break rule M1.b of the kit's DRC deck. The flow finds no
 numeric clock period in the constraints, so the configuration gives the
 mapping period (12.5 ns) from ``syn/bht.sdc``.
@@ -1245,6 +1247,17 @@ marked earlier RTL come from runs of units whose RTL has changed since.
      - 0
      - 13 min, 2 threads
      - this release
+   * - ``bht_merge_intake``
+     - reduced
+     - 26,950
+     - 562,611
+     - 54.2%
+     - 1.170 / 2.063
+     - 0.392 / 0.132
+     - 0
+     - 0
+     - 71 min, 2 threads
+     - this release
    * - ``bht_link_align``
      - full
      - 29,221
@@ -1321,15 +1334,15 @@ jobs, with the threads given by ``PNR_CORES``. The link receiver and the stub
 store are in this release's run list again, and the accumulator is not run
 again, so its row keeps the earlier port timing.
 
-Of the runs of this release, the event timer, the merger's ranking and the
-aligner had finished when the release was made, all clean. The intake FIFO,
-the regression, the register file and the merger's intake and output buffer
-were in detailed routing, each past clock tree synthesis and global routing, a
-few small units had just started, and the other units had not started. The
-first two runs, of the peak finder and the aligner, stopped at clock tree
-synthesis, because ``syn/pnr/cts_repair.tcl`` looked for the constraints in
-``SDC_FILE``, which the flow erases from the environment of every stage but
-synthesis. It now reads ``PNR_SDC``, and both units were run again.
+Of the runs of this release, the event timer, the merger's intake and ranking
+and the aligner had finished when the release was made, all clean. The intake
+FIFO, the regression, the register file and the merger's output buffer were in
+detailed routing, each past clock tree synthesis and global routing, a few
+small units had just started, and the other units had not started. The first
+two runs, of the peak finder and the aligner, stopped at clock tree synthesis,
+because ``syn/pnr/cts_repair.tcl`` looked for the constraints in ``SDC_FILE``,
+which the flow erases from the environment of every stage but synthesis. It
+now reads ``PNR_SDC``, and both units were run again.
 
 The aligner's worst setup path runs from the event-ID register through the
 drop decision to ``align_rx_drop_o``, against its 5.0 ns boundary. After clock
@@ -1356,6 +1369,13 @@ with the platform's derating of 5 percent routed globally but had 45,869
 violations a tenth of the way into the first repair pass of detailed routing.
 A derating between the two for this unit, or a core sized for less than 40
 percent utilization, is the next step. It has not been run.
+
+The distributor's pop stage failed global routing at 40 percent utilization
+with 248 routing cells over capacity, all of them beside the pins at the die
+edges. Most of its 2,127 port bits pass straight through it, and a core sized
+by its cells leaves too little edge for them. Its second run, with the core
+sized for 20 percent (``syn/pnr/config.mk``), had not finished when the
+release was made.
 
 The link receiver needed no more than 0.9 GB and the stub store 0.7 GB. The
 stub store's utilization counts the macros, and most of its cells are hold

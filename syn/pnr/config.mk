@@ -53,6 +53,11 @@ export PDN_TCL = $(pnr_config_dir)pdn.tcl
 export MACRO_PLACE_HALO = 10 10
 endif
 
+# The pop stage passes most of its 2,127 port bits straight through, and a
+# core sized by its cells leaves too little edge for the pins, so global
+# routing overflows beside them. Its core is sized for half the utilization.
+PNR_UTILIZATION_bht_dist_pop = 20
+
 # parameters that the parent gives a unit laid out on its own
 PNR_PARAMS_bht_schedule = EstimatorEnable 1
 PNR_PARAMS_bht_sector_fifo = Width 64
@@ -67,5 +72,5 @@ export DIE_AREA = 0 0 800 800
 export CORE_AREA = 20 20 780 780
 export MACRO_PLACEMENT_TCL = $(pnr_config_dir)stub_store_macros.tcl
 else
-export CORE_UTILIZATION ?= 40
+export CORE_UTILIZATION ?= $(or $(PNR_UTILIZATION_$(UNIT)),40)
 endif
