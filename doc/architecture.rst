@@ -1020,7 +1020,7 @@ The states are those at the end of this release's work.
    * - ``bht_stub_store``
      - full
      - 23 and four macros
-     - laid out with the earlier port timing (Results). Its run of this release was running at the end of this release's work
+     - laid out (Results)
    * - ``bht_accumulator``
      - reduced
      - 116,727, reduced 15,618
@@ -1104,6 +1104,8 @@ Flow configuration
 
 The core is sized for 40 percent utilization and placed at a density of
 0.6. The distributor's pop stage has a core sized for 20 percent, because
+most of its 2,127 port bits pass straight through it and need more edge for
+their pins than its cells give. The distributor's pop stage has a core sized for 20 percent, because
 most of its 2,127 port bits pass straight through it and need more edge for
 their pins than its cells give. The fill cells are ``sg13g2_fill_1`` and ``sg13g2_fill_2`` only, because
 the decap cells break rule M1.b of the kit's DRC deck. The flow finds no
@@ -1315,34 +1317,35 @@ marked earlier RTL come from runs of units whose RTL has changed since.
      - earlier port timing
    * - ``bht_stub_store``
      - full
-     - 1,858
-     - 18,320
-     - 70.2%
-     - 0.524 / 4.495
-     - 0.827 / 0.516
+     - 1,740
+     - 16,317
+     - 69.9%
+     - 0.654 / 4.489
+     - 0.381 / 0.241
      - 0
      - 0
-     - 10 min, 2 threads
-     - earlier port timing
+     - 6 min, 2 threads
+     - this release
 
 Cells and area count the standard cells of the final layout without fill, so
 they include the clock tree and the buffers of the timing repair, most of them
 hold buffers for the 0.2 ns margin. Every run in the table has every net
 routed, no DRC violation left by the router, and no negative slack. Run time
 is the wall-clock time of ``make pnr-<unit>`` on a machine shared with other
-jobs, with the threads given by ``PNR_CORES``. The link receiver and the stub
-store are in this release's run list again, and the accumulator is not run
-again, so its row keeps the earlier port timing.
+jobs, with the threads given by ``PNR_CORES``. The link receiver is in this
+release's run list again, and the accumulator is not run again, so its row
+keeps the earlier port timing.
 
-Of the runs of this release, the event timer, the merger's intake and ranking
-and the aligner had finished when the release was made, all clean. The intake
-FIFO, the regression, the register file and the merger's output buffer were in
-detailed routing, each past clock tree synthesis and global routing, a few
-small units had just started, and the other units had not started. The first
-two runs, of the peak finder and the aligner, stopped at clock tree synthesis,
-because ``syn/pnr/cts_repair.tcl`` looked for the constraints in ``SDC_FILE``,
-which the flow erases from the environment of every stage but synthesis. It
-now reads ``PNR_SDC``, and both units were run again.
+Of the runs of this release, the event timer, the stub store, the merger's
+intake and ranking and the aligner had finished when the release was made, all
+clean. The intake FIFO, the regression, the register file and the merger's
+output buffer were in detailed routing, each past clock tree synthesis and
+global routing, a few small units had just started, and the other units had
+not started. The first two runs, of the peak finder and the aligner, stopped
+at clock tree synthesis, because ``syn/pnr/cts_repair.tcl`` looked for the
+constraints in ``SDC_FILE``, which the flow erases from the environment of
+every stage but synthesis. It now reads ``PNR_SDC``, and both units were run
+again.
 
 The aligner's worst setup path runs from the event-ID register through the
 drop decision to ``align_rx_drop_o``, against its 5.0 ns boundary. After clock
@@ -1377,11 +1380,8 @@ by its cells leaves too little edge for them. Its second run, with the core
 sized for 20 percent (``syn/pnr/config.mk``), had not finished when the
 release was made.
 
-The link receiver needed no more than 0.9 GB and the stub store 0.7 GB. The
-stub store's utilization counts the macros, and most of its cells are hold
-buffers on the macro inputs. Its worst setup path runs from the read port of a
-macro to ``store_assoc_rd_data_o``, which it reaches 6.40 ns after the clock
-edge.
+The link receiver needed no more than 0.9 GB. The stub store's utilization
+counts the macros, and most of its cells are hold buffers on the macro inputs.
 
 The geometry unit's worst setup path runs from the macro's read port to
 ``geom_reg_lut_rdata_o``, the table read data for the register file, with
