@@ -1102,13 +1102,13 @@ Either way the selection stage has to be split first.
 Flow configuration
 ~~~~~~~~~~~~~~~~~~
 
-The core is sized for 40 percent utilization and placed at a density of
-0.6. The distributor's pop stage has a core sized for 20 percent, because
-most of its 2,127 port bits pass straight through it and need more edge for
-their pins than its cells give. The fill cells are ``sg13g2_fill_1`` and ``sg13g2_fill_2`` only, because
-the decap cells break rule M1.b of the kit's DRC deck. The flow finds no
-numeric clock period in the constraints, so the configuration gives the
-mapping period (12.5 ns) from ``syn/bht.sdc``.
+The core is sized for 40 percent utilization and placed at a density of 0.6.
+The distributor's pop stage has a core sized for 20 percent, because most of
+its 2,127 port bits pass straight through it and need more edge for their pins
+than its cells give. The fill cells are ``sg13g2_fill_1`` and
+``sg13g2_fill_2`` only, because the decap cells break rule M1.b of the kit's
+DRC deck. The flow finds no numeric clock period in the constraints, so the
+configuration gives the mapping period (12.5 ns) from ``syn/bht.sdc``.
 
 Every unit without SRAM macros skips the platform's global routing script
 (``FASTROUTE_TCL`` is empty) and takes the flow's usual derating of 0.5 on
