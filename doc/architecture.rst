@@ -992,7 +992,7 @@ The states are those at the end of this release's work.
    * - ``bht_geom``
      - full
      - 2,222 and one macro
-     - laid out before its table read data were registered. Its run of this release was running at the end of this release's work
+     - laid out (Results)
    * - ``bht_schedule``
      - full
      - 7,954
@@ -1012,7 +1012,7 @@ The states are those at the end of this release's work.
    * - ``bht_dist_pop``
      - full
      - 2,314
-     - not laid out. Its first run of this release failed global routing beside the pins, and its second, with a larger core, had not finished by the end of this release's work (see Results)
+     - not laid out, two attempts (see Results). The first failed global routing beside the pins, and the second, with a larger core, was stopped in detailed routing with 58 Metal3 spacing violations
    * - ``bht_sector_fifo``
      - reduced
      - 31,849
@@ -1036,7 +1036,7 @@ The states are those at the end of this release's work.
    * - ``bht_estimator_regress``
      - full
      - 36,430
-     - running, in detailed routing at the end of this release's work
+     - not laid out. Its run of this release was stopped in detailed routing after two and a half hours
    * - ``bht_estimator_select``
      - full
      - 52,286
@@ -1293,15 +1293,15 @@ marked earlier RTL come from runs of units whose RTL has changed since.
      - earlier RTL
    * - ``bht_geom``
      - full
-     - 4,442
-     - 73,013
-     - 65.8%
-     - 0.020 / 2.013
-     - 0.221 / 0.099
+     - 4,628
+     - 77,201
+     - 67.4%
+     - 1.018 / 2.011
+     - 0.321 / 0.138
      - 0
      - 0
-     - not recorded, 2 threads
-     - earlier RTL
+     - 17 min, 2 threads
+     - this release
    * - ``bht_accumulator``
      - reduced
      - 18,667
@@ -1334,16 +1334,17 @@ jobs, with the threads given by ``PNR_CORES``. The link receiver is in this
 release's run list again, and the accumulator is not run again, so its row
 keeps the earlier port timing.
 
-Of the runs of this release, the event timer, the stub store, the merger's
-intake and ranking and the aligner had finished when the release was made, all
-clean. The intake FIFO, the regression, the register file and the merger's
-output buffer were in detailed routing, each past clock tree synthesis and
-global routing, a few small units had just started, and the other units had
-not started. The first two runs, of the peak finder and the aligner, stopped
-at clock tree synthesis, because ``syn/pnr/cts_repair.tcl`` looked for the
-constraints in ``SDC_FILE``, which the flow erases from the environment of
-every stage but synthesis. It now reads ``PNR_SDC``, and both units were run
-again.
+Of the runs of this release, the event timer, the geometry unit, the stub
+store, the merger's intake and ranking and the aligner had finished when the
+release was made, all clean. The regression's run was stopped in detailed
+routing after two and a half hours. The intake FIFO, the register file and the
+merger's output buffer were in detailed routing, each past clock tree
+synthesis and global routing, a few small units had just started, and the
+other units had not started. The first two runs, of the peak finder and the
+aligner, stopped at clock tree synthesis, because ``syn/pnr/cts_repair.tcl``
+looked for the constraints in ``SDC_FILE``, which the flow erases from the
+environment of every stage but synthesis. It now reads ``PNR_SDC``, and both
+units were run again.
 
 The aligner's worst setup path runs from the event-ID register through the
 drop decision to ``align_rx_drop_o``, against its 5.0 ns boundary. After clock
@@ -1375,22 +1376,20 @@ The distributor's pop stage failed global routing at 40 percent utilization
 with 248 routing cells over capacity, all of them beside the pins at the die
 edges. Most of its 2,127 port bits pass straight through it, and a core sized
 by its cells leaves too little edge for them. Its second run, with the core
-sized for 20 percent (``syn/pnr/config.mk``), had not finished when the
-release was made.
+sized for 20 percent (``syn/pnr/config.mk``), routed globally without
+overflow, but detailed routing still had 58 Metal3 spacing violations in its
+16th stubborn-tile pass when the run was stopped at the end of this release's
+work. The trial run of the distributor's intake stopped with five violations
+of the same kind. Both units have pins on Metal3, so the pin spacing is the
+first suspect.
 
 The link receiver needed no more than 0.9 GB. The stub store's utilization
 counts the macros, and most of its cells are hold buffers on the macro inputs.
 
-The geometry unit's worst setup path runs from the macro's read port to
-``geom_reg_lut_rdata_o``, the table read data for the register file, with
-0.020 ns to spare against the 6.0 ns boundary. The macro's clock arrives at
-0.54 ns, of which 0.33 ns are delay buffers that balance it with the flops,
-and its access time is 5.22 ns, so only an output buffer and the wire follow.
-The path from the macro into the transform has 1.95 ns of slack. An earlier
-run, timed against an ideal port clock, missed the same path by 0.236 ns.
-Registering the read data inside the unit, at unchanged latency, gave the same
-slack after global routing. The read data are now registered with one more
-wait state on the APB table read.
+The geometry unit's table read data are now registered inside the unit, with
+one more wait state on the APB table read. The earlier run, in which they left
+the macro unregistered, met the 6.0 ns boundary of ``geom_reg_lut_rdata_o`` by
+0.020 ns, and the run of this release has 1.018 ns of setup slack.
 
 The repair after clock tree synthesis added 2,492 hold buffers to the
 accumulator. With the platform's derating the earlier run had over 5,000
