@@ -951,17 +951,16 @@ hours per unit, so it runs outside ``make ci``.
 Units
 ~~~~~
 
-The block is far past 40,000 cells, so it is laid out unit by unit. A unit
-of up to about 40,000 cells runs at full size. A unit past that is split into
-the modules that it instantiates, and each part runs at full size where it
-stays below about 40,000 cells, or else at the reduced size, where its size
+The block is far past 40,000 cells, so it is laid out unit by unit. A unit of
+up to about 40,000 cells runs at full size. A unit past that is split into the
+modules that it instantiates, and each part runs at full size where it stays
+below about 40,000 cells, or else at the reduced size, where its size
 parameters make it smaller. The link receiver, the link aligner and the event
 timer are the parts of the ingress. The stub store, the accumulator, the peak
 finder and the associator are the parts of the sector, the intake FIFO is a
-part of the distributor with its intake, lanes, acceptance and pop stage,
-the merger's parts are its intake, duplicate remover, ranking and output
-buffer, and the line selection and the regression are parts of the track
-estimator. A
+part of the distributor with its intake, lanes, acceptance and pop stage, the
+merger's parts are its intake, duplicate remover, ranking and output buffer,
+and the line selection and the regression are parts of the track estimator. A
 part is read with the parameters that its parent gives it, where they differ
 from its defaults (``PNR_PARAMS_<unit>`` in ``syn/pnr/config.mk``). The
 schedule takes an ``EstimatorEnable`` of 1 and the intake FIFO an entry width
@@ -983,51 +982,51 @@ The states are those at the end of this release's work.
    * - ``bht_link_rx``
      - full
      - 2,978
-     - laid out (Results), RTL unchanged since
+     - laid out with the earlier port timing (Results), RTL unchanged since. Its run of this release had not started by the end of this release's work
    * - ``bht_event_timer``
      - full
      - 985
-     - laid out before its period start came from a flop, not run again
+     - laid out (Results)
    * - ``bht_link_align``
      - full
      - 16,179
-     - not laid out. Earlier runs had not finished detailed routing, and the RTL has changed since
+     - laid out (Results), at the second attempt. The first stopped at clock tree synthesis on the constraints error, since fixed
    * - ``bht_egress``
      - full
      - 6,483
-     - laid out before its read slot came from a flop, not run again
+     - laid out before its read slot came from a flop. Its run of this release had not started by the end of this release's work
    * - ``bht_regfile``
      - full
      - 14,380
-     - not laid out. Earlier runs had not finished detailed routing, and the RTL has changed since
+     - running, in detailed routing at the end of this release's work
    * - ``bht_geom``
      - full
      - 2,222 and one macro
-     - laid out before its table read data were registered, not run again
+     - laid out (Results)
    * - ``bht_schedule``
      - full
      - 7,954
-     - not started
+     - not laid out. Its run of this release had not started by the end of this release's work
    * - ``bht_dist_intake``
      - full
      - 775
-     - not started
+     - not laid out. Its run of this release had not started by the end of this release's work. A trial run, stopped to free its threads, still had five Metal3 spacing violations in the 16th stubborn-tile pass of detailed routing
    * - ``bht_dist_lane``
      - full
      - 6,112, one of nine
-     - not started
+     - not laid out. Its run of this release had not started by the end of this release's work
    * - ``bht_dist_accept``
      - full
      - 1,672
-     - not started
+     - running at the end of this release's work
    * - ``bht_dist_pop``
      - full
      - 2,314
-     - not started
+     - not laid out, two attempts (see Results). The first failed global routing beside the pins, and the second, with a larger core, was stopped in detailed routing with 58 Metal3 spacing violations
    * - ``bht_sector_fifo``
      - reduced
      - 31,849
-     - not run since its head registers were added. An earlier run without them missed setup after clock tree synthesis by 2.044 ns at the slow corner on ``head_data_o``
+     - running, in detailed routing at the end of this release's work. Clock tree synthesis and global routing passed
    * - ``bht_stub_store``
      - full
      - 23 and four macros
@@ -1035,79 +1034,111 @@ The states are those at the end of this release's work.
    * - ``bht_accumulator``
      - reduced
      - 116,727, reduced 15,618
-     - laid out (Results), at the first attempt with the flow's usual layer derating
+     - laid out with the earlier port timing (Results), at the first attempt with the flow's usual layer derating. Not run again in this release
    * - ``bht_peak_finder``
      - full
      - 14,203
-     - running, in detailed routing. After clock tree synthesis its setup slack at the slow corner was -0.17 ns, on the outputs to the associator behind the hold buffers of the port repair
+     - not laid out, two attempts (see Results). The first stopped at clock tree synthesis on the constraints error, since fixed. The second left 20 global routing cells over capacity
    * - ``bht_associator``
      - reduced
      - 98,228
-     - not started
+     - not laid out. Its run of this release had not started by the end of this release's work
    * - ``bht_estimator_regress``
      - full
      - 36,430
-     - running, in detailed routing
+     - not laid out. Its run of this release was stopped in detailed routing after two and a half hours
    * - ``bht_estimator_select``
      - full
      - 52,286
-     - not started. It is past 40,000 cells and the reduced size does not change it
+     - not laid out. It is past 40,000 cells at both sizes and has no parts (see below)
    * - ``bht_estimator``
      - reduced
-     - 105,428 with its parts, reduced 279,058 in the flow
-     - not started. The flow's synthesis at the reduced size now passes (largest memory 3,200 bits), but flattens the parts and gives 279,058 cells, 131,557 of them buffers
+     - 105,428 with its parts, reduced 104,913 with its parts and 16,140 of its own, 279,058 in the flow
+     - not laid out. Past 40,000 cells at the reduced size, because its parts do not shrink (see below)
    * - ``bht_merge_intake``
      - reduced
      - 52,203, reduced 14,089
-     - not started
+     - laid out (Results)
    * - ``bht_dup_remover``
      - reduced
      - 126,614
-     - not started
+     - not laid out. Its run of this release had not started by the end of this release's work
    * - ``bht_merge_rank``
      - full
      - 1,992
-     - not started
+     - laid out (Results)
    * - ``bht_merge_output``
      - reduced
      - 87,586, reduced 21,970
-     - not started
+     - running, in detailed routing at the end of this release's work
    * - ``bht_vertex``
      - reduced
      - reduced 10,663
-     - not started
+     - not laid out. Its run of this release had not started by the end of this release's work
    * - ``bht_reset_sync``
      -
      - 3
      - not in ``PNR_UNITS``, two flops
 
+The selection stage and the estimator as a whole are not laid out. The figures
+at the reduced size in this and the next paragraph come from Yosys runs of the
+steps of ``syn/synth.tcl`` and of the flow's synthesis on
+``rtl/bht_reduced.f``, which no make target runs. The selection stage has
+52,318 cells at the reduced size, as at full size, because its 21 gain
+products and its distances to the three lines depend only on the layer count
+and the fixed-point formats, which the reduced size keeps. It has no parts, so
+it can be laid out only once the module is split, for example with the gain
+products of each line in a module of their own.
+
+At the reduced size the estimator holds 16,140 cells and 3,364 flops of its
+own outside its parts, in the read sequencer, the control pipeline, the
+carried fields and the back end from the saturation to the grade. With its
+parts it has 104,913 cells in the same mapping, so it stays past 40,000 cells.
+The flow's synthesis flattens the parts into it and gives 279,058 cells,
+145,318 of them buffers. The buffers come from the last steps of the flow's
+ABC script (``buffer -c``, ``upsize``, ``dnsize``), which buffer a net by its
+load against a target gain. They sit on 100,157 nets, one buffer on 78,536 of
+them, and form trees of up to 249 buffers and chains up to 63 deep on the nets
+of highest fanout. The same script without those steps maps the estimator to
+131,912 cells with no buffer, and Yosys's default ABC script to 119,942. The
+flow removes the buffers again at the start of global placement
+(``remove_buffers``), so they never reach a layout, but the core is sized from
+the synthesized area, which they enlarge by about 60 percent here. The
+estimator becomes layable once its own logic is a module of its own, so that
+the estimator is covered by its parts, or by the flow's hierarchical mode,
+which lays out the parts first and places them as macros in the estimator.
+Either way the selection stage has to be split first.
+
 Flow configuration
 ~~~~~~~~~~~~~~~~~~
 
-The core is sized for 40 percent utilization and placed at a density of
-0.6. The fill cells are ``sg13g2_fill_1`` and ``sg13g2_fill_2`` only, because
-the decap cells break rule M1.b of the kit's DRC deck. The flow finds no
-numeric clock period in the constraints, so the configuration gives the
-mapping period (12.5 ns) from ``syn/bht.sdc``.
+The core is sized for 40 percent utilization and placed at a density of 0.6.
+The distributor's pop stage has a core sized for 20 percent, because most of
+its 2,127 port bits pass straight through it and need more edge for their pins
+than its cells give. The fill cells are ``sg13g2_fill_1`` and
+``sg13g2_fill_2`` only, because the decap cells break rule M1.b of the kit's
+DRC deck. The flow finds no numeric clock period in the constraints, so the
+configuration gives the mapping period (12.5 ns) from ``syn/bht.sdc``.
 
-The platform's global routing script derates the capacity of every routing
-layer (Metal2 to Metal5) by 5 percent only. In the accumulator, whose bin
-plane is a dense array of flops with their enable and vote logic, the pins
-take much of Metal2, so the global router finds room there that the detailed
-router does not. The earlier run of the accumulator at the reduced size routed
-globally without overflow, with Metal4 and Metal5 almost unused, and still had
-5,627 violations after an hour of detailed routing, most of them Metal2
-spacing and shorts. The accumulator therefore skips the platform script and
-takes the flow's own derating of 0.5 on every routing layer
-(``ROUTING_LAYER_ADJUSTMENT``). In its global routing by ``make pnr`` Metal2
-and Metal3 then carry 36 and 34 percent of their derated capacity, and Metal4
-and Metal5 about 6 percent each, with no overflow. The other units keep the
-platform setting.
+Every unit without SRAM macros skips the platform's global routing script
+(``FASTROUTE_TCL`` is empty) and takes the flow's usual derating of 0.5 on
+every routing layer (``ROUTING_LAYER_ADJUSTMENT``). The platform script
+derates Metal2 to Metal5 by 5 percent only. Over a dense array of flops the
+pins then take much of Metal2, and the global router finds room there that
+the detailed router does not. With the platform script the accumulator at the
+reduced size routed globally without overflow, with Metal4 and Metal5 almost
+unused, and still had 5,627 violations after an hour of detailed routing,
+most of them Metal2 spacing and shorts. With the usual derating its global
+routing put 36 and 34 percent of the derated capacity on Metal2 and Metal3
+and about 6 percent on Metal4 and Metal5, and the detailed router cleared
+every violation. The geometry unit and the stub store keep the platform
+script, with which both have routed clean.
 
-After clock tree synthesis the flow repairs setup and hold without the stock
-limit of new buffers (a fifth of the instances), because a small unit with
-wide inputs needs more hold buffers than that. The repair is
-``syn/pnr/cts_repair.tcl``.
+After clock tree synthesis ``syn/pnr/cts_repair.tcl`` sets the port timing
+(see Constraints) and then repairs setup and hold itself
+(``SKIP_CTS_REPAIR_TIMING``). The stock repair stops once it has added buffers
+for a fifth of the instances, and a small unit with wide inputs needs more
+hold buffers than that, so this repair runs without the limit.
 
 A unit with SRAM macros reads the macros' LEF, GDS and Liberty views at the
 slow, typical and fast corners, which ``syn/sram.mk`` names in the PDK. The
@@ -1132,19 +1163,21 @@ Constraints
 ~~~~~~~~~~~
 
 A layout run applies the constraints of ``syn/bht.sdc`` with these changes
-for a unit on its own, all in ``syn/pnr/unit.sdc``:
+for a unit on its own, all in ``syn/pnr/unit.sdc`` and
+``syn/pnr/cts_repair.tcl``:
 
-* The port delays refer to a virtual clock, ``clk_port``. After clock tree
-  synthesis its latency is set to the earliest clock arrival at the unit's
-  registers and macros (0.44 to 0.51 ns at the slow corner and 0.20 to
-  0.26 ns at the fast corner in the runs below). The flops beyond a
-  port sit on the same balanced clock tree at the top, so a port timed
-  against an ideal clock would lose the insertion delay on outputs and gain
-  it as hold on inputs. The tool applies one latency pair to both corners.
-  The slow-corner arrival serves as the late latency and the fast-corner
-  arrival as the early one, so setup capture at the ports uses the fast
-  figure and hold capture the slow one, and both checks are pessimistic
-  rather than optimistic.
+* The port delays are given against the clock arrival at one register clock
+  pin of the unit. The flops beyond a port sit on the same balanced clock
+  tree at the top, so a port timed against the ideal clock would lose the
+  insertion delay on outputs and gain it as hold margin on inputs. Until
+  clock tree synthesis the ports are timed against the ideal clock. After it,
+  ``syn/pnr/cts_repair.tcl`` takes the register clock pin that the clock
+  reaches first at the slow corner, names it in ``port_reference`` and reads
+  the constraints again, so that every port delay carries ``-reference_pin``
+  with that pin. Each corner then uses its own clock arrival at the pin, for
+  setup and for hold. The pin's name and the clock latencies are printed in
+  the clock tree log (``4_1_cts.log``), and the constraints written with the
+  final layout (``6_final.sdc``) hold the port delays in this form only.
 * A path from a unit input straight to a unit output is not timed, as in the
   synthesis timing, because it continues in the units on either side and is
   added up across them there.
@@ -1178,7 +1211,17 @@ finished run has no metrics, so it fails the target.
 Results
 ~~~~~~~
 
-.. list-table:: Layout results, ``make pnr``
+Each row is one run of ``make pnr-<unit>``, read by ``make pnr-report``. The
+runs of this release used the port timing and the layer derating described
+above. They ran four to five at a time on two threads each, on a machine
+shared with other jobs, so a run took several times as long as it would alone.
+The rows marked earlier port timing come from runs in which the ports were
+timed against a virtual clock with one latency pair for both corners. The hold
+check at the fast corner then used the slow-corner clock arrival, so the hold
+repair added more delay to the ports than the fast corner needs. The rows
+marked earlier RTL come from runs of units whose RTL has changed since.
+
+.. list-table:: Layout results, ``make pnr-report``
    :header-rows: 1
 
    * - Unit
@@ -1191,6 +1234,51 @@ Results
      - DRC
      - Unrouted
      - Run time
+     - Run
+   * - ``bht_event_timer``
+     - full
+     - 1,632
+     - 28,419
+     - 51.0%
+     - 1.329 / 2.166
+     - 0.371 / 0.190
+     - 0
+     - 0
+     - 7 min, 2 threads
+     - this release
+   * - ``bht_merge_rank``
+     - full
+     - 4,391
+     - 66,010
+     - 55.6%
+     - 1.365 / 2.158
+     - 0.402 / 0.176
+     - 0
+     - 0
+     - 13 min, 2 threads
+     - this release
+   * - ``bht_merge_intake``
+     - reduced
+     - 26,950
+     - 562,611
+     - 54.2%
+     - 1.170 / 2.063
+     - 0.392 / 0.132
+     - 0
+     - 0
+     - 71 min, 2 threads
+     - this release
+   * - ``bht_link_align``
+     - full
+     - 29,221
+     - 496,257
+     - 54.6%
+     - 0.169 / 1.737
+     - 0.361 / 0.117
+     - 0
+     - 0
+     - 60 min, 2 threads
+     - this release, second attempt
    * - ``bht_link_rx``
      - full
      - 3,843
@@ -1201,16 +1289,7 @@ Results
      - 0
      - 0
      - 21 min, 3 threads
-   * - ``bht_event_timer``
-     - full
-     - 1,664
-     - 28,698
-     - 51.4%
-     - 0.188 / 1.801
-     - 0.223 / 0.163
-     - 0
-     - 0
-     - 17 min, 3 threads
+     - earlier port timing
    * - ``bht_egress``
      - full
      - 6,755
@@ -1221,16 +1300,18 @@ Results
      - 0
      - 0
      - not recorded
+     - earlier RTL
    * - ``bht_geom``
      - full
-     - 4,442
-     - 73,013
-     - 65.8%
-     - 0.020 / 2.013
-     - 0.221 / 0.099
+     - 4,628
+     - 77,201
+     - 67.4%
+     - 1.018 / 2.011
+     - 0.321 / 0.138
      - 0
      - 0
-     - not recorded, 2 threads
+     - 17 min, 2 threads
+     - this release
    * - ``bht_accumulator``
      - reduced
      - 18,667
@@ -1241,75 +1322,97 @@ Results
      - 0
      - 0
      - 2 h 45 min, 2 threads
+     - earlier port timing
    * - ``bht_stub_store``
      - full
-     - 1,858
-     - 18,320
-     - 70.2%
-     - 0.524 / 4.495
-     - 0.827 / 0.516
+     - 1,740
+     - 16,317
+     - 69.9%
+     - 0.654 / 4.489
+     - 0.381 / 0.241
      - 0
      - 0
-     - 10 min, 2 threads
+     - 6 min, 2 threads
+     - this release
 
-Cells and area count the standard cells of the final layout without fill,
-so they include the clock tree and the buffers of the timing repair. The
-flow's mapping buffers nets that ``make synth`` leaves to the resizer, and the
-hold repair adds buffers on ports against the pessimistic port clock, so a
-unit has more cells here than in the synthesis table. Every run in the table
-has every net routed, no DRC violation left by the router, and no negative
-slack. Run time is the wall-clock time of ``make pnr-<unit>`` on a machine
-shared with other jobs, with the threads given by ``PNR_CORES``.
+Cells and area count the standard cells of the final layout without fill, so
+they include the clock tree and the buffers of the timing repair, most of them
+hold buffers for the 0.2 ns margin. Every run in the table has every net
+routed, no DRC violation left by the router, and no negative slack. Run time
+is the wall-clock time of ``make pnr-<unit>`` on a machine shared with other
+jobs, with the threads given by ``PNR_CORES``. The link receiver is in this
+release's run list again, and the accumulator is not run again, so its row
+keeps the earlier port timing.
 
-The link receiver and the event timer needed no more than 0.9 GB and the stub
-store 0.7 GB. The stub store's utilization counts the macros, and most of its
-cells are hold buffers on the macro inputs. Its worst setup path runs from
-the read port of a macro to ``store_assoc_rd_data_o``, which it reaches
-6.40 ns after the clock edge.
+Of the runs of this release, the event timer, the geometry unit, the stub
+store, the merger's intake and ranking and the aligner had finished when the
+release was made, all clean. The regression's run was stopped in detailed
+routing after two and a half hours. The intake FIFO, the register file and the
+merger's output buffer were in detailed routing, each past clock tree
+synthesis and global routing, a few small units had just started, and the
+other units had not started. The first two runs, of the peak finder and the
+aligner, stopped at clock tree synthesis, because ``syn/pnr/cts_repair.tcl``
+looked for the constraints in ``SDC_FILE``, which the flow erases from the
+environment of every stage but synthesis. It now reads ``PNR_SDC``, and both
+units were run again.
 
-The geometry unit's worst setup path runs from the macro's read port to
-``geom_reg_lut_rdata_o``, the table read data for the register file, with
-0.020 ns to spare against the 6.0 ns boundary. The macro's clock arrives at
-0.54 ns, of which 0.33 ns are delay buffers that balance it with the flops,
-and its access time is 5.22 ns, so only an output buffer and the wire follow.
-The path from the macro into the transform has 1.95 ns of slack. An earlier
-run, timed against an ideal port clock, missed the same path by 0.236 ns.
-Registering the read data inside the unit, at unchanged latency, gave the
-same slack after global routing. The read data are now registered with one
-more wait state on the APB table read, and the unit has not been laid out
-again since.
+The aligner's worst setup path runs from the event-ID register through the
+drop decision to ``align_rx_drop_o``, against its 5.0 ns boundary. After clock
+tree synthesis the repair left it at -0.255 ns with placement parasitics, and
+the flow gave -0.081 ns after global routing, but the routed layout meets it
+with 0.169 ns. Its repair after clock tree synthesis added 4,756 hold buffers,
+and the run needed 1.75 GB.
 
-The accumulator, the peak finder and the regression were started together on
-two threads each. The accumulator finished, and the peak finder and the
-regression were still in detailed routing when this release was made. Every
-run keeps its log in ``$(BUILD)/pnr/<unit>/flow.log``, and ``make pnr-report``
-reads a finished one.
+The peak finder's second run stopped in global routing. After clock tree
+synthesis it had no setup violation, and the hold repair added 2,514 buffers,
+nearly all of them for the 0.2 ns margin, since the worst hold slack before
+the repair was -0.013 ns. Each output to the associator now carries one delay
+cell (``sg13g2_dlygate4sd3_1``, 0.73 ns at the slow corner) and its output
+buffer, where the earlier port timing put two delay cells and left -0.17 ns of
+setup slack. Timed in OpenROAD from the clock tree database of that run, with
+the libraries of ``make pnr-report`` and placement parasitics, the worst setup
+slack is 1.290 and 2.077 ns and the worst hold slack 0.382 and 0.196 ns at the
+slow and fast corners. Global routing at the derating of 0.5 then left 20
+routing cells over capacity, 7 on Metal3 and 13 on Metal5, all in the
+horizontal direction and in a band from 517 to 699 um across the full height
+of the 852 um core. Metal2 to Metal5 carried 71, 79, 58 and 63 percent of
+their derated capacity. The router proposes a derating of 0.41. An earlier run
+with the platform's derating of 5 percent routed globally but had 45,869
+violations a tenth of the way into the first repair pass of detailed routing.
+A derating between the two for this unit, or a core sized for less than 40
+percent utilization, is the next step. It has not been run.
+
+The distributor's pop stage failed global routing at 40 percent utilization
+with 248 routing cells over capacity, all of them beside the pins at the die
+edges. Most of its 2,127 port bits pass straight through it, and a core sized
+by its cells leaves too little edge for them. Its second run, with the core
+sized for 20 percent (``syn/pnr/config.mk``), routed globally without
+overflow, but detailed routing still had 58 Metal3 spacing violations in its
+16th stubborn-tile pass when the run was stopped at the end of this release's
+work. The trial run of the distributor's intake stopped with five violations
+of the same kind. Both units have pins on Metal3, so the pin spacing is the
+first suspect.
+
+The link receiver needed no more than 0.9 GB. The stub store's utilization
+counts the macros, and most of its cells are hold buffers on the macro inputs.
+
+The geometry unit's table read data are now registered inside the unit, with
+one more wait state on the APB table read. The earlier run, in which they left
+the macro unregistered, met the 6.0 ns boundary of ``geom_reg_lut_rdata_o`` by
+0.020 ns, and the run of this release has 1.018 ns of setup slack.
 
 The repair after clock tree synthesis added 2,492 hold buffers to the
-accumulator. The platform's global routing script derates Metal2 to Metal5 by
-5 percent only, which had left Metal4 and Metal5 nearly empty and the earlier
-run with over 5,000 violations on Metal2. With the flow's usual derating of
-0.5 for this unit (``syn/pnr/config.mk``) the first pass of detailed routing
-ended with 7,542 violations, and the later passes cleared them (3,162, 86,
-then none). The run time includes about 18 minutes in which the run was
-paused while ``make ci`` was measured.
+accumulator. With the platform's derating the earlier run had over 5,000
+violations on Metal2. With the flow's usual derating of 0.5 the first pass of
+detailed routing ended with 7,542 violations, and the later passes cleared
+them (3,162, 86, then none). The run time includes about 18 minutes in which
+the run was paused while ``make ci`` was measured.
 
-The repair after clock tree synthesis added 3,599 hold buffers to the peak
-finder. After global routing it had 24,840 cells at 52.0 percent utilization
-and a worst setup slack of -0.17 ns at the slow corner, on
-``peak_assoc_list_o``. These outputs leave from flops, but the hold repair
-puts two delay cells (``sg13g2_dlygate4sd3_1``) and the output buffer on each
-of them. The three take 2.03 ns at the slow corner, and the flop's clock
-arrives 0.52 ns after the port clock. The hold check at the fast corner captures the port with the late
-latency of the port clock, which is the slow-corner arrival, and so asks for
-more delay than the fast corner needs. The flow does not repair timing after
-detailed routing, so the run is likely to end with a setup violation near
-this figure.
-
-The regression's repair after clock tree synthesis added 2,623 hold buffers
-and found no setup violation. Its core is sized for 40 percent of the flow's
-first netlist, and the resizer then removed about half of that area, so the
-unit sits at 22 percent utilization.
+The core of a unit is sized for 40 percent of the area of the flow's
+synthesized netlist, which includes the buffers of the flow's ABC script (see
+Units). Global placement removes them, so a unit with many of them sits well
+below 40 percent. The regression's synthesized netlist held 48,975 buffers,
+and its earlier run ended clock tree synthesis at 22 percent.
 
 Memories
 --------
