@@ -1113,9 +1113,10 @@ Flow configuration
 ~~~~~~~~~~~~~~~~~~
 
 The core is sized for 40 percent utilization and placed at a density of 0.6.
-The distributor's pop stage has a core sized for 20 percent, because most of
-its 2,127 port bits pass straight through it and need more edge for their pins
-than its cells give. The fill cells are ``sg13g2_fill_1`` and
+The distributor's acceptance and pop stages and the schedule have more port
+bits (5,796, 2,127 and 4,331) than such a core has pin positions two tracks
+apart on its edge, so their dies are sized for their pins instead, at about
+1.1 pins per um of die edge (1,400, 560 and 1,060 um square). The fill cells are ``sg13g2_fill_1`` and
 ``sg13g2_fill_2`` only, because the decap cells break rule M1.b of the kit's
 DRC deck. The flow finds no numeric clock period in the constraints, so the
 configuration gives the mapping period (12.5 ns) from ``syn/bht.sdc``.

@@ -53,11 +53,6 @@ export PDN_TCL = $(pnr_config_dir)pdn.tcl
 export MACRO_PLACE_HALO = 10 10
 endif
 
-# The pop stage passes most of its 2,127 port bits straight through, and a
-# core sized by its cells leaves too little edge for the pins, so global
-# routing overflows beside them. Its core is sized for half the utilization.
-PNR_UTILIZATION_bht_dist_pop = 20
-
 # parameters that the parent gives a unit laid out on its own
 PNR_PARAMS_bht_schedule = EstimatorEnable 1
 PNR_PARAMS_bht_sector_fifo = Width 64
@@ -86,5 +81,5 @@ else ifeq ($(UNIT),bht_schedule)
 export DIE_AREA = 0 0 1060 1060
 export CORE_AREA = 20 20 1040 1040
 else
-export CORE_UTILIZATION ?= $(or $(PNR_UTILIZATION_$(UNIT)),40)
+export CORE_UTILIZATION ?= 40
 endif
