@@ -2083,7 +2083,11 @@ Results
 ~~~~~~~
 
 Every netlist below was synthesized again, by ``make synth-unit``'s rule,
-from the RTL of commit 5b4c23d, and every run used it. Each unit was run
+and every run used it. The netlists of the ingress, the merger and the egress
+were made from the RTL of this release. Those of the other eight units were
+made before this release's last RTL changes, which changed none of them but
+for whitespace (the aligner's flush-closed header window, the merger's flush
+rule and the egress's named widths came later). Each unit was run
 with ``make gate-test.<unit>`` and ``make gate-reset.<unit>``, the steps of
 ``make gate``, and the report with ``make gate-report``. The testbench builds
 ran one at a time, beside the reset checks, while other builds, proofs and
@@ -2115,14 +2119,14 @@ C++ compile of ``tb_top``, and the Icarus build and run of the reset check.
      - 82 s, 0.6 GB
      - under 1 s, under 0.1 GB
    * - ``bht_ingress``
-     - 70,769
-     - 178,881
+     - 70,773
+     - 178,845
      - passed
      - passed
-     - 23 s, 1.2 GB
+     - 25 s, 1.2 GB
      - 3 min, 2.4 GB
-     - 2 min, 1.1 GB
-     - 74 s, 0.7 GB
+     - 3 min, 1.0 GB
+     - 13 s, 0.7 GB
    * - ``bht_schedule``
      - 7,954
      - 23,788
@@ -2169,14 +2173,14 @@ C++ compile of ``tb_top``, and the Icarus build and run of the reset check.
      - 3 min, 0.8 GB
      - 38 s, 1.0 GB
    * - ``bht_merger``
-     - 267,438
-     - 865,832
+     - 267,571
+     - 865,669
      - passed
      - passed
      - 2 min, 5.3 GB
-     - 9 min, 8.7 GB
-     - 3 min, 0.9 GB
-     - 84 s, 3.0 GB
+     - 10 min, 8.7 GB
+     - 4 min, 0.9 GB
+     - 67 s, 3.0 GB
    * - ``bht_vertex``
      - 69,843
      - 172,884
@@ -2191,10 +2195,10 @@ C++ compile of ``tb_top``, and the Icarus build and run of the reset check.
      - 13,831
      - passed
      - passed
-     - 2 s, 0.1 GB
-     - 2 min, 1.1 GB
-     - 3 min, 0.7 GB
-     - 4 s, 0.1 GB
+     - 1 s, 0.1 GB
+     - 76 s, 1.1 GB
+     - 2 min, 0.7 GB
+     - 1 s, 0.1 GB
    * - ``bht_regfile``
      - 14,375
      - 42,307
