@@ -494,11 +494,11 @@ the units times their copies, not the result of one run of the whole block.
    * - ``bht_ingress``
      - 1
      - 70,658
-     - 70,769
+     - 70,773
      - 13,439
      - 13,532
      - 7,344
-     - 1,381,354
+     - 1,381,267
    * - \ \ ``bht_link_rx``
      - 18
      - 2,980
@@ -662,27 +662,27 @@ the units times their copies, not the result of one run of the whole block.
    * - ``bht_merger``
      - 1
      - 218,767
-     - 267,438
+     - 267,571
      - 45,642
      - 56,565
      - 54,272
-     - 5,372,442
+     - 5,375,137
    * - \ \ ``bht_merge_intake``
      - 1
      -
-     - 52,285
+     - 52,263
      -
      - 17,284
      -
-     - 1,450,285
+     - 1,450,184
    * - \ \ ``bht_dup_remover``
      - 1
      - 74,388
-     - 126,536
+     - 126,689
      - 10,229
      - 21,145
      - 20,480
-     - 2,097,112
+     - 2,099,912
    * - \ \ ``bht_merge_rank``
      - 1
      -
@@ -694,11 +694,11 @@ the units times their copies, not the result of one run of the whole block.
    * - \ \ ``bht_merge_output``
      - 1
      -
-     - 86,601
+     - 86,603
      -
      - 17,684
      -
-     - 1,785,995
+     - 1,785,991
    * - ``bht_vertex``
      - 1
      - 181,383
@@ -734,11 +734,11 @@ the units times their copies, not the result of one run of the whole block.
    * - all copies
      -
      - 3,471,871
-     - 3,026,586
+     - 3,026,723
      - 570,867
      - 562,634
      -
-     - 56,216,427
+     - 56,219,035
 
 Storage counts the elastic buffers of the link receivers (six words of 68
 bits), the configuration slots (2,728 bits) and descriptor slots (497 bits)

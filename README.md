@@ -176,7 +176,7 @@ simulation's latency checker measures.
 Every unit of build 1-1 is mapped on its own to the IHP SG13G2 cells and
 timed at 80 MHz at the slow corner after OpenROAD's `repair_design`, before
 placement, with one 3.0 ns boundary for every port between units. In total
-the units hold 3,026,586 cells, 562,634 flops and 56.2 mm2 of standard cells
+the units hold 3,026,723 cells, 562,634 flops and 56.2 mm2 of standard cells
 (SRAM macros and resizer buffers not counted). The total adds up runs of
 `make synth-unit` of every unit, made on this release's RTL except for the
 sector and the reset synchronizer, whose RTL is unchanged since their runs.
