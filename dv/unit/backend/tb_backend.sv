@@ -1845,11 +1845,8 @@ module tb_backend;
     end
   endtask
 
-  // reset in the middle of a frame, with an access waiting across it
-  task automatic reset_in_traffic();
-    int first_start;
-    int restart;
-    int last_cycle;
+  // events and expectations of the previous case
+  task automatic clear_expected();
     events.delete();
     expected_word.delete();
     expected_ctrl.delete();
@@ -1857,6 +1854,14 @@ module tb_backend;
     expected_dup.delete();
     expected_vertex.delete();
     ignore_drops.delete();
+  endtask
+
+  // reset in the middle of a frame, with an access waiting across it
+  task automatic reset_in_traffic();
+    int first_start;
+    int restart;
+    int last_cycle;
+    clear_expected();
     flush_cycle = -1;
     first_start = cycle + 10;
     for (int n = 0; n < 5; n++) begin
@@ -1912,13 +1917,7 @@ module tb_backend;
     event_item cut;
     logic [1:0][MaxTracks-1:0] valid_before;
     logic [7:0][7:0] base_before;
-    events.delete();
-    expected_word.delete();
-    expected_ctrl.delete();
-    expected_drop.delete();
-    expected_dup.delete();
-    expected_vertex.delete();
-    ignore_drops.delete();
+    clear_expected();
     reset_cycle = -1;
     first_start = cycle + 10;
     for (int n = 0; n < 3; n++) begin
