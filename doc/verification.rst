@@ -2248,25 +2248,27 @@ every word of every run.
      - Skipped
      - Failed
    * - 1-1
-     - 45
+     - 53
      - none
      - none
    * - 0-1
-     - 14
+     - 15
      - ``fit_residual_cut``, ``fit_chi2``
      - ``vertex`` (listed, 92 of 100 events)
    * - 1-0
-     - 14
+     - 15
      - ``vertex``, ``vertex_cases``, ``vertex_config``
      - none
    * - 0-0
-     - 12
+     - 13
      - the three vertex tests and the two fit tests
      - none
 
-With the unit testbenches on seeds 1 to 3 and the thirteen runs of ``make
-formal``, the two-core ``make ci`` run gave 128 runs passed, none failed and
-11 skipped or listed.
+With the unit testbenches on seeds 1 to 3 and the sixteen runs of ``make
+formal``, the ``.ci/run`` of this release's tree gave 142 runs passed, none
+failed and 11 skipped or listed. It ran on all eight cores beside layout runs,
+so its time of 56 minutes is not a measurement. The earlier two-core run, on
+the tree before this release's new tests, gave 128 passed.
 
 Known issues
 ~~~~~~~~~~~~

@@ -105,7 +105,11 @@ other six, took 68 minutes (130 CPU-minutes) and passed 128 runs, failed
 none and skipped or listed 11. The same run on all eight cores, with the
 machine otherwise idle, took 15 minutes (111 CPU-minutes) with the same
 results. Both are inside CI's two-hour limit; the two-core run misses the aim
-of half an hour.
+of half an hour. Those runs were made before this release added ten top-level
+tests (about a minute and a half of simulation), one proof (half a minute) and
+new unit cases. A run of `.ci/run` on this release's tree, on all eight cores
+shared with layout runs and so not a timing measurement, passed 142 runs,
+failed none and skipped or listed 11.
 
 ## Builds
 
@@ -144,13 +148,12 @@ specification's latency of each build as its own figure, and the checker
 compares every event with it, with every other event of the run and with the
 320-cycle limit. Every output word of every top-level test is also compared
 with the reference model in `dv/tb/model`. The figures above are from the
-two-core `make ci` run made for this release.
+`.ci/run` of this release's tree and equal those of the earlier two-core run.
 
-`make coverage` over the same runs gave 97.0% of the lines (2,398 of 2,473)
-and 96.6% of the branches (624 of 646) of `rtl/`, with no exclusion, and hit
-all 96 cover points of the testbench, with no waiver. The mutant table had
-30 mutants killed, 9 proved equivalent, 2 waived and 1 whose line was gone,
-with none surviving. That row has since been taken out of the table. The deliberate latency bug of `dv/tb/bugs/bugs.tsv`
+`make coverage` over the runs of this release's `.ci/run` gave 97.0% of the
+lines (2,404 of 2,479) and 96.6% of the branches (624 of 646) of `rtl/`, with no exclusion, and hit
+all 96 cover points of the testbench, with no waiver. The mutant table has
+30 mutants killed, 9 proved equivalent and 2 waived, with none surviving. The deliberate latency bug of `dv/tb/bugs/bugs.tsv`
 (one more output register, with the package's latency raised to match) fails
 `latency` at 316 cycles against the specified 315 (`dv/tb/bugs/run.sh`,
 outside `make ci`).
@@ -198,24 +201,34 @@ utilization, the worst setup and hold slack at the slow and fast corners, the
 DRC count and the unrouted nets. A unit past about 40,000 cells is split into
 the modules it instantiates, each run at full size or, past 40,000 cells, at
 the reduced size. `PNR_UNITS` names every unit and part of build 1-1, and
-`PNR_REDUCED` the ones read at the reduced size. Three units have a layout
-of their present RTL, with every net routed, no DRC violation and no negative
-slack at either corner at 80 MHz:
+`PNR_REDUCED` the ones read at the reduced size. After clock tree synthesis
+the ports are timed against the clock's arrival at the unit's earliest
+register clock pin, at each corner separately, and every unit without SRAM
+macros takes the flow's usual layer derating of 0.5.
 
-| Unit | Cells | Area (um2) | Utilization | Setup slow / fast (ns) | Hold slow / fast (ns) | DRC | Unrouted |
+These units and parts have a layout of this release's RTL with every net
+routed, no DRC violation and no negative slack at either corner at 80 MHz
+(`make pnr-report`, two threads each on a shared machine):
+
+| Unit | Size | Cells | Area (um2) | Utilization | Setup slow / fast (ns) | Hold slow / fast (ns) | Run time |
 |---|---|---|---|---|---|---|---|
-| `bht_link_rx` | 3,843 | 69,600 | 50.4% | 0.299 / 1.889 | 0.263 / 0.014 | 0 | 0 |
-| `bht_stub_store` (four SRAM macros) | 1,858 | 18,320 | 70.2% | 0.524 / 4.495 | 0.827 / 0.516 | 0 | 0 |
-| `bht_accumulator` (reduced size) | 18,667 | 292,147 | 48.6% | 0.681 / 2.123 | 0.335 / 0.058 | 0 | 0 |
+| `bht_link_rx` | full | 3,862 | 69,922 | 50.7% | 0.696 / 1.920 | 0.459 / 0.181 | 24 min |
+| `bht_event_timer` | full | 1,632 | 28,419 | 51.0% | 1.329 / 2.166 | 0.371 / 0.190 | 6 min |
+| `bht_link_align` | full | 28,998 | 494,694 | 54.9% | 0.256 / 1.714 | 0.391 / 0.119 | 56 min |
+| `bht_regfile` | full | 23,565 | 411,901 | 49.6% | 0.978 / 2.179 | 0.448 / 0.161 | 2 h 55 min |
+| `bht_geom` (one SRAM macro) | full | 4,628 | 77,201 | 67.4% | 1.018 / 2.011 | 0.321 / 0.138 | 17 min |
+| `bht_dist_intake` | full | 1,597 | 21,475 | 55.1% | 1.301 / 2.177 | 0.404 / 0.198 | 17 min |
+| `bht_dist_accept` | full | 3,927 | 44,812 | 2.4% | 0.266 / 1.739 | 0.432 / 0.132 | 33 min |
+| `bht_dist_pop` | full | 8,542 | 147,014 | 55.0% | 0.496 / 1.852 | 0.398 / 0.180 | 26 min |
+| `bht_stub_store` (four SRAM macros) | full | 1,740 | 16,317 | 69.9% | 0.654 / 4.489 | 0.381 / 0.241 | 6 min |
+| `bht_merge_intake` | reduced | 26,950 | 562,611 | 54.2% | 1.170 / 2.063 | 0.392 / 0.132 | 70 min |
+| `bht_merge_rank` | full | 4,391 | 66,010 | 55.6% | 1.365 / 2.158 | 0.402 / 0.176 | 13 min |
 
-The accumulator routes since it uses the flow's usual layer derating of 0.5
-instead of the platform's 5% for Metal2 to Metal5, which had left Metal4 and
-Metal5 nearly empty and Metal2 over 5,000 violations.
-
-The event timer, the egress and the geometry unit were laid out clean before
-this release registered their outputs, and have not been laid out again. The
-peak finder and the regression of the estimator were in detailed routing when
-this release was made, and the other units and parts have not been started. The Layout section of `doc/architecture.rst` lists
+The acceptance stage's die is sized for its 5,796 port bits, hence its low
+utilization. The reduced accumulator was laid out clean before this release
+with the earlier port timing (setup 0.681 / 2.123 ns, hold 0.335 / 0.058 ns)
+and was not run again. The other units and parts have no clean layout of this
+release (see Known issues). The Layout section of `doc/architecture.rst` lists
 every unit and part with its size and state.
 
 ### Gate level (`make gate`)
@@ -242,8 +255,8 @@ The Gate level section of `doc/verification.rst` has the table.
 
 ## Known issues
 
-Release 1.0 is not reached: not every unit has been laid out, and not every
-unit's netlist has run the class testbench (see Layout and Gate level).
+Release 1.0 is not reached, because not every unit has been laid out (see
+Layout).
 
 - In a chain of four tracks W, X, Y and Z in which each beats the next and
   only neighbours are duplicates, W, Y and Z are kept, so Y and Z leave as
@@ -276,13 +289,17 @@ unit's netlist has run the class testbench (see Layout and Gate level).
   flops to the FIFO banks, and a few bits of the pop stage, the merger intake
   and the ranking). `make synth-unit` of the parent times them across the
   parts; a layout run of one part does not.
-- Layout: only the link receiver, the stub store and the reduced accumulator
-  have a clean layout of their present RTL. The peak finder's setup slack at the slow corner was -0.17 ns
-  after clock tree synthesis, on outputs that the hold repair of the port
-  clock method lengthens with delay cells, because its hold check at the fast
-  corner uses the slow-corner clock arrival. The flow's synthesis of the
-  whole estimator at the reduced size gives 279,058 cells, 131,557 of them
-  buffers.
+- Layout is not complete, so release 1.0 is not reached. The peak finder
+  missed twice: with the platform's derating its detailed routing still had
+  45,869 violations a tenth of the way into the first repair pass, and with
+  the derating of 0.5 (setup 1.290 / 2.077 ns and hold 0.382 / 0.196 ns after
+  clock tree synthesis) global routing left 20 routing cells over capacity.
+  The intake FIFO, the merger's output buffer and the estimator's regression
+  were stopped in detailed routing after about two and a half hours with
+  16,781, 18,097 and 4,280 violations left. The associator, the duplicate
+  remover, the estimator's selection stage (52,286 cells, which the reduced
+  size does not change) and the estimator (whose own logic is not a module of
+  its own) were not started.
 - `make ci` on two cores misses the half-hour aim, at 68 minutes (see
   Running).
 - The egress reads the event summary in the cycle in which the next ranking
