@@ -982,7 +982,7 @@ The states are those at the end of this release's work.
    * - ``bht_link_rx``
      - full
      - 2,978
-     - laid out with the earlier port timing (Results), RTL unchanged since. Its run of this release had not started by the end of this release's work
+     - laid out (Results)
    * - ``bht_event_timer``
      - full
      - 985
@@ -990,15 +990,15 @@ The states are those at the end of this release's work.
    * - ``bht_link_align``
      - full
      - 16,179
-     - laid out (Results), at the second attempt. The first stopped at clock tree synthesis on the constraints error, since fixed
+     - laid out (Results). The first run stopped at clock tree synthesis on the constraints error, since fixed
    * - ``bht_egress``
      - full
      - 6,483
-     - laid out before its read slot came from a flop. Its run of this release had not started by the end of this release's work
+     - laid out (Results)
    * - ``bht_regfile``
      - full
      - 14,380
-     - running, in detailed routing at the end of this release's work
+     - laid out (Results)
    * - ``bht_geom``
      - full
      - 2,222 and one macro
@@ -1006,27 +1006,27 @@ The states are those at the end of this release's work.
    * - ``bht_schedule``
      - full
      - 7,954
-     - not laid out. Its run of this release had not started by the end of this release's work
+     - laid out (Results), on a die sized for its pins
    * - ``bht_dist_intake``
      - full
      - 775
-     - not laid out. Its run of this release had not started by the end of this release's work. A trial run, stopped to free its threads, still had five Metal3 spacing violations in the 16th stubborn-tile pass of detailed routing
+     - laid out (Results)
    * - ``bht_dist_lane``
      - full
      - 6,112, one of nine
-     - not laid out. Its run of this release had not started by the end of this release's work
+     - laid out (Results)
    * - ``bht_dist_accept``
      - full
      - 1,672
-     - running at the end of this release's work
+     - laid out (Results), on a die sized for its pins at the third attempt
    * - ``bht_dist_pop``
      - full
      - 2,314
-     - not laid out, two attempts (see Results). The first failed global routing beside the pins, and the second, with a larger core, was stopped in detailed routing with 58 Metal3 spacing violations
+     - laid out (Results), on a die sized for its pins at the third attempt
    * - ``bht_sector_fifo``
      - reduced
      - 31,849
-     - running, in detailed routing at the end of this release's work. Clock tree synthesis and global routing passed
+     - not laid out. Stopped in detailed routing after 156 minutes with 16,781 violations, past clock tree synthesis (setup slack 0.66 ns) and global routing
    * - ``bht_stub_store``
      - full
      - 23 and four macros
@@ -1042,11 +1042,11 @@ The states are those at the end of this release's work.
    * - ``bht_associator``
      - reduced
      - 98,228
-     - not laid out. Its run of this release had not started by the end of this release's work
+     - not laid out. Not started
    * - ``bht_estimator_regress``
      - full
      - 36,430
-     - not laid out. Its run of this release was stopped in detailed routing after two and a half hours
+     - not laid out. Stopped in detailed routing after 151 minutes with 4,280 violations half-way through the first pass
    * - ``bht_estimator_select``
      - full
      - 52,286
@@ -1062,7 +1062,7 @@ The states are those at the end of this release's work.
    * - ``bht_dup_remover``
      - reduced
      - 126,614
-     - not laid out. Its run of this release had not started by the end of this release's work
+     - not laid out. Not started
    * - ``bht_merge_rank``
      - full
      - 1,992
@@ -1070,11 +1070,11 @@ The states are those at the end of this release's work.
    * - ``bht_merge_output``
      - reduced
      - 87,586, reduced 21,970
-     - running, in detailed routing at the end of this release's work
+     - not laid out. Stopped in detailed routing after 147 minutes with 18,097 violations
    * - ``bht_vertex``
      - reduced
      - reduced 10,663
-     - not laid out. Its run of this release had not started by the end of this release's work
+     - not laid out. In the first pass of detailed routing at the end of this release's work
    * - ``bht_reset_sync``
      -
      - 3
@@ -1212,15 +1212,17 @@ finished run has no metrics, so it fails the target.
 Results
 ~~~~~~~
 
-Each row is one run of ``make pnr-<unit>``, read by ``make pnr-report``. The
-runs of this release used the port timing and the layer derating described
-above. They ran four to five at a time on two threads each, on a machine
-shared with other jobs, so a run took several times as long as it would alone.
-The rows marked earlier port timing come from runs in which the ports were
-timed against a virtual clock with one latency pair for both corners. The hold
-check at the fast corner then used the slow-corner clock arrival, so the hold
-repair added more delay to the ports than the fast corner needs. The rows
-marked earlier RTL come from runs of units whose RTL has changed since.
+Each row is one run of ``make pnr-<unit>``, read by ``make pnr-report``, and
+every run in the table has every net routed, no DRC violation left by the
+router and no negative slack. The runs of this release used the port timing
+and the layer derating described above, on this release's RTL. They ran four
+to eight at a time on two threads each, on a machine shared with other jobs,
+so a run took several times as long as it would alone. The accumulator's run
+predates this release. Its ports were timed against a virtual clock with one
+latency pair for both corners, so the hold check at the fast corner used the
+slow-corner clock arrival and the hold repair added more delay to the ports
+than the fast corner needs. Its RTL is unchanged since, and it was not run
+again.
 
 .. list-table:: Layout results, ``make pnr-report``
    :header-rows: 1
@@ -1232,10 +1234,15 @@ marked earlier RTL come from runs of units whose RTL has changed since.
      - Utilization
      - Setup slow / fast (ns)
      - Hold slow / fast (ns)
-     - DRC
-     - Unrouted
      - Run time
-     - Run
+   * - ``bht_link_rx``
+     - full
+     - 3,862
+     - 69,922
+     - 50.7%
+     - 0.696 / 1.920
+     - 0.459 / 0.181
+     - 24 min
    * - ``bht_event_timer``
      - full
      - 1,632
@@ -1243,65 +1250,23 @@ marked earlier RTL come from runs of units whose RTL has changed since.
      - 51.0%
      - 1.329 / 2.166
      - 0.371 / 0.190
-     - 0
-     - 0
-     - 7 min, 2 threads
-     - this release
-   * - ``bht_merge_rank``
-     - full
-     - 4,391
-     - 66,010
-     - 55.6%
-     - 1.365 / 2.158
-     - 0.402 / 0.176
-     - 0
-     - 0
-     - 13 min, 2 threads
-     - this release
-   * - ``bht_merge_intake``
-     - reduced
-     - 26,950
-     - 562,611
-     - 54.2%
-     - 1.170 / 2.063
-     - 0.392 / 0.132
-     - 0
-     - 0
-     - 71 min, 2 threads
-     - this release
+     - 6 min
    * - ``bht_link_align``
      - full
-     - 29,221
-     - 496,257
-     - 54.6%
-     - 0.169 / 1.737
-     - 0.361 / 0.117
-     - 0
-     - 0
-     - 60 min, 2 threads
-     - this release, second attempt
-   * - ``bht_link_rx``
+     - 28,998
+     - 494,694
+     - 54.9%
+     - 0.256 / 1.714
+     - 0.391 / 0.119
+     - 56 min
+   * - ``bht_regfile``
      - full
-     - 3,843
-     - 69,600
-     - 50.4%
-     - 0.299 / 1.889
-     - 0.263 / 0.014
-     - 0
-     - 0
-     - 21 min, 3 threads
-     - earlier port timing
-   * - ``bht_egress``
-     - full
-     - 6,755
-     - 92,689
-     - 43.2%
-     - 0.243 / 1.865
-     - 0.296 / 0.150
-     - 0
-     - 0
-     - not recorded
-     - earlier RTL
+     - 23,565
+     - 411,901
+     - 49.6%
+     - 0.978 / 2.179
+     - 0.448 / 0.161
+     - 2 h 55 min
    * - ``bht_geom``
      - full
      - 4,628
@@ -1309,21 +1274,31 @@ marked earlier RTL come from runs of units whose RTL has changed since.
      - 67.4%
      - 1.018 / 2.011
      - 0.321 / 0.138
-     - 0
-     - 0
-     - 17 min, 2 threads
-     - this release
-   * - ``bht_accumulator``
-     - reduced
-     - 18,667
-     - 292,147
-     - 48.6%
-     - 0.681 / 2.123
-     - 0.335 / 0.058
-     - 0
-     - 0
-     - 2 h 45 min, 2 threads
-     - earlier port timing
+     - 17 min
+   * - ``bht_dist_intake``
+     - full
+     - 1,597
+     - 21,475
+     - 55.1%
+     - 1.301 / 2.177
+     - 0.404 / 0.198
+     - 17 min
+   * - ``bht_dist_accept``
+     - full
+     - 3,927
+     - 44,812
+     - 2.4%
+     - 0.266 / 1.739
+     - 0.432 / 0.132
+     - 33 min
+   * - ``bht_dist_pop``
+     - full
+     - 8,542
+     - 147,014
+     - 55.0%
+     - 0.496 / 1.852
+     - 0.398 / 0.180
+     - 26 min
    * - ``bht_stub_store``
      - full
      - 1,740
@@ -1331,40 +1306,86 @@ marked earlier RTL come from runs of units whose RTL has changed since.
      - 69.9%
      - 0.654 / 4.489
      - 0.381 / 0.241
-     - 0
-     - 0
-     - 6 min, 2 threads
-     - this release
+     - 6 min
+   * - ``bht_merge_intake``
+     - reduced
+     - 26,950
+     - 562,611
+     - 54.2%
+     - 1.170 / 2.063
+     - 0.392 / 0.132
+     - 70 min
+   * - ``bht_merge_rank``
+     - full
+     - 4,391
+     - 66,010
+     - 55.6%
+     - 1.365 / 2.158
+     - 0.402 / 0.176
+     - 13 min
+   * - ``bht_egress``
+     - full
+     - 6,622
+     - 91,787
+     - 42.9%
+     - 1.521 / 2.226
+     - 0.410 / 0.179
+     - 25 min
+   * - ``bht_schedule``
+     - full
+     - 22,984
+     - 438,600
+     - 42.3%
+     - 1.466 / 2.207
+     - 0.380 / 0.115
+     - 29 min
+   * - ``bht_dist_lane``
+     - full
+     - 11,635
+     - 135,191
+     - 42.8%
+     - 1.545 / 2.239
+     - 0.414 / 0.175
+     - 54 min
+   * - ``bht_accumulator``
+     - reduced
+     - 18,667
+     - 292,147
+     - 48.6%
+     - 0.681 / 2.123
+     - 0.335 / 0.058
+     - 2 h 45 min, earlier port timing
 
 Cells and area count the standard cells of the final layout without fill, so
 they include the clock tree and the buffers of the timing repair, most of them
-hold buffers for the 0.2 ns margin. Every run in the table has every net
-routed, no DRC violation left by the router, and no negative slack. Run time
-is the wall-clock time of ``make pnr-<unit>`` on a machine shared with other
-jobs, with the threads given by ``PNR_CORES``. The link receiver is in this
-release's run list again, and the accumulator is not run again, so its row
-keeps the earlier port timing.
+hold buffers for the 0.2 ns margin. Run time is the wall-clock time of
+``make pnr-<unit>``. The acceptance stage's die is sized for its pins, hence
+its utilization of 2.4 percent.
 
-Of the runs of this release, the event timer, the geometry unit, the stub
-store, the merger's intake and ranking and the aligner had finished when the
-release was made, all clean. The regression's run was stopped in detailed
-routing after two and a half hours. The intake FIFO, the register file and the
-merger's output buffer were in detailed routing, each past clock tree
-synthesis and global routing, a few small units had just started, and the
-other units had not started. The first two runs, of the peak finder and the
+Of the other runs of this release, the intake FIFO (after clock tree synthesis
+with 0.66 ns of setup slack and global routing without overflow), the merger's
+output buffer and the estimator's regression were stopped in detailed routing
+after 156, 147 and 151 minutes, with 16,781, 18,097 and 4,280 violations left,
+so that smaller units could finish. The reduced vertex histogrammer was in its
+first pass of detailed routing at the end of this release's work. The
+associator, the duplicate remover, the estimator's selection stage and the
+estimator were not started. The first two runs, of the peak finder and the
 aligner, stopped at clock tree synthesis, because ``syn/pnr/cts_repair.tcl``
 looked for the constraints in ``SDC_FILE``, which the flow erases from the
 environment of every stage but synthesis. It now reads ``PNR_SDC``, and both
-units were run again.
+units were run again. An aligner run made before its flush-closed header
+window was also clean (setup 0.169 / 1.737 ns).
 
 The aligner's worst setup path runs from the event-ID register through the
-drop decision to ``align_rx_drop_o``, against its 5.0 ns boundary. After clock
-tree synthesis the repair left it at -0.255 ns with placement parasitics, and
-the flow gave -0.081 ns after global routing, but the routed layout meets it
-with 0.169 ns. Its repair after clock tree synthesis added 4,756 hold buffers,
-and the run needed 1.75 GB.
+drop decision to ``align_rx_drop_o``, against its 5.0 ns boundary. In the
+earlier aligner run the repair after clock tree synthesis left it at
+-0.255 ns with placement parasitics, and the flow gave -0.081 ns after global
+routing, but the routed layout met it with 0.169 ns, and the run of this
+release meets it with 0.256 ns. The earlier run's repair after clock tree
+synthesis added 4,756 hold buffers, and the run needed 1.75 GB.
 
-The peak finder's second run stopped in global routing. After clock tree
+The peak finder missed at both attempts of this release. The second run
+stopped in global routing. After clock tree
 synthesis it had no setup violation, and the hold repair added 2,514 buffers,
 nearly all of them for the 0.2 ns margin, since the worst hold slack before
 the repair was -0.013 ns. Each output to the associator now carries one delay
@@ -1385,14 +1406,14 @@ percent utilization, is the next step. It has not been run.
 
 The distributor's pop stage failed global routing at 40 percent utilization
 with 248 routing cells over capacity, all of them beside the pins at the die
-edges. Most of its 2,127 port bits pass straight through it, and a core sized
-by its cells leaves too little edge for them. Its second run, with the core
-sized for 20 percent (``syn/pnr/config.mk``), routed globally without
-overflow, but detailed routing still had 58 Metal3 spacing violations in its
-16th stubborn-tile pass when the run was stopped at the end of this release's
-work. The trial run of the distributor's intake stopped with five violations
-of the same kind. Both units have pins on Metal3, so the pin spacing is the
-first suspect.
+edges, and the acceptance stage could not place its 5,796 pins on the edge of
+such a core. Pins one track apart on a die sized for the acceptance stage
+still overflowed global routing beside the pins (382 routing cells), and a
+core for 20 percent utilization left the pop stage with 58 Metal3 spacing
+violations in detailed routing. With dies sized for their pins two tracks
+apart (``syn/pnr/config.mk``) both stages and the schedule routed clean. A
+trial run of the distributor's intake, stopped to free its threads, had five
+Metal3 spacing violations left; its run of this release routed clean.
 
 The link receiver needed no more than 0.9 GB. The stub store's utilization
 counts the macros, and most of its cells are hold buffers on the macro inputs.

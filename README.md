@@ -216,16 +216,20 @@ routed, no DRC violation and no negative slack at either corner at 80 MHz
 | `bht_event_timer` | full | 1,632 | 28,419 | 51.0% | 1.329 / 2.166 | 0.371 / 0.190 | 6 min |
 | `bht_link_align` | full | 28,998 | 494,694 | 54.9% | 0.256 / 1.714 | 0.391 / 0.119 | 56 min |
 | `bht_regfile` | full | 23,565 | 411,901 | 49.6% | 0.978 / 2.179 | 0.448 / 0.161 | 2 h 55 min |
+| `bht_egress` | full | 6,622 | 91,787 | 42.9% | 1.521 / 2.226 | 0.410 / 0.179 | 25 min |
+| `bht_schedule` | full | 22,984 | 438,600 | 42.3% | 1.466 / 2.207 | 0.380 / 0.115 | 29 min |
 | `bht_geom` (one SRAM macro) | full | 4,628 | 77,201 | 67.4% | 1.018 / 2.011 | 0.321 / 0.138 | 17 min |
 | `bht_dist_intake` | full | 1,597 | 21,475 | 55.1% | 1.301 / 2.177 | 0.404 / 0.198 | 17 min |
+| `bht_dist_lane` (one of nine) | full | 11,635 | 135,191 | 42.8% | 1.545 / 2.239 | 0.414 / 0.175 | 54 min |
 | `bht_dist_accept` | full | 3,927 | 44,812 | 2.4% | 0.266 / 1.739 | 0.432 / 0.132 | 33 min |
 | `bht_dist_pop` | full | 8,542 | 147,014 | 55.0% | 0.496 / 1.852 | 0.398 / 0.180 | 26 min |
 | `bht_stub_store` (four SRAM macros) | full | 1,740 | 16,317 | 69.9% | 0.654 / 4.489 | 0.381 / 0.241 | 6 min |
 | `bht_merge_intake` | reduced | 26,950 | 562,611 | 54.2% | 1.170 / 2.063 | 0.392 / 0.132 | 70 min |
 | `bht_merge_rank` | full | 4,391 | 66,010 | 55.6% | 1.365 / 2.158 | 0.402 / 0.176 | 13 min |
 
-The acceptance stage's die is sized for its 5,796 port bits, hence its low
-utilization. The reduced accumulator was laid out clean before this release
+The dies of the distributor's acceptance and pop stages and of the schedule
+are sized for their port bits (5,796, 2,127 and 4,331), hence the acceptance
+stage's low utilization. The reduced accumulator was laid out clean before this release
 with the earlier port timing (setup 0.681 / 2.123 ns, hold 0.335 / 0.058 ns)
 and was not run again. The other units and parts have no clean layout of this
 release (see Known issues). The Layout section of `doc/architecture.rst` lists
@@ -296,7 +300,9 @@ Layout).
   clock tree synthesis) global routing left 20 routing cells over capacity.
   The intake FIFO, the merger's output buffer and the estimator's regression
   were stopped in detailed routing after about two and a half hours with
-  16,781, 18,097 and 4,280 violations left. The associator, the duplicate
+  16,781, 18,097 and 4,280 violations left, and the reduced vertex
+  histogrammer was still in its first pass of detailed routing at the end of
+  this release's work. The associator, the duplicate
   remover, the estimator's selection stage (52,286 cells, which the reduced
   size does not change) and the estimator (whose own logic is not a module of
   its own) were not started.
