@@ -1398,12 +1398,7 @@ module tb_backend;
     flush_cycle = egress_start(events[FlushEvent]) + LatEgress + 10;
     mark_flush(flush_cycle);
     restart = flush_cycle + 45;
-    for (int n = 0; n < RestartEvents; n++) begin
-      automatic event_item ev = new(NumEvents + n, restart + 36 * n);
-      ev.draw();
-      ev.predict();
-      events.push_back(ev);
-    end
+    push_drawn_events(NumEvents, RestartEvents, restart);
     foreach (events[i]) expect_event(events[i]);
     last_cycle = egress_start(events[$]) + LatEgress + 40;
 
@@ -1845,6 +1840,16 @@ module tb_backend;
     end
   endtask
 
+  // count drawn events one period apart, numbered from first_index
+  task automatic push_drawn_events(int first_index, int count, int first_start);
+    for (int n = 0; n < count; n++) begin
+      automatic event_item ev = new(first_index + n, first_start + 36 * n);
+      ev.draw();
+      ev.predict();
+      events.push_back(ev);
+    end
+  endtask
+
   // events and expectations of the previous case
   task automatic clear_expected();
     events.delete();
@@ -1864,20 +1869,10 @@ module tb_backend;
     clear_expected();
     flush_cycle = -1;
     first_start = cycle + 10;
-    for (int n = 0; n < 5; n++) begin
-      automatic event_item ev = new(n, first_start + 36 * n);
-      ev.draw();
-      ev.predict();
-      events.push_back(ev);
-    end
+    push_drawn_events(0, 5, first_start);
     reset_cycle = egress_start(events[2]) + LatEgress + 17;
     restart = reset_cycle + 40;
-    for (int n = 0; n < 4; n++) begin
-      automatic event_item ev = new(5 + n, restart + 36 * n);
-      ev.draw();
-      ev.predict();
-      events.push_back(ev);
-    end
+    push_drawn_events(5, 4, restart);
     foreach (events[i]) expect_event(events[i]);
     last_cycle = egress_start(events[$]) + LatEgress + 40;
 
@@ -1920,22 +1915,12 @@ module tb_backend;
     clear_expected();
     reset_cycle = -1;
     first_start = cycle + 10;
-    for (int n = 0; n < 3; n++) begin
-      automatic event_item ev = new(n, first_start + 36 * n);
-      ev.draw();
-      ev.predict();
-      events.push_back(ev);
-    end
+    push_drawn_events(0, 3, first_start);
     cut = events[2];
     flush_cycle = cut.intake_start + offset;
     mark_flush(flush_cycle);
     restart = flush_cycle + 45;
-    for (int n = 0; n < 3; n++) begin
-      automatic event_item ev = new(3 + n, restart + 36 * n);
-      ev.draw();
-      ev.predict();
-      events.push_back(ev);
-    end
+    push_drawn_events(3, 3, restart);
     foreach (events[i]) expect_event(events[i]);
     last_cycle = egress_start(events[$]) + LatEgress + 40;
 
