@@ -129,6 +129,10 @@ one() {
   mkdir -p "$dir"
 
   finish() {
+    # the copied sources and the objects of the changed build are dropped once
+    # the outcome is known, so that a whole run stays small on disk; the logs stay
+    rm -rf "$dir/rtl" "$dir/dv" "$dir/syn" "$dir/gold" "$dir/gate"
+    [[ -d "$dir/build" ]] && find "$dir/build" -type f ! -name '*.log' -delete
     printf '%s\t%s\t%s\t%s\n' "$id" "$1" "$2" "$test" > "$dir/result"
     printf '%-8s %-18s %s:%s (%s, %s)%s\n' "$id" "$(outcome "$1")" "$file" "$hint" "$test" "$kind" "${2:+, $2}"
     exit 0
