@@ -80,6 +80,13 @@ export CORE_AREA = 20 20 540 540
 else ifeq ($(UNIT),bht_schedule)
 export DIE_AREA = 0 0 1060 1060
 export CORE_AREA = 20 20 1040 1040
+# The intake FIFO, the merger's output buffer and the vertex histogrammer,
+# mostly flops with wide multiplexers behind them, still had over 8,000
+# violations each in their first detailed routing pass at 40 percent, so they
+# are spread wider; the associator and the duplicate remover, of the same
+# kind, take the same.
+else ifneq ($(filter $(UNIT),bht_sector_fifo bht_merge_output bht_vertex bht_associator bht_dup_remover),)
+export CORE_UTILIZATION ?= 30
 else
 export CORE_UTILIZATION ?= 40
 endif
