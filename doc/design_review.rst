@@ -75,8 +75,9 @@ that relies on the model's words alone, the row says so.
        a row boundary gave two peaks.
      - missed requirement
      - Columns are compared from high to low within a row (see also S3).
-     - Unit ``accumulator`` (single bin, two-bin shapes, 2 x 2, staircases,
-       crossing plateau with two peaks, each peak checked by position),
+     - Unit ``accumulator`` (single bin, two-bin shapes, 2 x 2, a falling
+       staircase, crossing plateau with two peaks, each peak checked by
+       position),
        ``hough_peaks`` (the same shapes, one output track per specified peak
        on build 1-1, positions through the model's words only) and
        ``plateau`` (the staircase, the crossing and the square in every
@@ -97,7 +98,9 @@ that relies on the model's words alone, the row says so.
      - missed requirement, data loss
      - The timer locks to the largest header window that holds a majority,
        never to a header in the first D cycles, and compares with the headers
-       seen before that (see also S2).
+       seen before that (see also S2). A header is accepted only inside a
+       header window, so a link that runs early by more than the window is
+       missing alone, and its words are dropped while it is idle.
      - ``lock`` (reset released at every phase of a skewed cluster, one link
        12 cycles early), unit ``ingress`` (reset released at every phase of a
        header cluster, an early link, equal and overriding lock windows)
@@ -108,7 +111,8 @@ that relies on the model's words alone, the row says so.
      - The event ID is the majority of the headers, adopted with a counted
        resynchronization.
      - ``lock`` (one link slipped at lock time, all links jumping ID),
-       ``link_errors`` (one misaligned link), unit ``ingress``
+       ``link_errors`` (one misaligned link), ``event_id`` (ID splits of 9
+       to 9, 9 to 8 and 5 to 4), unit ``ingress``
    * - R8
      - Stages loading the committed set at their own boundaries mixed old and
        new settings within one event.
@@ -116,8 +120,9 @@ that relies on the model's words alone, the row says so.
      - The configuration travels with the event in the schedule's slots, and
        every unit gets the copy of the event it works on.
      - ``config`` (eight commits in consecutive periods under full
-       traffic), ``config_traffic``, ``merger_config_per_event``,
-       ``vertex_config``
+       traffic), ``config_traffic``, ``commit_edges`` (commits at T0 - 1, T0
+       and T0 + 1 and in four consecutive periods),
+       ``merger_config_per_event``, ``vertex_config``
    * - R9
      - Without the estimator, tan lambda and z0 came from the sector centre,
        so a track in the eta overlap was output twice and every track was
@@ -177,7 +182,8 @@ that relies on the model's words alone, the row says so.
        or of neighbouring sectors that share enough stubs as duplicates (see
        C2). One of them leaves, the owned one first, then the higher quality
        and then the lower address. A track without a duplicate leaves when it
-       lies inside its sector widened by the overlap margins.
+       lies inside its sector widened by the overlap margins. V1 and V2 later
+       changed the choice to the dominant duplicate with quality first.
      - ``dup_sweep`` (phi0 across the phi boundary, tan lambda across each
        eta boundary and through a four-sector corner, row grids not aligned,
        checked against the generator's truth), ``dup_truncated``,
@@ -192,7 +198,8 @@ that relies on the model's words alone, the row says so.
        one free table cycle.
      - ``config`` and ``config_traffic`` (both halves of an entry rewritten
        under traffic, checked against the table timing rule through the
-       model's words), ``apb``
+       model's words), ``apb``, ``apb_errors`` (one holding register that
+       survives failed accesses)
    * - S6
      - Association reads an event from offset 136, after event N + 3 has
        started to write the third slot of a three-slot stub store ring.
@@ -205,6 +212,7 @@ that relies on the model's words alone, the row says so.
        so a 5-layer copy of a track beat its 7-layer copy in the same sector.
      - missed requirement
      - Duplicates are ranked by ownership, then by quality, then by address.
+       V2 later put quality ahead of ownership.
      - ``dup_sweep`` on the build without the estimator, unit ``backend``
        (quality order)
    * - C2
@@ -291,8 +299,8 @@ that relies on the model's words alone, the row says so.
        stub, so a ``residual_cut`` of 0 or 1 drops an end of the line.
      - lesser
      - None. A ``residual_cut`` below 3 is outside normal use.
-     - No test, because no fix was made and the case lies outside normal
-       use.
+     - None. No test or proof covers this case, because no fix was made and
+       the case lies outside normal use.
    * - V5
      - At the reduced size the estimator reads candidates of event N up to 29
        cycles after their track start, after event N + 2 has reloaded the
@@ -466,9 +474,10 @@ that relies on the model's words alone, the row says so.
      - A table read completes one cycle after its acknowledge, and the access
        rules give the bounds (a write in 3 to 35 access cycles, a read in 4
        to 36).
-     - ``apb`` and ``config`` (table entries read back after writes), unit
-       ``geom``, and the read completion assertions of ``bht_regfile_chk``
-       and ``bht_geom_chk``
+     - ``apb`` and ``config`` (table entries read back after writes),
+       ``apb_timing`` (a table read completing at f + 2 at every phase of a
+       period), unit ``geom``, and the read completion assertions of
+       ``bht_regfile_chk`` and ``bht_geom_chk``
    * - X4
      - ``reg_cfg_o`` is chosen one cycle early so that it leaves from a flop,
        but the lock flag that selects the active set cannot be seen a cycle
