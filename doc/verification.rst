@@ -388,7 +388,7 @@ The last column names the design review cases that the test covers.
        with a commit, then a re-lock together with a counter clear
      - Counters and active set read back (model only). Frames cut by a
        re-lock are allowed.
-     - X4, X5
+     - X4, X5, X6
    * - ``reset``
      - 9
      - 1-1
@@ -561,7 +561,7 @@ The last column names the design review cases that the test covers.
      - Two peaks of one track in one sector that share stubs through a wide
        bend tolerance
      - As ``merger_eta_chain``
-     - S4
+     - S4, W2
    * - ``merger_fit_reject``
      - 53
      - all
@@ -1319,7 +1319,7 @@ reported as listed only if ``dv/known_issues.list`` had a line named
 ``coverage``, and it has none.
 
 The coverage report of the ``make ci`` run of the Runs section covered
-97.0% of the lines (2,398 of 2,473) and 96.6% of the branches (624 of 646),
+97.0% of the lines (2,404 of 2,479) and 96.6% of the branches (624 of 646),
 with no exclusion.
 
 Shared stubs between fitted tracks
@@ -1505,8 +1505,9 @@ and 79, six of them near a boundary. Eight events miss the vertex, each by
 3 bins, because z0 then comes from the line through two stubs. The ``vertex``
 test therefore fails in that build and is listed in ``dv/known_issues.list``.
 
-These figures are from the ``make ci`` runs of this release, on two and on
-eight cores, which gave the same figures.
+These figures are from the ``make ci`` run of the Runs section. The earlier
+runs on two and on eight cores, made before this release's last ten tests,
+gave the same figures.
 
 Formal proofs
 -------------
@@ -1845,12 +1846,14 @@ load took 8 minutes and reported 13 runs passed and none failed.
 These runs predate the change of the schedule controller that tracks events
 by slot and phase. That change replaced the lemma ``age_matches_starts``, on
 which F05 failed, by ``slot_matches_starts``, and it rewrote the harnesses of
-``bank_exclusive`` and ``latency_bound``. The ``make ci`` run of the Runs
-section ran all thirteen again on the changed RTL, with every proof holding and every
-bug caught, and so did a ``make formal`` run after the Verible formatting of
-this release. In that run F03 failed on ``no_vote_during_scan``, F05 on
-``schedule_phase_lemma`` and F07 on ``unit_start_at_offset``. The assertions of
-the other bugs and the times of both runs are not recorded here.
+``bank_exclusive`` and ``latency_bound``. The earlier two-core ``make ci``
+run and a ``make formal`` run after the Verible formatting of this release ran
+all thirteen again on the changed RTL, and the ``make ci`` run of the Runs
+section ran them with the ranking proof and its two bugs, sixteen runs in all.
+Every proof held and every bug was caught in each of these runs. In the
+``make formal`` run F03 failed on ``no_vote_during_scan``, F05 on
+``schedule_phase_lemma`` and F07 on ``unit_start_at_offset``. The assertions
+of the other bugs and the times of these runs are not recorded here.
 
 .. list-table::
    :header-rows: 1
@@ -1968,9 +1971,10 @@ run of the Runs section killed 30 of them, proved 9 equivalent and found none
 surviving. Two are waived: M013, which changes only an elaboration check of
 ``bht_accumulator`` (its ``$error`` fails lint and the simulation is
 unchanged), and M022 of ``bht_track_line``, whose two branches return
-``Z0Min`` when the value equals ``Z0Min``. That run also found the line of
-M029 in ``bht_merger.sv`` gone, because the ownership rule had moved into the
-duplicate remover, and the row has since been taken out of the table.
+``Z0Min`` when the value equals ``Z0Min``. The earlier two-core run also
+found the line of M029 in ``bht_merger.sv`` gone, because the ownership rule
+had moved into the duplicate remover, and the row has since been taken out of
+the table.
 
 Gate level
 ----------
