@@ -289,7 +289,8 @@ that relies on the model's words alone, the row says so.
        through each of them with the second single-stub layer from the other
        end, and uses the line that leaves the most layers (the first of them
        on a tie). One noise stub at an end moves two of the lines, and the
-       third runs through the track.
+       third runs through the track. W1 later chose the line by the sum of
+       clipped distances instead.
      - unit ``estimator`` (a noise stub alone in layer 0 and alone in layer 6,
        two, three and four single-stub layers, ties between lines),
        ``fit_noise_end``
@@ -354,6 +355,7 @@ that relies on the model's words alone, the row says so.
        0 and quality 6. The sum takes one more stage, which makes
        ``LatEstimator`` 25 and the latency 314. The reduced-size check
        ``2 NumCands + LatEstimator - 2`` gives 31, still below two periods.
+       X2 later added one cycle, for a latency of 315.
      - unit ``estimator`` (the case above, its mirror in layer 6, and random
        tracks and cuts where line A keeps as many layers as the track),
        ``fit_noise_tie``
