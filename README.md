@@ -102,7 +102,8 @@ make target beside it, as described under Results.
 | Layout at 80 MHz | every net routed, no DRC violation, no negative setup or hold slack at the slow and fast corners | met by the units and parts listed under Layout, not met by the others | `make pnr`, `make pnr-report` |
 | Synthesized netlist in one top-level test and out of reset from X | `smoke` passes, every control output known | passed by every unit of build 1-1, one unit at a time (see Gate level); not measured for the whole block, which does not fit Verilator in the memory of this machine | `make gate` |
 
-RELEASE-STATE
+Release 1.0 is not reached yet, because not every unit and part has a clean
+layout (see Layout and Known issues).
 
 ## Layout of the repository
 
