@@ -463,7 +463,7 @@ class bht_coverage;
                       scaled_z < longint'(cfg.eta_boundary[eta+1] + cfg.eta_margin) * radius_value);
             if (!in_eta) continue;
             for (int phi_sector = 0; phi_sector < 2; phi_sector++) begin
-              if (!in_phi[phi_sector] || copies[2*eta+phi_sector].size() >= SectorCap) continue;
+              if (!in_phi[phi_sector] || copies[2*eta+phi_sector].size() >= SpecSectorCap) continue;
               copy.phi = phi - cfg.phi_origin[phi_sector];
               copy.radius = radius_value;
               copy.z = z;

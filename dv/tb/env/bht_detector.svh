@@ -80,7 +80,7 @@ class bht_detector;
   endfunction
 
   function int nominal_radius(int layer);
-    return int'(LayerRadius[layer]);
+    return int'(SpecLayerRadius[layer]);
   endfunction
 
   function void build();

@@ -1,7 +1,7 @@
 localparam int unsigned MaxLatency = 320;
 
-localparam int unsigned PeriodCycles = Period;
-localparam int unsigned Skew = SkewBudget;
+localparam int unsigned PeriodCycles = SpecPeriod;
+localparam int unsigned Skew = SpecSkew;
 
 typedef bit [63:0] word_t;
 

@@ -4,11 +4,12 @@
 // verilator lint_off UNUSEDSIGNAL
 // verilator lint_off UNDRIVEN
 // verilator lint_off DECLFILENAME
-// the model runs at the full size and at the reduced size of rtl/bht_reduced.f
-localparam bit ReducedSize = bht_pkg::StubsPerFrame == 6 && bht_pkg::SkewBudget == 4 &&
-    bht_pkg::NumCols == 8 && bht_pkg::NumRows == 8 && bht_pkg::NumCands == 4;
-localparam bit FullSize = bht_pkg::StubsPerFrame == 16 && bht_pkg::SkewBudget == 8 &&
-    bht_pkg::NumCols == 32 && bht_pkg::NumRows == 32 && bht_pkg::NumCands == 16;
+// the model runs at the full size and at the reduced size of rtl/bht_reduced.f, told apart by
+// the frame and array sizes only, so that every timing figure below stays the specification's
+localparam bit ReducedSize = bht_pkg::StubsPerFrame == 6 && bht_pkg::NumCols == 8 &&
+    bht_pkg::NumRows == 8 && bht_pkg::NumCands == 4;
+localparam bit FullSize = bht_pkg::StubsPerFrame == 16 && bht_pkg::NumCols == 32 &&
+    bht_pkg::NumRows == 32 && bht_pkg::NumCands == 16;
 
 // latency L of the specification by size and build, typed here and never taken from the package
 localparam int unsigned SpecLatencyFullEstimator = 315;
@@ -23,6 +24,15 @@ localparam int unsigned LatencyLine = ReducedSize ? SpecLatencyReducedLine : Spe
 // skew budget D of the specification, as BUILD reports it
 localparam int unsigned SpecSkewFull = 8;
 localparam int unsigned SpecSkewReduced = 4;
+localparam int unsigned SpecSkew = ReducedSize ? SpecSkewReduced : SpecSkewFull;
+
+// event period and sector capacity, of the specification and of the reduced size
+localparam int unsigned SpecPeriod = ReducedSize ? 16 : 36;
+localparam int unsigned SpecSectorCap = ReducedSize ? 32 : 72;
+
+// ID register and nominal layer radii in radius units
+localparam bit [31:0] SpecIdValue = 32'h4248_5401;
+localparam int SpecLayerRadius[7] = '{400, 600, 840, 1120, 1440, 1800, 2160};
 
 // cycles from an event's header window end (T0 + D) to the first STATUS read that returns its ID
 localparam int unsigned SpecStatusIdDelay = 41;
@@ -73,8 +83,8 @@ typedef enum int {
 } bht_model_reg_e;
 
 class bht_model;
-  localparam int Skew = int'(bht_pkg::SkewBudget);
-  localparam int Period = int'(bht_pkg::Period);
+  localparam int Skew = int'(SpecSkew);
+  localparam int Period = int'(SpecPeriod);
   localparam int StubSlots = int'(bht_pkg::StubsPerFrame);
   localparam int OutWords = int'(bht_pkg::OutFrameWords);
   localparam int NumCounters = BhtModelCounters;
@@ -654,10 +664,8 @@ class bht_model;
     end
 
     case (kind)
-      BhtModelRegId: rdata = 32'h4248_5401;
-      BhtModelRegBuild:
-      rdata = {16'(latency()), 8'(ReducedSize ? SpecSkewReduced : SpecSkewFull), 6'b0, vertex_en,
-               estimator_en};
+      BhtModelRegId: rdata = SpecIdValue;
+      BhtModelRegBuild: rdata = {16'(latency()), 8'(SpecSkew), 6'b0, vertex_en, estimator_en};
       BhtModelRegCtrl: rdata = '0;
 
       // a read in the cycle a commit takes effect may still see it pending

@@ -7,7 +7,7 @@ class bht_model_engine;
   localparam int Cols = int'(bht_pkg::NumCols);
   localparam int Rows = int'(bht_pkg::NumRows);
   localparam int Cands = int'(bht_pkg::NumCands);
-  localparam int Cap = int'(bht_pkg::SectorCap);
+  localparam int Cap = int'(SpecSectorCap);
   localparam int StubSlots = int'(bht_pkg::StubsPerFrame);
   localparam int Slots = int'(bht_pkg::OutSlots);
   localparam int OutWords = int'(bht_pkg::OutFrameWords);
@@ -52,7 +52,7 @@ class bht_model_engine;
       $fatal(1, "the model knows a vertex histogram of 256 bins, or of 32 at the reduced size");
     estimator_en = estimator;
     vertex_en = vertex;
-    radius = '{400, 600, 840, 1120, 1440, 1800, 2160};
+    radius = SpecLayerRadius;
 
     for (int i = 0; i < 7; i++) begin
       for (int j = 0; j < 7; j++) begin

@@ -135,9 +135,9 @@ class bht_smoke_test extends bht_test;
     int found, considered;
     start(first);
 
-    env.read_check(AddrId, IdValue, "ID");
+    env.read_check(AddrId, SpecIdValue, "ID");
     env.read_check(AddrBuild, {
-                   16'(env.latency), 8'(SkewBudget), 6'd0, env.vertex_en, env.estimator_en},
+                   16'(env.latency), 8'(Skew), 6'd0, env.vertex_en, env.estimator_en},
                    "BUILD");
     for (int i = 0; i < 10; i++) events.push_back(env.gen.physics_event(3, 0, 0, 4));
     send_all(first, events);

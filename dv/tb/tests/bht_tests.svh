@@ -335,7 +335,7 @@ class bht_link_errors_test extends bht_physics_test;
     counter_kind[2] = 4;
     faults[5] = new(FaultMissing, 5);
     counter_kind[5] = 0;
-    faults[8] = new(FaultShift, 9, 0, SkewBudget + 1);
+    faults[8] = new(FaultShift, 9, 0, Skew + 1);
     counter_kind[8] = 0;
     faults[11] = new(FaultTimeout, 11, 5, 12);
     counter_kind[11] = 2;
@@ -354,7 +354,7 @@ class bht_link_errors_test extends bht_physics_test;
     foreach (events[i]) begin
       bht_fault list[$];
       if (faults.exists(i)) list.push_back(faults[i]);
-      if (i == late_event) env.phy.skew[7] = SkewBudget;
+      if (i == late_event) env.phy.skew[7] = Skew;
       env.send_faults(first + PeriodCycles * i, events[i], list);
     end
 
@@ -457,7 +457,7 @@ class bht_lock_test extends bht_physics_test;
   task phases();
     int skews[NumLinks];
     longint start, period_base, from;
-    foreach (skews[l]) skews[l] = l % (SkewBudget + 1);
+    foreach (skews[l]) skews[l] = l % (Skew + 1);
     fresh_reset();
     set_skews(skews);
     from = env.cycle;
@@ -641,7 +641,7 @@ class bht_reset_test extends bht_physics_test;
     for (int i = 0; i < 8; i++)
       env.send(out_of_reset + PeriodCycles * i, env.gen.physics_event(3, 0, 0, 30), i > 0);
     while (!item.done) env.wait_cycles(1);
-    if (item.done_cycle != out_of_reset || item.rdata != IdValue || item.slverr)
+    if (item.done_cycle != out_of_reset || item.rdata != SpecIdValue || item.slverr)
       env.fail($sformatf(
                "read pending over reset completed at cycle %0d with %h, expected cycle %0d",
                item.done_cycle,

@@ -151,7 +151,7 @@ class bht_cover_sectors_test extends bht_hough_peaks_test;
     for (int s = 0; s < NumSectors; s++) begin
       bht_out_event out = output_of(events[s].id);
       if (out == null) env.fail($sformatf("no output for the flood of sector %0d", s));
-      else if (out.truncated[s] != (flooded[s] > SectorCap))
+      else if (out.truncated[s] != (flooded[s] > SpecSectorCap))
         env.fail($sformatf(
                  "flood of sector %0d with %0d copies: truncation flags %02h",
                  s,

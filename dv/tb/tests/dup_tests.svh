@@ -293,7 +293,7 @@ class bht_dup_truncated_test extends bht_dup_test;
     end
     track_copies(ev, count);
     if (admitted > count[target]) admitted = count[target];
-    noise = SectorCap - admitted;
+    noise = SpecSectorCap - admitted;
     tries = 0;
     while (noise > 0 && tries < 100000) begin
       int link = $urandom % NumLinks;
@@ -319,7 +319,7 @@ class bht_dup_truncated_test extends bht_dup_test;
       foreach (list[i]) if (list[i].sector == target) offered++;
     end
     truncate_sector[index] = target;
-    expected_truncated[target] += offered - SectorCap;
+    expected_truncated[target] += offered - SpecSectorCap;
     labels[index] = $sformatf(
         "%s, sector %0d truncated after %0d of %0d track copies",
         labels[index],
@@ -565,7 +565,7 @@ class bht_dup_shared_test extends bht_physics_test;
     bht_event ev = new();
     bht_track_truth tracks[2];
     real k_field = real'(env.active.k);
-    real cross_radius = real'(LayerRadius[shared_layer] + LayerRadius[shared_layer+1]) / 2.0;
+    real cross_radius = real'(SpecLayerRadius[shared_layer] + SpecLayerRadius[shared_layer+1]) / 2.0;
     real tanl = (urange(0, 1) == 1 ? 0.5 : -0.5) + uniform(-0.15, 0.15);
     real z0 = uniform(-40.0, 40.0);
     real qpt = uniform(-24.0, 24.0);
@@ -917,7 +917,7 @@ class bht_dup_quality_first_test extends bht_layout_test;
     int cross_layer = urange(0, NumLayers - 2);
     int own[2];
     real step = uniform(1.5, 6.0) * (urange(0, 1) == 1 ? 1.0 : -1.0);
-    real cross_radius = uniform(real'(LayerRadius[cross_layer]), real'(LayerRadius[cross_layer+1]));
+    real cross_radius = uniform(real'(SpecLayerRadius[cross_layer]), real'(SpecLayerRadius[cross_layer+1]));
     real tanl = uniform(1.03, 1.2);
     real z0 = uniform((-0.25 - tanl) * 400.0 + 20.0, (0.75 - tanl) * 1120.0 - 20.0);
     real qpt = uniform(-20.0, 20.0);
@@ -1009,7 +1009,7 @@ class bht_dup_chain_test extends bht_layout_test;
     bht_track_truth tracks[2];
     int missing = urange(0, NumLayers - 1);
     real step = uniform(2.5, 4.0) * (urange(0, 1) == 1 ? 1.0 : -1.0);
-    real cross_radius = uniform(real'(LayerRadius[3]), real'(LayerRadius[4]));
+    real cross_radius = uniform(real'(SpecLayerRadius[3]), real'(SpecLayerRadius[4]));
     real tanl = (urange(0, 1) == 1 ? 0.5 : -0.5) + uniform(-0.12, 0.12);
     real z0 = uniform(-40.0, 40.0);
     real qpt = uniform(14.0, 30.0) * (urange(0, 1) == 1 ? 1.0 : -1.0);

@@ -14,7 +14,7 @@ class bht_fit_calc;
   int phi0;
 
   static function longint radius(int layer);
-    return longint'(LayerRadius[layer]);
+    return longint'(SpecLayerRadius[layer]);
   endfunction
 
   // nearest integer of num / den for positive operands, halves up
@@ -234,7 +234,7 @@ virtual class bht_bench_test extends bht_physics_test;
     end
     value[63] = 1'b1;
     value[62:60] = 3'(layer);
-    value[59:48] = 12'(LayerRadius[layer]);
+    value[59:48] = 12'(SpecLayerRadius[layer]);
     value[47:34] = 14'(phi_sector * 8192);
     value[33:26] = 8'd64;
     value[25:12] = 14'(ZFirst + 256 * block);
@@ -304,7 +304,7 @@ virtual class bht_bench_test extends bht_physics_test;
   endfunction
 
   function int z_at(bht_bench_cand cand, int layer);
-    longint product = longint'(cand.slope) * LayerRadius[layer];
+    longint product = longint'(cand.slope) * SpecLayerRadius[layer];
     if (product % 512 != 0) $fatal(1, "bench track: slope %0d off the z grid", cand.slope);
     return cand.z0 + int'(product / 512);
   endfunction

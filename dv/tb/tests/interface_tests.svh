@@ -6,7 +6,7 @@
 // accesses on exact cycles and output events by period start
 class bht_interface_test extends bht_physics_test;
   // the lanes carry stub cycles 0 to 31 from T0 + D + 8, and the tables are busy then
-  localparam int LaneFirst = SkewBudget + 8;
+  localparam int LaneFirst = Skew + 8;
   localparam int StubCycleCount = 32;
 
   // period start of the first event since the last lock, 0 while the tables are free
@@ -130,7 +130,7 @@ class bht_apb_timing_test extends bht_interface_test;
       bit processed = 1'b1;
       bht_out_event out = output_at(t0);
       foreach (resets[r]) begin
-        longint lock = first + PeriodCycles * ((releases[r] + SkewBudget - first + PeriodCycles - 1) / PeriodCycles);
+        longint lock = first + PeriodCycles * ((releases[r] + Skew - first + PeriodCycles - 1) / PeriodCycles);
         if (t0 >= resets[r] && t0 <= lock) processed = 1'b0;
         if (resets[r] > t0 && resets[r] < next_reset) next_reset = resets[r];
       end
@@ -352,7 +352,7 @@ class bht_apb_errors_test extends bht_interface_test;
       access(1, 16'h0200 + 4 * i, data, 4'hF, 1, "active set");
     end
     read_expect(16'h0000, 32'h4248_5401, "ID after writes");
-    read_expect(16'h0004, {16'(env.latency), 8'(SkewBudget), 6'd0, env.vertex_en, env.estimator_en},
+    read_expect(16'h0004, {16'(env.latency), 8'(Skew), 6'd0, env.vertex_en, env.estimator_en},
                 "BUILD after writes");
     read_expect(16'h0854, 0, "lock counter after a write");
     check_sets(reset_set, reset_set, "after failed writes");
@@ -689,7 +689,7 @@ class bht_event_id_test extends bht_interface_test;
     bht_config c;
     words_t words;
     ctrls_t ctrl;
-    env.phy.skew[11] = SkewBudget;
+    env.phy.skew[11] = Skew;
     start(first);
     for (int i = 0; i < 40; i++) t[i] = first + PeriodCycles * i;
     foreach (misaligned[l]) misaligned[l] = 0;

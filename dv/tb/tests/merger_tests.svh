@@ -75,7 +75,7 @@ virtual class bht_merger_test extends bht_bench_test;
     track.col = col;
     track.layers = layers;
     for (int l = 0; l < NumLayers; l++) begin
-      track.z[l] = grid_z(z0 + slope * real'(LayerRadius[l]) / 512.0);
+      track.z[l] = grid_z(z0 + slope * real'(SpecLayerRadius[l]) / 512.0);
       track.residual[l] = 0;
     end
     return track;
@@ -86,7 +86,7 @@ virtual class bht_merger_test extends bht_bench_test;
                                       real slopes[NumLayers]);
     bht_merger_track track = line_track(phi_sector, row, col, layers, 0.0, 0.0);
     for (int l = 0; l < NumLayers; l++)
-      track.z[l] = grid_z(slopes[l] * real'(LayerRadius[l]) / 512.0);
+      track.z[l] = grid_z(slopes[l] * real'(SpecLayerRadius[l]) / 512.0);
     return track;
   endfunction
 
@@ -141,15 +141,15 @@ virtual class bht_merger_test extends bht_bench_test;
       if (inner < 0) inner = l;
       outer = l;
       n++;
-      s1 += LayerRadius[l];
-      s2 += longint'(LayerRadius[l]) * LayerRadius[l];
+      s1 += SpecLayerRadius[l];
+      s2 += longint'(SpecLayerRadius[l]) * SpecLayerRadius[l];
       sz += z[l];
-      srz += longint'(LayerRadius[l]) * z[l];
+      srz += longint'(SpecLayerRadius[l]) * z[l];
     end
     if (inner < 0) return 0;
     if (!env.estimator_en) begin
       if (inner == outer) return 0;
-      recip = bht_fit_calc::round_div(longint'(1) << 20, LayerRadius[outer] - LayerRadius[inner]);
+      recip = bht_fit_calc::round_div(longint'(1) << 20, SpecLayerRadius[outer] - SpecLayerRadius[inner]);
       return int'(saturate(((longint'(z[outer]) - z[inner]) * recip) >>> 11, 12));
     end
     recip = bht_fit_calc::round_div(longint'(1) << 40, n * s2 - s1 * s1);
@@ -172,7 +172,7 @@ virtual class bht_merger_test extends bht_bench_test;
         y[l][1] = 0;
         if (!track.layers[l]) continue;
         phi = stub_phi(track, l);
-        if (!in_phi_sector(c, phi, p) || !in_eta_sector(c, track.z[l], LayerRadius[l], s / 2))
+        if (!in_phi_sector(c, phi, p) || !in_eta_sector(c, track.z[l], SpecLayerRadius[l], s / 2))
           continue;
         local_phi = sign_extend(32'(phi - c.phi_origin[p]), 15);
         row = floor_div(local_phi, 256) + 16;

@@ -5,7 +5,7 @@
 // counters, link status and link words around resets, on exact cycles
 class bht_status_test extends bht_interface_test;
   // descriptor and counter increments of an event
-  localparam int CountCycle = SkewBudget + 40;
+  localparam int CountCycle = Skew + 40;
 
   function new(bht_env env, string name);
     super.new(env, name);
@@ -220,7 +220,7 @@ class bht_reset_words_test extends bht_status_test;
   task trial(longint from, int tested[2], reset_word_e words[2], int late[2], string what);
     longint rise = from + 3;
     longint out_of_reset = rise + 2;
-    longint tie = out_of_reset + SkewBudget;
+    longint tie = out_of_reset + Skew;
     longint lock = tie + PeriodCycles;
     bit [15:0] id = 16'($urandom);
     bit busy[NumLinks];
@@ -269,16 +269,16 @@ class bht_reset_words_test extends bht_status_test;
     // a lock at the tied cluster would show from tie + 2D + 1
     env.wait_until(out_of_reset);
     for (int n = 0; n < 2; n++) begin
-      register_at(0, 16'h000C, tie + 2 * SkewBudget + 5 + 12 * n, data);
+      register_at(0, 16'h000C, tie + 2 * Skew + 5 + 12 * n, data);
       if (data[0])
         env.fail($sformatf("%s: STATUS.LOCKED set at cycle %0d, after a lock to the cluster at %0d",
-                           what, tie + 2 * SkewBudget + 5 + 12 * n, tie));
+                           what, tie + 2 * Skew + 5 + 12 * n, tie));
     end
-    register_at(0, 16'h000C, lock + 2 * SkewBudget + 3, data);
+    register_at(0, 16'h000C, lock + 2 * Skew + 3, data);
     if (!data[0])
       env.fail($sformatf("%s: STATUS.LOCKED clear at cycle %0d, after the cluster at %0d", what,
-                         lock + 2 * SkewBudget + 3, lock));
-    read_at(16'h0854, lock + 2 * SkewBudget + 5, 1, $sformatf("%s, lock counter", what));
+                         lock + 2 * Skew + 3, lock));
+    read_at(16'h0854, lock + 2 * Skew + 5, 1, $sformatf("%s, lock counter", what));
 
     // the detector's set again, pending from the reset values
     env.commit(env.detector.cfg);
@@ -388,10 +388,10 @@ class bht_status_precedence_test extends bht_status_test;
     env.send(t[1], events[1]);
     for (int l = 0; l < NumLinks; l++)
       put_frame(l, t[2], events[2], events[2].id + 16'(id_offset[l]), field[l], bad_crc[l],
-                late[l], SkewBudget + 1);
+                late[l], Skew + 1);
     env.t0_of_id[int'(events[2].id)] = t[2];
-    env.phy.skew[10] = SkewBudget;
-    env.phy.skew[12] = SkewBudget - 2;
+    env.phy.skew[10] = Skew;
+    env.phy.skew[12] = Skew - 2;
     env.send(t[3], events[3]);
     env.send(t[4], events[4]);
     fillers(t[4] + PeriodCycles, 24);
