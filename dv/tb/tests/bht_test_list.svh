@@ -212,6 +212,10 @@ function automatic bht_test create_test(string name, bht_env env);
       bht_status_precedence_test test = new(env);
       return test;
     end
+    "commit_relock": begin
+      bht_commit_relock_test test = new(env);
+      return test;
+    end
     default: return null;
   endcase
 endfunction

@@ -613,6 +613,122 @@ class bht_commit_edges_test extends bht_interface_test;
   endtask
 endclass
 
+// a commit written while unlocked, with an earlier commit pending from before the re-lock
+// Links 5, 9 and 14 send nothing, so the link error bits of each output header show which set
+// its event ran with: all links enabled gives 5, 9 and 14, and each set below masks its own.
+class bht_commit_relock_test extends bht_interface_test;
+  localparam bit [17:0] Absent = 18'h04220;
+  localparam bit [17:0] EnableA = 18'h3FFDF;
+  localparam bit [17:0] EnableB = 18'h3FDFF;
+  localparam bit [17:0] EnableC = 18'h3BFFF;
+  localparam bit [17:0] EnableD = 18'h3FDDF;
+
+  function new(bht_env env);
+    super.new(env, "commit_relock");
+  endfunction
+
+  task stage_at(bit [17:0] enable, longint done);
+    bit [31:0] data = 32'(enable);
+    register_at(1, 16'h0100, done, data);
+  endtask
+
+  task control_at(bit [31:0] action, longint done);
+    bit [31:0] data = action;
+    register_at(1, 16'h0008, done, data);
+  endtask
+
+  task status_at(longint done, bit [1:0] expected, string what);
+    bit [31:0] data;
+    register_at(0, 16'h000C, done, data);
+    if (data[1:0] != expected)
+      env.fail($sformatf("%s: STATUS reads %h, expected COMMIT_PENDING %0d and LOCKED %0d", what,
+                         data, expected[1], expected[0]));
+  endtask
+
+  task active_at(longint done, bit [17:0] expected, string what);
+    bit [31:0] data;
+    register_at(0, 16'h0200, done, data);
+    if (data != 32'(expected))
+      env.fail($sformatf("%s: active word 0 reads %h, expected %h", what, data, 32'(expected)));
+  endtask
+
+  function void traffic(longint t0, int count, bit expect_output);
+    bht_fault faults[$];
+    for (int l = 0; l < NumLinks; l++) begin
+      bht_fault missing;
+      if (!Absent[l]) continue;
+      missing = new(FaultMissing, l);
+      faults.push_back(missing);
+    end
+    for (int i = 0; i < count; i++)
+      env.send_faults(t0 + PeriodCycles * i, env.gen.physics_event(6, 0, 0, 10), faults,
+                      expect_output);
+  endfunction
+
+  function void check_headers(longint t0, int count, bit [17:0] enable, string what);
+    for (int i = 0; i < count; i++) begin
+      bht_out_event out = output_at(t0 + PeriodCycles * i);
+      if (out == null) env.fail($sformatf("%s: no output for event index %0d", what, i));
+      else if (out.link_error != (Absent & enable))
+        env.fail($sformatf("%s: event index %0d has link errors %05h, expected %05h", what, i,
+                           out.link_error, Absent & enable));
+    end
+  endfunction
+
+  task run();
+    longint first;
+    longint lock;
+    longint base;
+    bit [17:0] all = '1;
+    env.monitor.allow_cut = 1'b1;
+    start(first);
+
+    // A committed while locked, then a re-lock in the same period, before the next period start
+    traffic(first, 2, 0);
+    stage_at(EnableA, first + PeriodCycles + 4);
+    control_at(32'h1, first + PeriodCycles + 10);
+    control_at(32'h2, first + PeriodCycles + 13);
+    base = first + PeriodCycles + 13;
+    status_at(base + 6, 2'b10, "unlocked with A pending");
+    active_at(base + 8, all, "unlocked with A pending");
+
+    // B committed while unlocked is copied at once, and A stays pending
+    stage_at(EnableB, base + 12);
+    control_at(32'h1, base + 16);
+    active_at(base + 18, EnableB, "second cycle after the commit of B while unlocked");
+    status_at(base + 20, 2'b10, "after the commit of B while unlocked");
+
+    // C staged while unlocked is what the pending commit takes at the first period start
+    stage_at(EnableC, base + 24);
+    lock = base + 60;
+    void'(env.lock_at(lock));
+    status_at(lock + 2 * Skew + 4, 2'b11, "locked before the first period start");
+    active_at(lock + 2 * Skew + 6, EnableB, "locked before the first period start");
+    traffic(lock + PeriodCycles, 8, 1);
+    active_at(lock + PeriodCycles + 4, EnableC, "after the first period start");
+    status_at(lock + PeriodCycles + 6, 2'b01, "after the first period start");
+    env.drain();
+    check_headers(lock + PeriodCycles, 8, EnableC, "pending commit after the lock");
+
+    // with no commit pending, D committed while unlocked holds over the next lock
+    base = env.cycle + 10;
+    control_at(32'h2, base);
+    status_at(base + 4, 2'b00, "unlocked, nothing pending");
+    stage_at(EnableD, base + 8);
+    control_at(32'h1, base + 12);
+    active_at(base + 14, EnableD, "second cycle after the commit of D while unlocked");
+    status_at(base + 16, 2'b00, "after the commit of D while unlocked");
+    lock = base + 50;
+    void'(env.lock_at(lock));
+    traffic(lock + PeriodCycles, 6, 1);
+    status_at(lock + PeriodCycles + 6, 2'b01, "after the first period start with D");
+    active_at(lock + PeriodCycles + 8, EnableD, "after the first period start with D");
+    env.drain();
+    check_headers(lock + PeriodCycles, 6, EnableD, "commit while unlocked, nothing pending");
+    $display("commit_relock: a commit pending over a re-lock takes the staging set at the first period start after the lock, past a commit while unlocked");
+  endtask
+endclass
+
 // event ID decisions, receive rules and status precedence
 class bht_event_id_test extends bht_interface_test;
   typedef word_t words_t[$];
