@@ -216,6 +216,10 @@ function automatic bht_test create_test(string name, bht_env env);
       bht_commit_relock_test test = new(env);
       return test;
     end
+    "reject_saturation": begin
+      bht_reject_saturation_test test = new(env);
+      return test;
+    end
     default: return null;
   endcase
 endfunction

@@ -410,6 +410,139 @@ class bht_status_precedence_test extends bht_status_test;
     $display("status_precedence: misaligned with timeouts at slots 1, 2 and 9, CRC errors with timeouts at slots 5, 16 and 17 and with slot 16 overtaken");
   endtask
 endclass
+
+// fit rejects past 65535, beside a missing link and a CRC error counted in every event
+// A per-link error counter takes one increment per event at most, so its saturation needs 65535
+// events (2,359,260 cycles). The fit-reject counter takes up to 128 per event and is saturated
+// instead, while the link counters count every event of the run exactly.
+class bht_reject_saturation_test extends bht_status_test;
+  localparam int MissingLink = 3;
+  localparam int CrcLink = 12;
+  bht_config busy;
+  bht_config quiet;
+  longint first;
+  int counted;
+
+  function new(bht_env env);
+    super.new(env, "reject_saturation");
+  endfunction
+
+  function longint period_after(longint cycle);
+    return first + PeriodCycles * ((cycle - first) / PeriodCycles + 1);
+  endfunction
+
+  task read_exact(bit [15:0] addr, output bit [31:0] data);
+    bht_apb_item item = item_of(0, addr);
+    env.apb_do(item);
+    data = item.rdata;
+    if (!item.exact) env.fail($sformatf("read of %h not predicted exactly by the model", addr));
+  endtask
+
+  // noise events from a period start on, every link masked from the period after the last
+  // Both commits fall inside the period before they apply, so that no event runs with the links
+  // enabled and nothing sent. A round has at least three events, which leaves time for the
+  // staging writes of the quiet set.
+  task round(int count);
+    longint start;
+    longint last;
+    env.write_staging(busy);
+    start = period_after(env.cycle + 2);
+    env.wait_until(start + 2);
+    env.write(AddrCtrl, 32'h1);
+    env.active = busy.copy();
+    start += PeriodCycles;
+
+    env.gen.next_id += 16'd1000;
+    for (int i = 0; i < count; i++) begin
+      bht_fault faults[$];
+      bht_fault missing = new(FaultMissing, MissingLink);
+      bht_fault crc = new(FaultCrc, CrcLink, 17, 3);
+      faults.push_back(missing);
+      faults.push_back(crc);
+      env.send_faults(start + PeriodCycles * i, env.gen.full_event(0), faults);
+    end
+
+    // the pending commit takes the staging set of its period start, so the quiet set waits
+    env.wait_until(start + 2);
+    env.write_staging(quiet);
+    last = start + PeriodCycles * (count - 1);
+    env.wait_until(last + 2);
+    env.write(AddrCtrl, 32'h1);
+    env.active = quiet.copy();
+    counted += count;
+    env.wait_until(last + env.latency + 3 * PeriodCycles);
+  endtask
+
+  // every counter against the model, the link counters and fit rejects also against the test
+  task check_counters(string what, bit saturated, output int rejects);
+    bit [31:0] data;
+    for (int l = 0; l < NumLinks; l++) begin
+      for (int k = 0; k < 5; k++) begin
+        int expected = (l == MissingLink && k == 0) || (l == CrcLink && k == 4) ? counted : 0;
+        read_exact(link_counter(l, k), data);
+        if (data != expected)
+          env.fail($sformatf("%s: link %0d counter %0d reads %0d, expected %0d", what, l, k, data,
+                             expected));
+      end
+    end
+    for (int s = 0; s < NumSectors; s++) begin
+      read_exact(16'(16'h0800 + 4 * s), data);
+      read_exact(16'(16'h0820 + 4 * s), data);
+    end
+    for (int a = 16'h0840; a <= 16'h0858; a += 4) begin
+      if (a == 16'h084C) env.read(16'(a), data);
+      else read_exact(16'(a), data);
+      if (a == 16'h0844) rejects = int'(data);
+    end
+    if (saturated ? rejects != 65535 : rejects == 0 || rejects == 65535)
+      env.fail($sformatf("%s: fit rejects read %0d, expected %s", what, rejects,
+                         saturated ? "65535" : "a count between 1 and 65534"));
+  endtask
+
+  task run();
+    int rejects;
+    bit [31:0] data;
+    longint lock;
+    busy = env.detector.cfg.copy();
+    busy.peak_threshold = 1;
+    busy.min_layers = 7;
+    busy.phi_margin = 0;
+    busy.eta_margin = 0;
+    quiet = busy.copy();
+    quiet.link_enable = '0;
+
+    // links masked from the first period start on
+    env.bring_up(busy);
+    lock = env.lock_at(env.next_start());
+    first = lock + PeriodCycles;
+    env.write_staging(quiet);
+    env.wait_until(lock + 2 * Skew + 4);
+    env.write(AddrCtrl, 32'h1);
+    env.active = quiet.copy();
+    env.wait_until(first + 2);
+
+    // every candidate is a fit reject, up to 16 per sector and event
+    round(300);
+    check_counters("after 300 events", 0, rejects);
+    $display("reject_saturation: %0d fit rejects after 300 events, %0.1f per event", rejects,
+             real'(rejects) / 300.0);
+    round(400);
+    check_counters("after 700 events", 1, rejects);
+    round(20);
+    check_counters("after 720 events", 1, rejects);
+
+    // a clear, then three events count from zero
+    env.write(AddrCtrl, 32'h4);
+    counted = 0;
+    env.wait_cycles(4);
+    read_exact(16'h0844, data);
+    if (data != 0) env.fail($sformatf("fit rejects read %0d after a clear", data));
+    round(3);
+    check_counters("three events after a clear", 0, rejects);
+    $display("reject_saturation: fit rejects at 65535 after 700 and 720 events, %0d after a clear and three events, link %0d missing and link %0d CRC error counted in each",
+             rejects, MissingLink, CrcLink);
+  endtask
+endclass
 // verilator lint_on WIDTHEXPAND
 // verilator lint_on WIDTHTRUNC
 // verilator lint_on DECLFILENAME
