@@ -220,6 +220,10 @@ function automatic bht_test create_test(string name, bht_env env);
       bht_reject_saturation_test test = new(env);
       return test;
     end
+    "bin_count_saturation": begin
+      bht_bin_count_test test = new(env);
+      return test;
+    end
     default: return null;
   endcase
 endfunction

@@ -215,6 +215,88 @@ class bht_plateau_test extends bht_directed_test;
     expect_events(events);
   endtask
 endclass
+
+// hough bin counts past 7, with every stub of a track sent twice
+// Each bin that a layer votes into then takes two votes of it, so a peak of m layers holds 2 m
+// votes. A count that wrapped instead of saturating would read 2 m mod 8, which is never 7.
+class bht_bin_count_test extends bht_directed_test;
+  function new(bht_env env);
+    super.new(env, "bin_count_saturation");
+  endfunction
+
+  // a track of the first layers of a sector in one bin, 0 when a stub cannot be placed
+  function bit place(bht_event ev, int sector, int row, int col, int layers, int copies);
+    bht_stub stubs[$];
+    for (int layer = 0; layer < layers; layer++) begin
+      bht_stub stub = env.gen.stub_for_bin(sector, row, col, layer, env.active);
+      if (stub == null) return 0;
+      stubs.push_back(stub);
+    end
+    foreach (stubs[i]) begin
+      int used = copies;
+      foreach (stubs[j]) if (j < i && stubs[j].link == stubs[i].link) used += copies;
+      if (ev.link_stubs[stubs[i].link].size() + used > StubsPerFrame) return 0;
+    end
+    foreach (stubs[i]) repeat (copies) ev.link_stubs[stubs[i].link].push_back(stubs[i]);
+    return 1;
+  endfunction
+
+  task run();
+    // sector, layers and copies of each track
+    int sectors[5] = '{0, 3, 5, 6, 1};
+    int layers[5] = '{7, 5, 4, 6, 7};
+    int copies[5] = '{2, 2, 2, 1, 1};
+    longint first;
+    bht_event events[$];
+    bht_config c = env.detector.cfg.copy();
+    int checked = 0;
+    // a doubled layer has no single stub, so the first estimate is 0 and the cut is opened
+    c.peak_threshold = 4;
+    c.min_layers = 4;
+    c.residual_cut = 4095;
+    start(first, c);
+
+    for (int n = 0; n < 8; n++) begin
+      bht_event ev = env.gen.new_event();
+      foreach (sectors[t]) begin
+        int tries = 0;
+        while (!place(ev, sectors[t], urange(6, 25), urange(12, 19), layers[t], copies[t])) begin
+          tries++;
+          if (tries == 50) $fatal(1, "bin_count_saturation: no bin found for sector %0d", sectors[t]);
+        end
+      end
+      ev.finalize();
+      events.push_back(ev);
+    end
+    send_all(first, events);
+    env.drain();
+    expect_events(events);
+
+    // every track of a sector with doubled stubs shows 7, and each such sector has one
+    foreach (events[e]) begin
+      bht_out_event out = output_of(events[e].id);
+      if (out == null) continue;
+      foreach (sectors[t]) begin
+        int found = 0;
+        if (copies[t] == 1) continue;
+        foreach (out.tracks[i]) begin
+          if (out.tracks[i].sector != sectors[t]) continue;
+          found++;
+          if (out.tracks[i].count != 7)
+            env.fail($sformatf(
+                     "event %0d sector %0d: bin count %0d for a peak whose every layer voted twice, expected 7",
+                     events[e].id, sectors[t], out.tracks[i].count));
+        end
+        if (found == 0)
+          env.fail($sformatf("event %0d: no track in sector %0d, where %0d layers voted twice",
+                             events[e].id, sectors[t], layers[t]));
+        checked += found;
+      end
+    end
+    $display("bin_count_saturation: %0d tracks with 8 to 14 votes in their peak bin read count 7",
+             checked);
+  endtask
+endclass
 // verilator lint_on WIDTHEXPAND
 // verilator lint_on WIDTHTRUNC
 // verilator lint_on DECLFILENAME
