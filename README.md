@@ -306,6 +306,17 @@ Layout).
   remover, the estimator's selection stage (52,286 cells, which the reduced
   size does not change) and the estimator (whose own logic is not a module of
   its own) were not started.
+- No counter that takes at most one increment per event is driven to
+  saturation at the top level. These are the 90 per-link error counters, the
+  overflow counters and the event, resynchronization and lock counters. Each
+  would need 65,535 events, which is 2,359,260 cycles or about 25 minutes of
+  simulation (the 12,329 cycles of `saturation` take 7.7 seconds).
+  `reject_saturation` saturates the fit-reject counter instead, with a
+  missing link and a CRC error counted in every event beside it, and the
+  truncation, bend-filter and duplicate-removal counters are saturated by
+  `truncation_saturation`, `saturation` and `merger_removal_saturation`. The
+  ownership-drop counter, which takes up to 128 per event, is not saturated
+  by any test.
 - `make ci` on two cores misses the half-hour aim, at 68 minutes (see
   Running).
 - The egress reads the event summary in the cycle in which the next ranking
