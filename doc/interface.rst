@@ -904,7 +904,9 @@ cycle c is included when c < T0. Every event is processed with one set from
 start to end, however often commits arrive, even in consecutive periods.
 While the timer is unlocked, a commit copies the staging set to the active set
 at once. A commit still pending when a re-lock unlocks the timer stays pending
-and applies at the first period start after the next lock.
+and applies at the first period start after the next lock. A commit written
+while unlocked does not cancel it, so ``COMMIT_PENDING`` stays set and the
+staging set is copied again at that period start.
 
 Geometry table access
 ~~~~~~~~~~~~~~~~~~~~~

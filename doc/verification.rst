@@ -784,6 +784,43 @@ The last column names the design review cases that the test covers.
        that takes slot 16 is a framing fault, and that link misses the next
        event.
      -
+   * - ``commit_relock``
+     - 79
+     - 1-1
+     - A commit while locked followed by a re-lock in the same period, a
+       commit while unlocked with that one still pending, a staged set and a
+       lock, then a re-lock with nothing pending and one more commit while
+       unlocked. Links 5, 9 and 14 send nothing and each set disables a
+       different one of them.
+     - ``STATUS`` and the active set on exact cycles. The unlocked commit
+       applies at once and leaves ``COMMIT_PENDING`` set, the pending set
+       applies at the first period start after the lock, and the link error
+       bits of each output header show the set its event ran with.
+     -
+   * - ``reject_saturation``
+     - 80
+     - 1-1
+     - Full noise events with a peak threshold of 1 and all seven layers
+       required, so every candidate is a fit reject, in rounds of 300, 400
+       and 20 events with link 3 missing and a CRC error on link 12 in each,
+       then a counter clear and three more events
+     - The fit reject counter reads 65,535 after 700 events and after 720,
+       0 after the clear and 384 three events later. The link 3 and link 12
+       error counters equal the event count and the other 88 read 0. The
+       once-per-event counters (link errors, overflows, events,
+       resynchronizations and locks) are not run to saturation, because that
+       would take 65,535 events.
+     -
+   * - ``bin_count_saturation``
+     - 81
+     - 1-1
+     - Eight events of five tracks each in sectors 0, 3, 5, 6 and 1, the
+       first three with every stub sent twice, so that their peak bins take
+       8 to 14 votes
+     - Every output word matches the model, and every track with doubled
+       stubs shows a count of 7, which a wrapped count (an even number)
+       never does
+     -
 
 A truth track is found when exactly one output track lies within 24 q/pt units
 (1.5 columns) and 384 phi units (1.5 rows) of it. In ``efficiency`` each output
