@@ -22,6 +22,9 @@ rtl/bht_associator.sv
 rtl/bht_sector.sv
 rtl/bht_track_line.sv
 rtl/bht_estimator_mul.sv
+rtl/bht_estimator_ends.sv
+rtl/bht_estimator_line.sv
+rtl/bht_estimator_choice.sv
 rtl/bht_estimator_select.sv
 rtl/bht_estimator_regress.sv
 rtl/bht_estimator.sv

@@ -131,7 +131,11 @@ module bht_estimator
   // control and carried fields
   ctl_t [StageOut:0] ctl_q;
   logic [StageOut:0] stage_valid;
-  assoc_cand_t cand_rd;
+  // verilator lint_off UNUSEDSIGNAL
+  // the peak mask is not used by the fit
+  candidate_t cand_bin;
+  // verilator lint_on UNUSEDSIGNAL
+  assoc_stub_t [1:0][NumLayers-1:0][StubsPerLayer-1:0] read_stubs;
   logic [2:0] select_layers;
   logic reject_count;
   logic reject_chi2;
@@ -230,26 +234,11 @@ module bht_estimator
     end
   end
 
-  // side select of the read data
-  assign cand_rd.bin = sector_line_rd_data_i[ctl_q[0].side].bin;
+  // side select of the read bin, the stubs are steered by copies of the side flop in the selection
+  assign cand_bin = sector_line_rd_data_i[ctl_q[0].side].bin;
 
-  // One side flop per layer, marked keep so that synthesis does not merge the copies. A single
-  // flop drives about 500 mux inputs, and abc buffers such a net as a long chain.
-  for (genvar layer = 0; layer < NumLayers; layer++) begin : g_side_layer
-    logic side_q;
-
-    (* keep *)
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        side_q <= 1'b0;
-      end else if (flush_i) begin
-        side_q <= 1'b0;
-      end else begin
-        side_q <= issue_q.side;
-      end
-    end
-
-    assign cand_rd.stubs[layer] = sector_line_rd_data_i[side_q].stubs[layer];
+  for (genvar side = 0; side < 2; side++) begin : g_read_stubs
+    assign read_stubs[side] = sector_line_rd_data_i[side].stubs;
   end
 
   // control pipeline
@@ -268,7 +257,7 @@ module bht_estimator
       for (int stage = 1; stage <= StageOut; stage++) begin
         ctl_q[stage] <= ctl_q[stage-1];
       end
-      ctl_q[1].fit <= ctl_q[0].valid && cand_rd.bin.valid;
+      ctl_q[1].fit <= ctl_q[0].valid && cand_bin.valid;
       if (ctl_q[StageSelect].fit && reject_count) begin
         ctl_q[StageSelect+1].fit    <= 1'b0;
         ctl_q[StageSelect+1].reject <= 1'b1;
@@ -289,8 +278,11 @@ module bht_estimator
   // first estimate, stub selection and residual cut
   bht_estimator_select u_select (
       .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (flush_i),
       .en_i          (stage_valid[StageSelect-1:0]),
-      .stubs_i       (cand_rd.stubs),
+      .read_side_i   (issue_q.side),
+      .read_stubs_i  (read_stubs),
       .residual_cut_i(cfg_q[ctl_q[StageCost-1].parity].residual_cut),
       .fit_mask_o    (select_mask),
       .fit_residual_o(select_residual),
@@ -314,7 +306,7 @@ module bht_estimator
   // carried fields
   always_ff @(posedge clk_i) begin
     if (stage_valid[0]) begin
-      bin_q[1] <= '{row: cand_rd.bin.row, col: cand_rd.bin.col, count: cand_rd.bin.count};
+      bin_q[1] <= '{row: cand_bin.row, col: cand_bin.col, count: cand_bin.count};
     end
     for (int stage = 2; stage <= StageRegress; stage++) begin
       if (stage_valid[stage-1]) bin_q[stage] <= bin_q[stage-1];

@@ -2,6 +2,9 @@
 rtl/bht_pkg.sv
 rtl/bht_event_seq.sv
 rtl/bht_estimator_mul.sv
+rtl/bht_estimator_ends.sv
+rtl/bht_estimator_line.sv
+rtl/bht_estimator_choice.sv
 rtl/bht_estimator_select.sv
 rtl/bht_estimator_regress.sv
 rtl/bht_estimator.sv
