@@ -27,6 +27,8 @@ rtl/bht_estimator_line.sv
 rtl/bht_estimator_choice.sv
 rtl/bht_estimator_select.sv
 rtl/bht_estimator_regress.sv
+rtl/bht_estimator_control.sv
+rtl/bht_estimator_grade.sv
 rtl/bht_estimator.sv
 rtl/bht_event_seq.sv
 rtl/bht_merge_intake.sv

@@ -7,6 +7,8 @@ rtl/bht_estimator_line.sv
 rtl/bht_estimator_choice.sv
 rtl/bht_estimator_select.sv
 rtl/bht_estimator_regress.sv
+rtl/bht_estimator_control.sv
+rtl/bht_estimator_grade.sv
 rtl/bht_estimator.sv
 dv/sva/bht_estimator_chk.sv
 dv/unit/estimator/est_tb_pkg.sv
