@@ -2,10 +2,11 @@
 PNR_UNITS ?= bht_link_rx bht_event_timer bht_link_align bht_egress bht_regfile bht_geom \
   bht_schedule bht_dist_intake bht_dist_lane bht_dist_accept bht_dist_pop bht_sector_fifo \
   bht_stub_store bht_accumulator bht_peak_finder bht_associator \
-  bht_estimator_regress bht_estimator_select bht_estimator bht_merge_intake bht_dup_remover \
+  bht_estimator_control bht_estimator_ends bht_estimator_line bht_estimator_choice \
+  bht_estimator_regress bht_estimator_grade bht_merge_intake bht_dup_remover \
   bht_merge_rank bht_merge_output bht_vertex
 # units past about 40,000 cells are laid out at the reduced size of rtl/bht_reduced.f
-PNR_REDUCED ?= bht_sector_fifo bht_accumulator bht_associator bht_estimator bht_merge_intake \
+PNR_REDUCED ?= bht_sector_fifo bht_accumulator bht_associator bht_merge_intake \
   bht_dup_remover bht_merge_output bht_vertex
 PNR_DIR := $(BUILD)/pnr
 PNR_CORES ?= $(NPROC)
