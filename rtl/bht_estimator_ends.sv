@@ -9,11 +9,11 @@ module bht_estimator_ends
     input logic                                                read_side_i,
     input assoc_stub_t [1:0][NumLayers-1:0][StubsPerLayer-1:0] read_stubs_i,
 
-    output logic [2:0][LayerIdWidth-1:0] line_inner_o,
-    output logic [2:0][LayerIdWidth-1:0] line_outer_o,
-    output logic [2:0][ResidualWidth-1:0] line_inner_y_o,
-    output logic [2:0][ResidualWidth-1:0] line_outer_y_o,
-    output logic [2:0][NumLayers-1:0][StubsPerLayer-1:0][ResidualWidth:0] line_relative_o,
+    output logic [1:0][LayerIdWidth-1:0] inner_o,
+    output logic [1:0][LayerIdWidth-1:0] outer_o,
+    output logic [1:0][ResidualWidth-1:0] inner_y_o,
+    output logic [1:0][ResidualWidth-1:0] outer_y_o,
+    output logic [1:0][NumLayers-1:0][StubsPerLayer-1:0][ResidualWidth:0] relative_o,
     output assoc_stub_t [NumLayers-1:0][StubsPerLayer-1:0] stubs_o,
     output logic [NumLayers-1:0][StubsPerLayer-1:0] valid_o,
     output logic three_lines_o
@@ -23,11 +23,7 @@ module bht_estimator_ends
   localparam int unsigned LayerCountWidth = $clog2(NumLayers + 1);
   localparam int unsigned SpanWidth = ResidualWidth + 1;
 
-  // lines A, B and C, each from one of the two lowest and one of the two highest single layers
-  localparam int unsigned Lines = 3;
   localparam int unsigned Ends = 2;
-  localparam int unsigned LineInner[Lines] = '{0, 1, 0};
-  localparam int unsigned LineOuter[Lines] = '{0, 0, 1};
 
   assoc_stub_t [NumLayers-1:0][StubsPerLayer-1:0] stubs;
   logic [NumLayers-1:0] single;
@@ -142,16 +138,12 @@ module bht_estimator_ends
     end
   end
 
-  // lines A and C share the differences from the innermost end
-  for (genvar line = 0; line < Lines; line++) begin : g_line
-    assign line_inner_o[line]    = inner_s1[LineInner[line]];
-    assign line_outer_o[line]    = outer_s1[LineOuter[line]];
-    assign line_inner_y_o[line]  = inner_y_s1[LineInner[line]];
-    assign line_outer_y_o[line]  = outer_y_s1[LineOuter[line]];
-    assign line_relative_o[line] = relative_s3[LineInner[line]];
-  end
-
-  assign stubs_o = stubs_s4;
+  assign inner_o    = inner_s1;
+  assign outer_o    = outer_s1;
+  assign inner_y_o  = inner_y_s1;
+  assign outer_y_o  = outer_y_s1;
+  assign relative_o = relative_s3;
+  assign stubs_o    = stubs_s4;
 
   always_comb begin
     for (int layer = 0; layer < NumLayers; layer++) begin

@@ -16,13 +16,17 @@ module bht_estimator_select
     output stub_id_t [NumLayers-1:0]                    fit_stub_id_o
 );
 
+  // lines A, B and C, each from one of the two lowest and one of the two highest single layers
   localparam int unsigned Lines = 3;
+  localparam int unsigned Ends = 2;
+  localparam int unsigned LineInner[Lines] = '{0, 1, 0};
+  localparam int unsigned LineOuter[Lines] = '{0, 0, 1};
 
-  logic [Lines-1:0][LayerIdWidth-1:0] line_inner;
-  logic [Lines-1:0][LayerIdWidth-1:0] line_outer;
-  logic [Lines-1:0][ResidualWidth-1:0] line_inner_y;
-  logic [Lines-1:0][ResidualWidth-1:0] line_outer_y;
-  logic [Lines-1:0][NumLayers-1:0][StubsPerLayer-1:0][ResidualWidth:0] line_relative;
+  logic [Ends-1:0][LayerIdWidth-1:0] inner_s1;
+  logic [Ends-1:0][LayerIdWidth-1:0] outer_s1;
+  logic [Ends-1:0][ResidualWidth-1:0] inner_y_s1;
+  logic [Ends-1:0][ResidualWidth-1:0] outer_y_s1;
+  logic [Ends-1:0][NumLayers-1:0][StubsPerLayer-1:0][ResidualWidth:0] relative_s3;
   assoc_stub_t [NumLayers-1:0][StubsPerLayer-1:0] stubs_s4;
   logic [NumLayers-1:0][StubsPerLayer-1:0] valid_s4;
   logic three_lines_s4;
@@ -32,20 +36,20 @@ module bht_estimator_select
 
   // side select, line ends and stub differences
   bht_estimator_ends u_ends (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .flush_i        (flush_i),
-      .en_i           (en_i[3:0]),
-      .read_side_i    (read_side_i),
-      .read_stubs_i   (read_stubs_i),
-      .line_inner_o   (line_inner),
-      .line_outer_o   (line_outer),
-      .line_inner_y_o (line_inner_y),
-      .line_outer_y_o (line_outer_y),
-      .line_relative_o(line_relative),
-      .stubs_o        (stubs_s4),
-      .valid_o        (valid_s4),
-      .three_lines_o  (three_lines_s4)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
+      .en_i         (en_i[3:0]),
+      .read_side_i  (read_side_i),
+      .read_stubs_i (read_stubs_i),
+      .inner_o      (inner_s1),
+      .outer_o      (outer_s1),
+      .inner_y_o    (inner_y_s1),
+      .outer_y_o    (outer_y_s1),
+      .relative_o   (relative_s3),
+      .stubs_o      (stubs_s4),
+      .valid_o      (valid_s4),
+      .three_lines_o(three_lines_s4)
   );
 
   // spans, offsets, distances and costs of lines A, B and C
@@ -53,11 +57,11 @@ module bht_estimator_select
     bht_estimator_line u_line (
         .clk_i         (clk_i),
         .en_i          (en_i[4:1]),
-        .inner_i       (line_inner[line]),
-        .outer_i       (line_outer[line]),
-        .inner_y_i     (line_inner_y[line]),
-        .outer_y_i     (line_outer_y[line]),
-        .relative_i    (line_relative[line]),
+        .inner_i       (inner_s1[LineInner[line]]),
+        .outer_i       (outer_s1[LineOuter[line]]),
+        .inner_y_i     (inner_y_s1[LineInner[line]]),
+        .outer_y_i     (outer_y_s1[LineOuter[line]]),
+        .relative_i    (relative_s3[LineInner[line]]),
         .valid_i       (valid_s4),
         .residual_cut_i(residual_cut_i),
         .second_o      (line_second[line]),
