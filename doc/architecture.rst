@@ -65,8 +65,11 @@ Units
    * - ``bht_estimator``
      - 4
      - first estimate, best stub per layer, residual cut, linear regression
-       in r-phi and r-z, chi2 and quality (``bht_estimator_select``,
-       ``bht_estimator_regress``, ``bht_estimator_mul``)
+       in r-phi and r-z, chi2 and quality (``bht_estimator_control``,
+       ``bht_estimator_select`` with ``bht_estimator_ends``,
+       ``bht_estimator_line`` and ``bht_estimator_choice``,
+       ``bht_estimator_regress`` with ``bht_estimator_mul``,
+       ``bht_estimator_grade``)
      - flops, constant tables indexed by the layer pattern
    * - ``bht_merger``
      - 1
@@ -630,35 +633,43 @@ the units times their copies, not the result of one run of the whole block.
    * - ``bht_estimator``
      - 4
      - 65,572
-     - 105,428
+     - 106,000
      - 8,636
      - 10,915
      -
-     - 1,566,126
-   * - \ \ ``bht_estimator_regress``
+     - 1,563,936
+   * - \ \ ``bht_estimator_control``
      - 4
-     - 39,665
-     - 36,430
-     - 2,824
-     - 2,723
      -
-     - 493,308
+     - 5,453
+     -
+     - 2,635
+     -
+     - 177,394
    * - \ \ ``bht_estimator_select``
      - 4
      - 8,776
-     - 52,286
+     - 53,379
      - 1,986
-     - 4,586
+     - 4,593
      -
-     - 734,999
-   * - \ \ ``bht_event_seq``
+     - 741,897
+   * - \ \ ``bht_estimator_regress``
+     - 4
+     - 39,665
+     - 36,419
+     - 2,824
+     - 2,722
+     -
+     - 493,483
+   * - \ \ ``bht_estimator_grade``
      - 4
      -
-     - 35
+     - 10,749
      -
-     - 7
+     - 965
      -
-     - 626
+     - 151,163
    * - ``bht_merger``
      - 1
      - 218,767
@@ -734,11 +745,11 @@ the units times their copies, not the result of one run of the whole block.
    * - all copies
      -
      - 3,471,871
-     - 3,026,723
+     - 3,029,011
      - 570,867
      - 562,634
      -
-     - 56,219,035
+     - 56,210,275
 
 Storage counts the elastic buffers of the link receivers (six words of 68
 bits), the configuration slots (2,728 bits) and descriptor slots (497 bits)
@@ -753,7 +764,7 @@ four bin functions, the associator pipeline and the three row copies of the
 peak finder. A bin function registers four column bases and P, 3P, 5P and 7P
 after its third stage, and every column forms its own offset from them by
 wiring, so no bin function holds a register of 32 column offsets. An
-estimator pipeline holds 10,915 flops, 4,586 of them in the select stage,
+estimator pipeline holds 10,915 flops, 4,593 of them in the select stage,
 which carries the three lines of the first estimate. The schedule keeps one
 configuration and one descriptor per slot and a single phase counter, and
 most of its other flops are the copies of the fields that each unit reads at its
@@ -838,12 +849,12 @@ flattening it into its parent.
    * - ``bht_estimator``
      - 2.401
      - 0.190
-     - 3.611
-     - 6.628
+     - 3.669
+     - 6.562
      - 2.401
      - 141 of 143
-     - 17.6 min, 0.5 GB
-     - 17.3 min, 0.5 GB
+     - 2.5 min, 0.5 GB
+     - 1.7 min, 0.5 GB
    * - ``bht_merger``
      - 2.384
      - 0.190
@@ -960,7 +971,8 @@ timer are the parts of the ingress. The stub store, the accumulator, the peak
 finder and the associator are the parts of the sector, the intake FIFO is a
 part of the distributor with its intake, lanes, acceptance and pop stage, the
 merger's parts are its intake, duplicate remover, ranking and output buffer,
-and the line selection and the regression are parts of the track estimator. A
+and the track estimator's parts are its control, the line ends, the line (one
+per line), the choice of line, the regression and the back end. A
 part is read with the parameters that its parent gives it, where they differ
 from its defaults (``PNR_PARAMS_<unit>`` in ``syn/pnr/config.mk``). The
 schedule takes an ``EstimatorEnable`` of 1 and the intake FIFO an entry width
@@ -1043,18 +1055,38 @@ The states are those at the end of this release's work.
      - reduced
      - 98,228
      - not laid out. Not started
+   * - ``bht_estimator_control``
+     - full
+     - 5,455
+     - not laid out. Not started
+   * - ``bht_estimator_ends``
+     - full
+     - 8,829
+     - not laid out. Not started
+   * - ``bht_estimator_line``
+     - full
+     - 13,431, one of three
+     - not laid out. Not started
+   * - ``bht_estimator_choice``
+     - full
+     - 4,680
+     - not laid out. Not started
    * - ``bht_estimator_regress``
      - full
-     - 36,430
+     - 39,573
      - not laid out. Stopped in detailed routing after 151 minutes with 4,280 violations half-way through the first pass
-   * - ``bht_estimator_select``
+   * - ``bht_estimator_grade``
      - full
-     - 52,286
-     - not laid out. It is past 40,000 cells at both sizes and has no parts (see below)
+     - 10,773
+     - not laid out. Not started
+   * - ``bht_estimator_select``
+     -
+     - 53,771 with its parts
+     - not in ``PNR_UNITS``, instances and wires only, covered by its parts
    * - ``bht_estimator``
-     - reduced
-     - 105,428 with its parts, reduced 104,913 with its parts and 16,140 of its own, 279,058 in the flow
-     - not laid out. Past 40,000 cells at the reduced size, because its parts do not shrink (see below)
+     -
+     - 106,000 with its parts
+     - not in ``PNR_UNITS``, instances and wires only, covered by its parts
    * - ``bht_merge_intake``
      - reduced
      - 52,203, reduced 14,089
@@ -1080,34 +1112,19 @@ The states are those at the end of this release's work.
      - 3
      - not in ``PNR_UNITS``, two flops
 
-The selection stage and the estimator as a whole are not laid out. The figures
-at the reduced size in this and the next paragraph come from Yosys runs of the
-steps of ``syn/synth.tcl`` and of the flow's synthesis on
-``rtl/bht_reduced.f``, which no make target runs. The selection stage has
-52,318 cells at the reduced size, as at full size, because its 21 gain
-products and its distances to the three lines depend only on the layer count
-and the fixed-point formats, which the reduced size keeps. It has no parts, so
-it can be laid out only once the module is split, for example with the gain
-products of each line in a module of their own.
-
-At the reduced size the estimator holds 16,140 cells and 3,364 flops of its
-own outside its parts, in the read sequencer, the control pipeline, the
-carried fields and the back end from the saturation to the grade. With its
-parts it has 104,913 cells in the same mapping, so it stays past 40,000 cells.
-The flow's synthesis flattens the parts into it and gives 279,058 cells,
-145,318 of them buffers. The buffers come from the last steps of the flow's
-ABC script (``buffer -c``, ``upsize``, ``dnsize``), which buffer a net by its
-load against a target gain. They sit on 100,157 nets, one buffer on 78,536 of
-them, and form trees of up to 249 buffers and chains up to 63 deep on the nets
-of highest fanout. The same script without those steps maps the estimator to
-131,912 cells with no buffer, and Yosys's default ABC script to 119,942. The
-flow removes the buffers again at the start of global placement
-(``remove_buffers``), so they never reach a layout, but the core is sized from
-the synthesized area, which they enlarge by about 60 percent here. The
-estimator becomes layable once its own logic is a module of its own, so that
-the estimator is covered by its parts, or by the flow's hierarchical mode,
-which lays out the parts first and places them as macros in the estimator.
-Either way the selection stage has to be split first.
+The track estimator is laid out by its parts. Its own logic (read sequencer,
+control pipeline, carried fields and the back end from the saturation to the
+grade) is in ``bht_estimator_control`` and ``bht_estimator_grade``. The
+selection stage is split along its pipeline registers into the line ends, one
+module per line with its gain products, distances and costs, and the choice
+of line. ``bht_estimator`` and ``bht_estimator_select`` hold only instances
+and wires. Every part has fewer than 40,000 cells at full size, so none is
+read at the reduced size. For the estimator's parts the table gives the cells
+of ``make synth-unit`` on the part alone, as the layout flow reads it. The
+regression, with 39,573 cells alone and 36,419 inside the estimator, is the
+largest part and was not split. Before the split the selection stage had
+52,286 cells and 4,586 flops in one module, and the estimator had 16,140
+cells and 3,364 flops of its own at the reduced size.
 
 Flow configuration
 ~~~~~~~~~~~~~~~~~~
@@ -1368,8 +1385,8 @@ output buffer and the estimator's regression were stopped in detailed routing
 after 156, 147 and 151 minutes, with 16,781, 18,097 and 4,280 violations left,
 so that smaller units could finish. The reduced vertex histogrammer was in its
 first pass of detailed routing at the end of this release's work. The
-associator, the duplicate remover, the estimator's selection stage and the
-estimator were not started. The first two runs, of the peak finder and the
+associator, the duplicate remover and the estimator's parts other than the
+regression were not started. The first two runs, of the peak finder and the
 aligner, stopped at clock tree synthesis, because ``syn/pnr/cts_repair.tcl``
 looked for the constraints in ``SDC_FILE``, which the flow erases from the
 environment of every stage but synthesis. It now reads ``PNR_SDC``, and both

@@ -36,17 +36,49 @@ read address leaves from a register. T is the track start ``T0 + OfsTrack``.
    :header-rows: 1
 
    * - Module
+     - Stages
      - Contents
    * - ``bht_estimator``
-     - read sequencer, configuration per parity, control pipeline, chi2,
-       q/pt, phi0, quality and the output slot
+     -
+     - instances and wiring, and the output slot
+   * - ``bht_estimator_control``
+     - 0 to 23
+     - read sequencer, configuration per parity, control pipeline, and the
+       bin, pattern, residuals and stub identities carried to their users
    * - ``bht_estimator_select``
-     - first estimates of the three lines, stub distances, selection, residual
-       cut and the choice of line
+     - 1 to 6
+     - instances of the line ends, the three lines and the choice of line
+   * - ``bht_estimator_ends``
+     - 1 to 4
+     - side select, single-stub layers and line ends, ``y - y_i`` of every
+       stub, and the stubs carried to stage 4
+   * - ``bht_estimator_line``
+     - 2 to 5
+     - one line: ``y_o - y_i``, gains and offsets, distances, best stub per
+       layer, residual cut and clipped distances
+   * - ``bht_estimator_choice``
+     - 5 and 6
+     - differences of the cost sums, choice of line and the stubs it keeps
    * - ``bht_estimator_regress``
+     - 7 to 16
      - pattern tables, sums, numerators and the products with DR[F]
    * - ``bht_estimator_mul``
+     -
      - multiplier split into 16-bit slices over three stages
+   * - ``bht_estimator_grade``
+     - 17 to 23
+     - saturation, slope terms, q/pt, phi0, fit residuals, chi2 and quality
+
+Every module except the two wrappers and the multiplier is laid out as a part
+of its own (see the Layout section of the architecture document). Every
+signal between two parts leaves a flop, apart from the configuration fields,
+which the control part selects by parity. The valid bits of the control
+pipeline enable the data registers of every other part. The ends part
+registers the line ends and their residuals in stage 1, and each line
+registers its own span and end layers in stage 2, so that its gain lookup and
+product start from its own flops. Lines A and C share the inner end and lines
+A and B the outer end, so the layer numbers of these two ends are held twice.
+Synthesis merges the copies again where the pipe is mapped as a whole.
 
 Ports
 -----
@@ -175,9 +207,9 @@ register holds only the shifted result, truncated to a width that the bounds
 below guarantee.
 
 The side select of stage 1 steers every bit of the read data, about 520
-multiplexer inputs. It is therefore held in one flop per layer, each steering
-the 72 bits of its layer's two stubs, next to the side bit of the control
-pipeline, which selects only the bin. The copies carry the ``keep``
+multiplexer inputs. It is therefore held in one flop per layer in the ends
+part, each steering the 72 bits of its layer's two stubs. The side bit of the
+control pipeline selects only the bin. The copies carry the ``keep``
 attribute, because synthesis would otherwise merge them back into one flop.
 Before placement abc buffers a net of that fanout as a long chain of small
 buffers, which would take most of the period.
@@ -396,33 +428,88 @@ design. Hold timing and the fast corner are not checked.
      - Flops
      - Area (um2)
    * - ``bht_estimator``
-     - 105,428
+     - 106,000
      - 10,915
-     - 1,566,126
+     - 1,563,936
+   * - ``bht_estimator_control``
+     - 5,453
+     - 2,635
+     - 177,394
    * - ``bht_estimator_select``
-     - 52,286
-     - 4,586
-     - 734,999
+     - 53,379
+     - 4,593
+     - 741,897
    * - ``bht_estimator_regress``
-     - 36,430
-     - 2,723
-     - 493,308
+     - 36,419
+     - 2,722
+     - 493,483
+   * - ``bht_estimator_grade``
+     - 10,749
+     - 965
+     - 151,163
 
 The three lines of the first estimate triple the offset products of stage 3
 and the distances of stage 4, which makes the selection the largest module of
 the pipe. The worst setup slack is 2.401 ns, from the read address register
-to the read address outputs, and 3.611 ns between registers. Every output
+to the read address outputs, and 3.669 ns between registers. Every output
 that is not a constant leaves from a register.
 
-The layout flow's synthesis step, run for ``bht_estimator`` at the reduced size
-as ``make pnr`` runs a unit listed in ``PNR_REDUCED``, takes the pair gain
-table as 14 ROMs of 8 x 154 bits and the pattern tables of the regression as
-ROMs of at most 128 x 25 bits. All of them are under the flow's limit of
-4,096 bits per memory, and all are constant tables that are mapped to gates.
-The step gave 279,058 cells, 131,557 of them ``sg13g2_buf_1``, and 10,406
-flops. The layout itself has not been run. Before the cost stage
-and the trims below, the pipe had 104,955 cells and 11,060 flops, and the
-selection 51,572 cells and 4,628 flops.
+Each part is also mapped and timed alone, as the layout flow reads it, with
+its ports at the 3.0 ns boundary between units. A part alone keeps every
+output that its neighbours might leave unused, so its figures differ from
+those inside the pipe. In a line alone, synthesis moves the register of the
+two end layers behind the gain table and keeps the 53 gain bits that are not
+constant in flops. Inside the pipe the selection has the 4,586 flops of the
+single module before the split and the seven side flops.
+
+.. list-table:: Parts alone at the slow corner, ``make synth-unit UNIT=<module>``
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Flops
+     - Port bits
+     - Worst setup slack (ns)
+   * - ``bht_estimator_control``
+     - 5,455
+     - 2,635
+     - 932
+     - 1.764, configuration fields to the back end
+   * - ``bht_estimator_ends``
+     - 8,829
+     - 2,475
+     - 1,959
+     - 2.399, register to output
+   * - ``bht_estimator_line``
+     - 13,431
+     - 478
+     - 348
+     - 2.447, register to output
+   * - ``bht_estimator_choice``
+     - 4,680
+     - 743
+     - 1,075
+     - 2.018, input to register
+   * - ``bht_estimator_regress``
+     - 39,573
+     - 2,822
+     - 267
+     - 2.447, register to output
+   * - ``bht_estimator_grade``
+     - 10,773
+     - 965
+     - 295
+     - 2.425, register to output
+
+Before the split, the layout flow's synthesis step, run for ``bht_estimator``
+at the reduced size, took the pair gain table as 14 ROMs of 8 x 154 bits and
+the pattern tables of the regression as ROMs of at most 128 x 25 bits. All of
+them are under the flow's limit of 4,096 bits per memory, and all are
+constant tables that are mapped to gates. The step gave 279,058 cells,
+131,557 of them ``sg13g2_buf_1``, and 10,406 flops. The parts have not been
+through the flow. Before the cost stage and the trims below, the pipe had
+104,955 cells and 11,060 flops, and the selection 51,572 cells and 4,628
+flops.
 
 The cost stage adds 842 flops, counted from the RTL: the stubs, the nearer-stub
 and keep flags and the 21 clipped distances of stage 5, and one more stage of
