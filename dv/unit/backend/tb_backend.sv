@@ -1421,6 +1421,8 @@ module tb_backend;
   int lut_delay;
   bit increments_on;
   bit saturate_run;
+  int step_cycles;
+  bit step_largest;
 
   // geometry table stand-in: acknowledges in the first free cycle while locked and
   // after a random wait while unlocked, and gives the read data one cycle later
@@ -1503,6 +1505,21 @@ module tb_backend;
       reject = '1;
       owner_drop = 3'd4;
       dup_drop = 3'd4;
+    end
+
+    // every counter input at once, by one or by its largest increment
+    if (step_cycles > 0) begin
+      align_count.link_error = '1;
+      align_count.event_done = 1'b1;
+      align_count.resync = 1'b1;
+      align_count.lock = 1'b1;
+      overflow_inc = '1;
+      bend_drop = step_largest ? '1 : 9'd1;
+      for (int s = 0; s < 8; s++) trunc_inc[s] = step_largest ? 4'd9 : 4'd1;
+      reject = step_largest ? '1 : 4'd1;
+      owner_drop = step_largest ? 3'd4 : 3'd1;
+      dup_drop = step_largest ? 3'd4 : 3'd1;
+      step_cycles--;
     end
   end
 
@@ -1697,6 +1714,8 @@ module tb_backend;
     locked = 0;
     increments_on = 0;
     saturate_run = 0;
+    step_cycles = 0;
+    step_largest = 0;
     period_phase = 16;
     unlock_in = 0;
     lut_data_due = 0;
@@ -1945,18 +1964,64 @@ module tb_backend;
     flushes_checked++;
   endtask
 
+  // reads every counter and checks that the model, which each read was compared with, holds want
+  task automatic check_counters(int want, string when);
+    logic [15:0] addresses[$];
+    for (int l = 0; l < 18; l++) begin
+      for (int k = 0; k < 5; k++) addresses.push_back(16'h0400 + 16'(32 * l + 4 * k));
+    end
+    for (int a = 'h800; a <= 'h858; a += 4) addresses.push_back(16'(a));
+    foreach (addresses[i]) begin
+      apb(0, addresses[i], 0);
+      if (model.read(int'(addresses[i]), locked) !== 32'(want)) begin
+        $fatal(1, "counter %h %s reads %0d, want %0d", addresses[i], when,
+               model.read(int'(addresses[i]), locked), want);
+      end
+    end
+  endtask
+
+  // raises every counter input in each of cycles consecutive cycles
+  task automatic step_counters(int cycles, bit largest);
+    @(posedge clk);
+    step_largest = largest;
+    step_cycles = cycles;
+    wait (step_cycles == 0);
+    @(posedge clk);
+  endtask
+
+  // Every counter is raised by one per cycle, the fastest that the once-per-event counters
+  // take, so 65,534 cycles bring all 113 to one below the top. The multi-increment counters
+  // then cross the top with their largest increments.
+  task automatic count_to_saturation();
+    increments_on = 0;
+    apb(1, 16'h0008, 32'h4);
+    check_counters(0, "after the clear");
+    step_counters(65534, 0);
+    check_counters(65534, "one below the top");
+    step_counters(1, 1);
+    check_counters(65535, "at the top");
+    step_counters(100, 1);
+    check_counters(65535, "100 cycles past the top");
+    apb(1, 16'h0008, 32'h4);
+    check_counters(0, "cleared at the top");
+    step_counters(2, 0);
+    check_counters(2, "two cycles after the clear");
+  endtask
+
   initial begin
     wait (pipe_done && reg_done);
     reset_in_traffic();
     // intake start, mid-intake, last step, decision, rank bases, rank start, mid-ranking,
     // egress start and mid-frame
     foreach (FlushOffsets[i]) flush_at(FlushOffsets[i]);
+    count_to_saturation();
     $display("backend: %0d events, %0d kept, %0d ownership drops, %0d duplicate removals, %0d kept tracks on the vertex lanes",
              planned_events, planned_kept, planned_owner, planned_dup, vertex_tracks);
     $display("  directed duplicate cases: %0d tracks, %0d kept, %0d ownership drops, %0d duplicate removals",
              constellations, directed_tracks[Kept], directed_tracks[OwnerDrop],
              directed_tracks[DupDrop]);
     $display("  flushes at %0d steps of an event, each followed by new events", flushes_checked);
+    $display("  every counter stepped to 65535, held there and counted again after a clear");
     $display("TEST PASSED");
     $finish;
   end
