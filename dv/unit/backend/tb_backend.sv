@@ -552,8 +552,14 @@ module tb_backend;
   logic [NumOutLinks-1:0] tx_ctrl;
   logic [NumOutLinks-1:0][WordWidth-1:0] tx_data;
 
+  // The merger and egress clock is stopped for the counter run at the end, which leaves
+  // them idle, because their evaluation would take most of that run's simulation time.
+  bit pipe_stopped = 1'b0;
+  logic pipe_clk;
+  assign pipe_clk = clk & !pipe_stopped;
+
   bht_merger u_merger (
-      .clk_i                   (clk),
+      .clk_i                   (pipe_clk),
       .rst_ni                  (rst_n),
       .flush_i                 (flush),
       .sched_merge_i           (sched_merge),
@@ -574,7 +580,7 @@ module tb_backend;
   bht_egress #(
       .VertexEnable(1'b1)
   ) u_egress (
-      .clk_i                   (clk),
+      .clk_i                   (pipe_clk),
       .rst_ni                  (rst_n),
       .flush_i                 (flush),
       .sched_egress_i          (sched_egress),
@@ -1994,6 +2000,8 @@ module tb_backend;
   // then cross the top with their largest increments.
   task automatic count_to_saturation();
     increments_on = 0;
+    @(negedge clk);
+    pipe_stopped = 1'b1;
     apb(1, 16'h0008, 32'h4);
     check_counters(0, "after the clear");
     step_counters(65534, 0);
