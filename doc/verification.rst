@@ -918,8 +918,9 @@ specification. The mutants of a unit run against its testbench.
      - Directed duplicate constellations (chains of three and four, quality
        against ownership, guard band edges), the duplicate rule, ranking,
        vertex result and output frames of random events, a flush in
-       mid-frame, and register accesses against a register model, with an
-       access pending when reset ends
+       mid-frame, register accesses against a register model, with an
+       access pending when reset ends, and every register file counter run
+       to saturation and cleared
    * - ``vertex_hist``
      - vertex histogrammer and egress
      - Every weight index, bins at the window bounds and the range ends,
@@ -934,6 +935,27 @@ specification. The mutants of a unit run against its testbench.
        the vertex histogram, the lock, truncation of the 73rd copy, every
        link status, commit and table write timing, frames cut by a re-lock
        and a reset, stub identities, and the duplicate and ownership rules
+
+The register file counters are saturated in ``backend`` by two runs, because
+a top-level test would need 65,535 events (2,359,260 cycles) to saturate a
+counter that takes one increment per event. The first run raises the
+truncation and bend-filter inputs by 9 and the reject, ownership and duplicate
+inputs by 4 in each of 7,300 cycles, which saturates the truncation and
+bend-filter counters, and reads them before and after a clear. The second run
+comes after every other case, so the random draws of the earlier cases do not
+change. It raises all counter inputs by one in each of 65,534 cycles, which is
+the fastest the per-link error, overflow, event, resynchronization and lock
+counters take, since each adds at most one per cycle. All 113 counters (the 90
+per-link error counters, 8 truncation and 8 overflow counters and the seven
+single counters) are then read at 65,534. One cycle of the largest increments
+(1, or 9 and 4 for the multi-increment counters) takes every counter to
+65,535, and they still read 65,535 after 100 more such cycles. After a clear
+they read 0, and 2 after two more cycles of single increments. Every read is
+compared with the register model, and the model value with the expected count.
+The merger and egress clock is stopped for this run, because the two units
+are idle and their evaluation would take most of its simulation time. The run
+takes 67,681 cycles on each seed (``make unit.backend.1``, whose log prints
+it).
 
 Bound checkers
 --------------

@@ -1998,10 +1998,13 @@ module tb_backend;
   // Every counter is raised by one per cycle, the fastest that the once-per-event counters
   // take, so 65,534 cycles bring all 113 to one below the top. The multi-increment counters
   // then cross the top with their largest increments.
+  int count_cycles;
   task automatic count_to_saturation();
+    int first_cycle;
     increments_on = 0;
     @(negedge clk);
     pipe_stopped = 1'b1;
+    first_cycle = cycle;
     apb(1, 16'h0008, 32'h4);
     check_counters(0, "after the clear");
     step_counters(65534, 0);
@@ -2014,6 +2017,7 @@ module tb_backend;
     check_counters(0, "cleared at the top");
     step_counters(2, 0);
     check_counters(2, "two cycles after the clear");
+    count_cycles = cycle - first_cycle;
   endtask
 
   initial begin
@@ -2029,7 +2033,8 @@ module tb_backend;
              constellations, directed_tracks[Kept], directed_tracks[OwnerDrop],
              directed_tracks[DupDrop]);
     $display("  flushes at %0d steps of an event, each followed by new events", flushes_checked);
-    $display("  every counter stepped to 65535, held there and counted again after a clear");
+    $display("  every counter stepped to 65535, held there and counted again after a clear in %0d cycles",
+             count_cycles);
     $display("TEST PASSED");
     $finish;
   end
