@@ -352,17 +352,22 @@ The Gate level section of `doc/verification.rst` has the table.
   remover, the estimator's selection stage (52,286 cells, which the reduced
   size does not change) and the estimator (whose own logic is not a module of
   its own) were not started.
-- No counter that takes at most one increment per event is driven to
-  saturation at the top level. These are the 90 per-link error counters, the
+- No top-level test drives a counter that takes at most one increment per
+  event to saturation. These are the 90 per-link error counters, the
   overflow counters and the event, resynchronization and lock counters. Each
   would need 65,535 events, which is 2,359,260 cycles or about 25 minutes of
-  simulation (the 12,329 cycles of `saturation` take 7.7 seconds).
-  `reject_saturation` saturates the fit-reject counter instead, with a
+  simulation (the 12,329 cycles of `saturation` take 7.7 seconds). The
+  backend unit testbench saturates them at unit level instead. It drives the
+  register file's counter inputs directly, one increment per cycle, and
+  takes every one of the 113 counters, the ownership-drop counter included,
+  through 65,534 and 65,535, holds it there and clears it (67,681 cycles in
+  `make unit.backend.1`). That run checks the counters alone, not the units
+  that raise their increments. At the top level `reject_saturation` saturates the fit-reject counter, with a
   missing link and a CRC error counted in every event beside it, and the
   truncation, bend-filter and duplicate-removal counters are saturated by
   `truncation_saturation`, `saturation` and `merger_removal_saturation`. The
-  ownership-drop counter, which takes up to 128 per event, is not saturated
-  by any test.
+  ownership-drop counter, which takes up to 128 per event, is saturated by
+  no top-level test.
 - `make ci` on two cores misses the half-hour aim, at 68 minutes (see
   Running).
 - With a `residual_cut` below 3, single stubs at y = 2047 in layer 0 and
