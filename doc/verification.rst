@@ -756,8 +756,9 @@ The last column names the design review cases that the test covers.
      - The sector 0 truncation counter reads 65,448 (216 copies per event)
        before the saturating event and 65,535 after it and after two more,
        the other sectors read 0, and every full event sets the sector 0
-       truncation flag. No per-link error counter is run to saturation,
-       because one count per event would take 65,535 events.
+       truncation flag. No per-link error counter is run to saturation at
+       the top level, because one count per event would take 65,535 events
+       (the backend unit testbench saturates them).
      -
    * - ``reset_words``
      - 77
@@ -808,8 +809,9 @@ The last column names the design review cases that the test covers.
        0 after the clear and 384 three events later. The link 3 and link 12
        error counters equal the event count and the other 88 read 0. The
        once-per-event counters (link errors, overflows, events,
-       resynchronizations and locks) are not run to saturation, because that
-       would take 65,535 events.
+       resynchronizations and locks) are not run to saturation at the top
+       level, because that would take 65,535 events (the backend unit
+       testbench saturates them).
      -
    * - ``bin_count_saturation``
      - 81
