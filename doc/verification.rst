@@ -2148,8 +2148,9 @@ Results
 ~~~~~~~
 
 Every netlist below was synthesized again, by ``make synth-unit``'s rule,
-and every run used it. The netlists of the ingress, the merger and the egress
-were made from the RTL of this release. Those of the other eight units were
+and every run used it. The netlists of the ingress, the estimator, the merger
+and the egress were made from the RTL of this release, the estimator's after
+its split into parts. Those of the other seven units were
 made before this release's last RTL changes, which changed none of them but
 for whitespace (the aligner's flush-closed header window, the merger's flush
 rule and the egress's named widths came later). Each unit was run
@@ -2229,14 +2230,14 @@ C++ compile of ``tb_top``, and the Icarus build and run of the reset check.
      - 3 min, 1.2 GB
      - 2 min, 2.5 GB
    * - ``bht_estimator``
-     - 105,428
-     - 255,471
+     - 106,000
+     - 256,109
      - passed
      - passed
-     - 38 s, 1.6 GB
+     - 45 s, 1.8 GB
      - 4 min, 3.0 GB
-     - 3 min, 0.8 GB
-     - 38 s, 1.0 GB
+     - 5 min, 0.8 GB
+     - 18 s, 1.0 GB
    * - ``bht_merger``
      - 267,571
      - 865,669
