@@ -1038,7 +1038,7 @@ The states are those at the end of this release's work.
    * - ``bht_sector_fifo``
      - reduced
      - 31,849
-     - not laid out. Stopped in detailed routing after 156 minutes with 16,781 violations, past clock tree synthesis (setup slack 0.66 ns) and global routing
+     - not laid out, two attempts. The first stopped in detailed routing after 156 minutes with 16,781 violations. The second, at 30 percent utilization, was stopped in the first pass of detailed routing with 6,458 violations after 2 h 11 min (setup slack 1.42 ns at the slow corner after global routing)
    * - ``bht_stub_store``
      - full
      - 23 and four macros
@@ -1053,8 +1053,8 @@ The states are those at the end of this release's work.
      - not laid out, two attempts (see Results). The first stopped at clock tree synthesis on the constraints error, since fixed. The second left 20 global routing cells over capacity
    * - ``bht_associator``
      - reduced
-     - 98,228
-     - not laid out. Not started
+     - 98,228, reduced 34,208 in the flow
+     - not laid out, one attempt at 30 percent utilization, stopped in the second pass of detailed routing with 12,880 violations left by the first, after 1 h 22 min (setup slack 1.23 ns after global routing)
    * - ``bht_estimator_control``
      - full
      - 5,455
@@ -1074,7 +1074,7 @@ The states are those at the end of this release's work.
    * - ``bht_estimator_regress``
      - full
      - 39,573
-     - not laid out. Stopped in detailed routing after 151 minutes with 4,280 violations half-way through the first pass
+     - not laid out, two attempts. The first stopped in detailed routing after 151 minutes with 4,280 violations half-way through the first pass. The second was stopped in detailed routing before its first pass after 2 h 12 min, 52 minutes of them in global routing (setup slack 1.53 ns after global routing). The flow's synthesis gives 95,233 cells, so the core is sized for more than twice the placed area
    * - ``bht_estimator_grade``
      - full
      - 10,773
@@ -1093,8 +1093,8 @@ The states are those at the end of this release's work.
      - laid out (Results)
    * - ``bht_dup_remover``
      - reduced
-     - 126,614
-     - not laid out. Not started
+     - 126,614, reduced 27,758 in the flow
+     - not laid out, one attempt at 30 percent utilization, stopped in the first pass of detailed routing with 7,404 violations after 2 h 11 min. Setup slack was -0.07 ns at the slow corner after global routing, on the path from the beaten flags through the keep logic to the kept outputs
    * - ``bht_merge_rank``
      - full
      - 1,992
@@ -1102,11 +1102,11 @@ The states are those at the end of this release's work.
    * - ``bht_merge_output``
      - reduced
      - 87,586, reduced 21,970
-     - not laid out. Stopped in detailed routing after 147 minutes with 18,097 violations
+     - not laid out, two attempts. The first stopped in detailed routing after 147 minutes with 18,097 violations. The second, at 30 percent utilization, was stopped in the first pass of detailed routing with 3,835 violations after 2 h 11 min (setup slack 1.55 ns after global routing)
    * - ``bht_vertex``
      - reduced
      - reduced 10,663
-     - not laid out. In the first pass of detailed routing at the end of this release's work
+     - not laid out, two attempts. The first was stopped in its first pass of detailed routing. The second, at 30 percent utilization, left 9,051 violations after the first pass and was stopped in the second with 7,936 after 2 h 11 min (setup slack 0.01 ns after global routing)
    * - ``bht_reset_sync``
      -
      - 3

@@ -556,3 +556,9 @@ layer 6, and random tracks and cuts), two single-stub layers where a flat line
 through either stub would keep more layers than line A, three and four
 single-stub layers, and equal cost sums of the lines (A, B and C; A and B; A
 and C; B and C) that keep different stubs.
+
+The split of the estimator into its parts was checked against the estimator
+before the split by a sequential equivalence proof of the whole pipe at full
+size (pipe 0), with the registers of both versions paired by name and ABC's
+``dprove`` proving every output and paired register equal from an all-zero
+start, in 144 s. The proof was run by hand and is not a make target.
