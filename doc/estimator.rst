@@ -561,4 +561,5 @@ The split of the estimator into its parts was checked against the estimator
 before the split by a sequential equivalence proof of the whole pipe at full
 size (pipe 0), with the registers of both versions paired by name and ABC's
 ``dprove`` proving every output and paired register equal from an all-zero
-start, in 144 s. The proof was run by hand and is not a make target.
+start, in 144 s. The proof is not part of any make target and was not repeated
+after the split landed, whose RTL it covers unchanged.
