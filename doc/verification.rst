@@ -1380,7 +1380,7 @@ reported as listed only if ``dv/known_issues.list`` had a line named
 ``coverage``, and it has none.
 
 The coverage report of the ``make ci`` run of the Runs section covered
-97.0% of the lines (2,404 of 2,479) and 96.6% of the branches (624 of 646),
+97.0% of the lines (2,408 of 2,483) and 96.6% of the branches (632 of 654),
 with no exclusion.
 
 Shared stubs between fitted tracks
@@ -2331,9 +2331,9 @@ every word of every run.
      - none
 
 With the unit testbenches on seeds 1 to 3 and the sixteen runs of ``make
-formal``, the ``.ci/run`` of this release's tree gave 142 runs passed, none
-failed and 11 skipped or listed. It ran on all eight cores beside layout runs,
-so its time of 56 minutes is not a measurement. The earlier two-core run, on
+formal``, the ``.ci/run`` of this release's tree gave 145 runs passed, none
+failed and 11 skipped or listed. It ran on six cores beside up to ten layout
+runs, so its time of 70 minutes is not a measurement. The earlier two-core run, on
 the tree before this release's new tests, gave 128 passed.
 
 Known issues

@@ -156,9 +156,10 @@ machine otherwise idle, took 15 minutes (111 CPU-minutes) with the same
 results. Both are inside CI's two-hour limit; the two-core run misses the aim
 of half an hour. Those runs were made before this release added ten top-level
 tests (about a minute and a half of simulation), one proof (half a minute) and
-new unit cases. A run of `.ci/run` on this release's tree, on all eight cores
-shared with layout runs and so not a timing measurement, passed 142 runs,
-failed none and skipped or listed 11.
+new unit cases. A run of `.ci/run` on this release's tree, on six cores
+shared with up to ten layout runs and so not a timing measurement, took
+70 minutes, passed 145 runs, failed none and skipped or listed 11, and
+left 4.1 GB in its build folder.
 
 ## Builds
 
@@ -200,7 +201,7 @@ with the reference model in `dv/tb/model`. The figures above are from the
 `.ci/run` of this release's tree and equal those of the earlier two-core run.
 
 `make coverage` over the runs of this release's `.ci/run` gave 97.0% of the
-lines (2,404 of 2,479) and 96.6% of the branches (624 of 646) of `rtl/`, with no exclusion, and hit
+lines (2,408 of 2,483) and 96.6% of the branches (632 of 654) of `rtl/`, with no exclusion, and hit
 all 96 cover points of the testbench, with no waiver. The mutant table has
 30 mutants killed, 9 proved equivalent and 2 waived, with none surviving. The deliberate latency bug of `dv/tb/bugs/bugs.tsv`
 (one more output register, with the package's latency raised to match) fails
