@@ -1046,7 +1046,7 @@ The states are those at the end of this release's work.
    * - ``bht_accumulator``
      - reduced
      - 116,727, reduced 15,618
-     - laid out with the earlier port timing (Results), at the first attempt with the flow's usual layer derating. Not run again in this release
+     - laid out (Results). An earlier run with the former port timing was also clean
    * - ``bht_peak_finder``
      - full
      - 14,203
@@ -1058,11 +1058,11 @@ The states are those at the end of this release's work.
    * - ``bht_estimator_control``
      - full
      - 5,455
-     - not laid out. Not started
+     - laid out (Results)
    * - ``bht_estimator_ends``
      - full
      - 8,829
-     - not laid out. Not started
+     - laid out (Results)
    * - ``bht_estimator_line``
      - full
      - 13,431, one of three
@@ -1366,12 +1366,28 @@ again.
      - 54 min
    * - ``bht_accumulator``
      - reduced
-     - 18,667
-     - 292,147
-     - 48.6%
-     - 0.681 / 2.123
-     - 0.335 / 0.058
-     - 2 h 45 min, earlier port timing
+     - 18,544
+     - 290,095
+     - 48.2%
+     - 1.407 / 2.186
+     - 0.369 / 0.176
+     - 95 min
+   * - ``bht_estimator_control``
+     - full
+     - 12,823
+     - 271,864
+     - 59.9%
+     - 0.550 / 1.857
+     - 0.399 / 0.143
+     - 28 min
+   * - ``bht_estimator_ends``
+     - full
+     - 17,994
+     - 300,610
+     - 55.8%
+     - 1.311 / 2.145
+     - 0.426 / 0.132
+     - 116 min
 
 Cells and area count the standard cells of the final layout without fill, so
 they include the clock tree and the buffers of the timing repair, most of them

@@ -276,13 +276,14 @@ routed, no DRC violation and no negative slack at either corner at 80 MHz
 | `bht_stub_store` (four SRAM macros) | full | 1,740 | 16,317 | 69.9% | 0.654 / 4.489 | 0.381 / 0.241 | 6 min |
 | `bht_merge_intake` | reduced | 26,950 | 562,611 | 54.2% | 1.170 / 2.063 | 0.392 / 0.132 | 70 min |
 | `bht_merge_rank` | full | 4,391 | 66,010 | 55.6% | 1.365 / 2.158 | 0.402 / 0.176 | 13 min |
+| `bht_accumulator` | reduced | 18,544 | 290,095 | 48.2% | 1.407 / 2.186 | 0.369 / 0.176 | 95 min |
+| `bht_estimator_control` | full | 12,823 | 271,864 | 59.9% | 0.550 / 1.857 | 0.399 / 0.143 | 28 min |
+| `bht_estimator_ends` | full | 17,994 | 300,610 | 55.8% | 1.311 / 2.145 | 0.426 / 0.132 | 116 min |
 
 The dies of the distributor's acceptance and pop stages and of the schedule
 are sized for their port bits (5,796, 2,127 and 4,331), hence the acceptance
-stage's low utilization. The reduced accumulator was laid out clean before this release
-with the earlier port timing (setup 0.681 / 2.123 ns, hold 0.335 / 0.058 ns)
-and was not run again. The other units and parts have no clean layout of this
-release (see Known issues). The Layout section of `doc/architecture.rst` lists
+stage's low utilization. The other units and parts have no clean layout of
+this release (see Known issues). The Layout section of `doc/architecture.rst` lists
 every unit and part with its size and state.
 
 ### Gate level (`make gate`)
