@@ -1395,14 +1395,20 @@ hold buffers for the 0.2 ns margin. Run time is the wall-clock time of
 ``make pnr-<unit>``. The acceptance stage's die is sized for its pins, hence
 its utilization of 2.4 percent.
 
-Of the other runs of this release, the intake FIFO (after clock tree synthesis
-with 0.66 ns of setup slack and global routing without overflow), the merger's
-output buffer and the estimator's regression were stopped in detailed routing
-after 156, 147 and 151 minutes, with 16,781, 18,097 and 4,280 violations left,
-so that smaller units could finish. The reduced vertex histogrammer was in its
-first pass of detailed routing at the end of this release's work. The
-associator, the duplicate remover and the estimator's parts other than the
-regression were not started. The first two runs, of the peak finder and the
+The second attempts of this release at the intake FIFO, the merger's output
+buffer, the vertex histogrammer and the estimator's regression, with the
+first attempts at the associator and the duplicate remover, ran together with
+the estimator's parts and the accumulator, up to ten runs at a time on six
+cores beside ``.ci/run``. The flop-heavy parts ran at 30 percent utilization.
+After about two hours, none of the six had finished its first or second pass
+of detailed routing, and they were stopped so that the smaller runs could
+finish. Their states and figures are in the table of units and parts. Setup
+met at the slow corner after global routing in all of them but the duplicate
+remover (-0.07 ns, on the path from its beaten flags through the keep logic
+to its kept outputs, an output that does not leave a flop). In the earlier
+attempts the intake FIFO, the merger's output buffer and the regression had
+been stopped after 156, 147 and 151 minutes with 16,781, 18,097 and 4,280
+violations left. The first two runs, of the peak finder and the
 aligner, stopped at clock tree synthesis, because ``syn/pnr/cts_repair.tcl``
 looked for the constraints in ``SDC_FILE``, which the flow erases from the
 environment of every stage but synthesis. It now reads ``PNR_SDC``, and both

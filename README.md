@@ -342,19 +342,22 @@ The Gate level section of `doc/verification.rst` has the table.
   flops to the FIFO banks, and a few bits of the pop stage, the merger intake
   and the ranking). `make synth-unit` of the parent times them across the
   parts; a layout run of one part does not.
-- Layout is not complete. The peak finder
-  missed twice: with the platform's derating its detailed routing still had
-  45,869 violations a tenth of the way into the first repair pass, and with
-  the derating of 0.5 (setup 1.290 / 2.077 ns and hold 0.382 / 0.196 ns after
-  clock tree synthesis) global routing left 20 routing cells over capacity.
-  The intake FIFO, the merger's output buffer and the estimator's regression
-  were stopped in detailed routing after about two and a half hours with
-  16,781, 18,097 and 4,280 violations left, and the reduced vertex
-  histogrammer was still in its first pass of detailed routing at the end of
-  this release's work. The associator, the duplicate
-  remover, the estimator's selection stage (52,286 cells, which the reduced
-  size does not change) and the estimator (whose own logic is not a module of
-  its own) were not started.
+- Layout is not complete, so `make pnr` does not pass and release 1.0 is not
+  reached. The peak finder missed at both attempts: with the platform's
+  derating its detailed routing still had 45,869 violations a tenth of the
+  way into the first repair pass, and with the derating of 0.5 (setup
+  1.290 / 2.077 ns and hold 0.382 / 0.196 ns after clock tree synthesis)
+  global routing left 20 routing cells over capacity. The intake FIFO, the
+  merger's output buffer, the vertex histogrammer and the estimator's
+  regression did not finish detailed routing at either attempt. At the
+  second, on a machine shared by up to ten runs, they were stopped after
+  about two hours with 6,458, 3,835 and 7,936 violations, and the regression
+  before the end of its first pass. The associator and the duplicate remover
+  were stopped at their first attempt with 12,880 and 7,404 violations. The duplicate
+  remover's kept outputs come through logic from its flops and had -0.07 ns
+  of setup slack after global routing. The states of the estimator's grade,
+  line and choice parts are given under Layout. The Layout section of
+  `doc/architecture.rst` has every figure.
 - No top-level test drives a counter that takes at most one increment per
   event to saturation. These are the 90 per-link error counters, the
   overflow counters and the event, resynchronization and lock counters. Each
