@@ -1065,12 +1065,12 @@ The states are those at the end of this release's work.
      - laid out (Results)
    * - ``bht_estimator_line``
      - full
-     - 13,431, one of three
-     - not laid out. Not started
+     - 13,431, one of three, 28,087 in the flow
+     - not laid out, one attempt, still in the third pass of detailed routing at the end of this release's work, with 11,889 and 6,038 violations after the first two
    * - ``bht_estimator_choice``
      - full
      - 4,680
-     - not laid out. Not started
+     - laid out (Results)
    * - ``bht_estimator_regress``
      - full
      - 39,573
@@ -1078,7 +1078,7 @@ The states are those at the end of this release's work.
    * - ``bht_estimator_grade``
      - full
      - 10,773
-     - not laid out. Not started
+     - laid out (Results)
    * - ``bht_estimator_select``
      -
      - 53,771 with its parts
@@ -1388,6 +1388,22 @@ again.
      - 1.311 / 2.145
      - 0.426 / 0.132
      - 116 min
+   * - ``bht_estimator_choice``
+     - full
+     - 9,719
+     - 137,666
+     - 51.9%
+     - 0.917 / 2.223
+     - 0.397 / 0.152
+     - 40 min
+   * - ``bht_estimator_grade``
+     - full
+     - 16,644
+     - 210,496
+     - 44.9%
+     - 1.264 / 2.238
+     - 0.404 / 0.140
+     - 130 min
 
 Cells and area count the standard cells of the final layout without fill, so
 they include the clock tree and the buffers of the timing repair, most of them
