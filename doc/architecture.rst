@@ -1065,8 +1065,8 @@ The states are those at the end of this release's work.
      - laid out (Results)
    * - ``bht_estimator_line``
      - full
-     - 13,431, one of three, 28,087 in the flow
-     - not laid out, one attempt, still in the third pass of detailed routing at the end of this release's work, with 11,889 and 6,038 violations after the first two
+     - 13,431, one of three
+     - laid out (Results)
    * - ``bht_estimator_choice``
      - full
      - 4,680
@@ -1404,6 +1404,14 @@ again.
      - 1.264 / 2.238
      - 0.404 / 0.140
      - 130 min
+   * - ``bht_estimator_line``
+     - full
+     - 22,652
+     - 244,588
+     - 32.6%
+     - 1.527 / 2.222
+     - 0.457 / 0.164
+     - 155 min
 
 Cells and area count the standard cells of the final layout without fill, so
 they include the clock tree and the buffers of the timing repair, most of them

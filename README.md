@@ -281,6 +281,7 @@ routed, no DRC violation and no negative slack at either corner at 80 MHz
 | `bht_estimator_ends` | full | 17,994 | 300,610 | 55.8% | 1.311 / 2.145 | 0.426 / 0.132 | 116 min |
 | `bht_estimator_choice` | full | 9,719 | 137,666 | 51.9% | 0.917 / 2.223 | 0.397 / 0.152 | 40 min |
 | `bht_estimator_grade` | full | 16,644 | 210,496 | 44.9% | 1.264 / 2.238 | 0.404 / 0.140 | 130 min |
+| `bht_estimator_line` (one of three) | full | 22,652 | 244,588 | 32.6% | 1.527 / 2.222 | 0.457 / 0.164 | 155 min |
 
 The dies of the distributor's acceptance and pop stages and of the schedule
 are sized for their port bits (5,796, 2,127 and 4,331), hence the acceptance
@@ -357,9 +358,8 @@ The Gate level section of `doc/verification.rst` has the table.
   before the end of its first pass. The associator and the duplicate remover
   were stopped at their first attempt with 12,880 and 7,404 violations. The duplicate
   remover's kept outputs come through logic from its flops and had -0.07 ns
-  of setup slack after global routing. One line of the estimator (a part of
-  three equal copies) was still in its third pass of detailed routing at the
-  end of this release's work, with 5,983 violations. The Layout section of
+  of setup slack after global routing. Of the estimator's parts, only the
+  regression has no clean layout. The Layout section of
   `doc/architecture.rst` has every figure.
 - No top-level test drives a counter that takes at most one increment per
   event to saturation. These are the 90 per-link error counters, the
