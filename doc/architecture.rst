@@ -1094,7 +1094,7 @@ The states are those at the end of this release's work.
    * - ``bht_dup_remover``
      - reduced
      - 126,614, reduced 27,758 in the flow
-     - not laid out, one attempt at 30 percent utilization, stopped in the first pass of detailed routing with 7,404 violations after 2 h 11 min. Setup slack was -0.07 ns at the slow corner after global routing, on the path from the beaten flags through the keep logic to the kept outputs
+     - not laid out, one attempt at 30 percent utilization, stopped in the first pass of detailed routing with 7,404 violations after 2 h 11 min. Setup slack was -0.07 ns at the slow corner after global routing, on the path from the beaten flags through the keep logic to the kept outputs. That attempt read the remover before its outcome was registered. The outcome now leaves flops (see the back-end document), so this path ends inside the remover
    * - ``bht_merge_rank``
      - full
      - 1,992

@@ -149,12 +149,13 @@ only until the decision, which comes two cycles before the next intake starts.
    * - ``dup_merge_done_o``
      - out
      - 1
-     - decision cycle, three cycles after the last step
+     - decision cycle, three cycles after the last step, from a flop
    * - ``dup_merge_kept_o``, ``dup_merge_owner_drop_o``,
        ``dup_merge_dup_drop_o``
      - out
      - 128 each
-     - outcome per entry, valid in the decision cycle
+     - outcome per entry from flops, valid in the decision cycle and held
+       until the next decision
 
 .. list-table:: Intake bank, per entry
    :header-rows: 1
@@ -230,10 +231,14 @@ zero and take no flop. The matrix lets the decision look one step along a
 chain of duplicates without a second comparison pass, which would not fit in
 the four cycles between the last intake step and the rank start.
 
-Three cycles after the last intake step the decision is made for all 128
-entries at once. An entry that is not beaten is dominant. An entry is
-dominated when the AND of its beaten-by row with the inverted beaten bits is
-not zero, that is when a dominant duplicate beats it.
+The decision is made for all 128 entries at once, in the update cycle of the
+last intake step (two cycles after it), and is registered at the end of that
+cycle. It is formed from the next state of the bank, that is from the bits as
+this last update leaves them, so the registered outcome equals the rule
+applied to the bank in the decision cycle, three cycles after the last step.
+Every output of the remover thus leaves a flop. An entry that is not beaten is
+dominant. An entry is dominated when the AND of its beaten-by row with the
+inverted beaten bits is not zero, that is when a dominant duplicate beats it.
 
 .. list-table::
    :header-rows: 1
@@ -275,7 +280,11 @@ total, so both are ready at the rank start and ``LatDedup`` is 0.
    * - duplicate bits updated, or output buffer written
      - 2 to 33
      - 2 to 33
-   * - decision, outcome bits written, sector popcounts
+   * - decision registered in the remover
+     - 33
+     -
+   * - decision on the remover outputs, outcome bits written, sector
+       popcounts
      - 34
      -
    * - rank bases and total
@@ -562,6 +571,8 @@ Storage
      - 64 x 63 + 64 x 95 = 10,112 flops
    * - duplicate remover comparison stages
      - about 660 flops
+   * - duplicate remover outcome
+     - 3 x 128 + 1 flops
    * - merger track buffers
      - 2 x 128 x 61 flops
    * - merger outcome bits

@@ -348,41 +348,63 @@ module bht_dup_remover
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      has_dup_q <= '0;
-      beaten_q  <= '0;
-    end else if (merge_dup_clear_i) begin
-      has_dup_q <= '0;
-      beaten_q  <= '0;
-    end else begin
-      has_dup_q <= has_dup_q | has_dup_set;
-      beaten_q  <= beaten_q | beaten_set;
-    end
-  end
-
-  // beaten_by_q[y][x] is set when x is a duplicate of y and beats it, and the mask leaves no
+  // next state of the duplicate bits
+  // beaten_by[y][x] is set when x is a duplicate of y and beats it, and the mask leaves no
   // flop where x and y are never compared
+  logic [NumTracks-1:0] has_dup_next;
+  logic [NumTracks-1:0] beaten_next;
+  logic [NumTracks-1:0][NumTracks-1:0] beaten_by_next;
+
+  always_comb begin
+    has_dup_next = merge_dup_clear_i ? '0 : has_dup_q | has_dup_set;
+    beaten_next  = merge_dup_clear_i ? '0 : beaten_q | beaten_set;
+    for (int entry = 0; entry < NumTracks; entry++) begin
+      beaten_by_next[entry] = merge_dup_clear_i ? '0 :
+          (beaten_by_q[entry] | beaten_by_set[entry]) & ComparedPairs[entry];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      has_dup_q <= '0;
+      beaten_q  <= '0;
+    end else begin
+      has_dup_q <= has_dup_next;
+      beaten_q  <= beaten_next;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int entry = 0; entry < NumTracks; entry++) begin
         beaten_by_q[entry] <= '0;
       end
-    end else if (merge_dup_clear_i) begin
-      for (int entry = 0; entry < NumTracks; entry++) begin
-        beaten_by_q[entry] <= '0;
-      end
     end else begin
       for (int entry = 0; entry < NumTracks; entry++) begin
-        beaten_by_q[entry] <= (beaten_by_q[entry] | beaten_by_set[entry]) & ComparedPairs[entry];
+        beaten_by_q[entry] <= beaten_by_next[entry];
       end
     end
   end
 
-  // decision, valid in the cycle after the last update
+  // decision, registered in the update cycle of the last step
+  // The outcome is formed from the next state of the bank, so that it leaves flops in the
+  // decision cycle with the value that the bank itself gives there.
   // a track that no duplicate beats is dominant, and only a dominant winner drops its duplicate
-  logic done_q;
+  logic [NumTracks-1:0] present_next;
+  logic [NumTracks-1:0] guard_next;
   logic [NumTracks-1:0] dominated;
+  logic done_q;
+  logic [NumTracks-1:0] kept_q;
+  logic [NumTracks-1:0] owner_drop_q;
+  logic [NumTracks-1:0] dup_drop_q;
+
+  always_comb begin
+    for (int entry = 0; entry < NumTracks; entry++) begin
+      present_next[entry] = entry_write[entry] | (present_q[entry] & ~merge_dup_clear_i);
+      guard_next[entry] = entry_write[entry] ? lane_guard[pipe_of(entry)] : guard_q[entry];
+      dominated[entry] = |(beaten_by_next[entry] & ~beaten_next);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -392,15 +414,17 @@ module bht_dup_remover
     end
   end
 
-  always_comb begin
-    for (int entry = 0; entry < NumTracks; entry++) begin
-      dominated[entry] = |(beaten_by_q[entry] & ~beaten_q);
+  always_ff @(posedge clk_i) begin
+    if (last_s2 && !flush_i) begin
+      kept_q       <= present_next & ((has_dup_next & ~dominated) | (~has_dup_next & guard_next));
+      owner_drop_q <= present_next & ~has_dup_next & ~guard_next;
+      dup_drop_q   <= present_next & has_dup_next & dominated;
     end
   end
 
-  assign dup_merge_done_o = done_q;
-  assign dup_merge_kept_o = present_q & ((has_dup_q & ~dominated) | (~has_dup_q & guard_q));
-  assign dup_merge_owner_drop_o = present_q & ~has_dup_q & ~guard_q;
-  assign dup_merge_dup_drop_o = present_q & has_dup_q & dominated;
+  assign dup_merge_done_o       = done_q;
+  assign dup_merge_kept_o       = kept_q;
+  assign dup_merge_owner_drop_o = owner_drop_q;
+  assign dup_merge_dup_drop_o   = dup_drop_q;
 
 endmodule
