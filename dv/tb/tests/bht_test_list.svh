@@ -136,6 +136,10 @@ function automatic bht_test create_test(string name, bht_env env);
       bht_fit_noise_tie_test test = new(env);
       return test;
     end
+    "fit_short_cut": begin
+      bht_fit_short_cut_test test = new(env);
+      return test;
+    end
     "merger_eta_chain": begin
       bht_merger_eta_chain_test test = new(env);
       return test;

@@ -1175,5 +1175,204 @@ class bht_fit_noise_tie_test extends bht_layout_test;
     $display("%s: %0d events", name, events.size());
   endtask
 endclass
+
+// single stubs at the extreme residuals of one bin, 2047 in layer 0 and -2048 in layer 6 (row V4
+// of the design review). The floor of the slope product puts line A's estimate of layer 6 at
+// -2050, two from its own stub, so a residual cut of 0 or 1 drops layer 6. With K = 0 every
+// residual is a multiple of 16, so K is 4096, every stub votes in column 16 alone, P equals the
+// module radius, and each layer's radius is chosen to reach its residuals.
+class bht_fit_short_cut_test extends bht_bench_test;
+  localparam int Column = 16;
+  localparam int Sector = 2;
+  localparam int ZStub = -100;
+  localparam int Cuts = 4;
+  localparam int Cands = 3;
+
+  // line A through the two end stubs, worked from the specification; the stubs of layers 1 to
+  // 5 lie on it
+  int line_a[NumLayers] = '{2047, 1581, 1022, 371, -374, -1212, -2050};
+  int end_stub[NumLayers] = '{2047, 1581, 1022, 371, -374, -1212, -2048};
+
+  // candidates by row: two stubs in layers 1 to 5, the same without layer 3, one stub in every
+  // layer; the second stub of a layer lies 1024 from the line
+  int rows[Cands] = '{3, 7, 11};
+  int layers[Cands] = '{'h7F, 'h77, 'h7F};
+  int doubled[Cands] = '{'h3E, 'h36, 'h00};
+  string cand_names[Cands] = '{"two stubs in layers 1 to 5", "two stubs in layers 1, 2, 4 and 5",
+                               "one stub in every layer"};
+
+  // hand-worked masks at cuts 0 and 1 and at cuts 2 and 3, 0 for a fit reject (5 layers against
+  // a min_layers of 6). Line A is used throughout. With one stub in every layer the costs of
+  // lines A, B and C are 1, 3 and 4 at cut 0 and 2, 4 and 5 at cut 1.
+  int tight_mask[Cands] = '{'h3F, 0, 'h3F};
+  int open_mask[Cands] = '{'h7F, 'h77, 'h7F};
+
+  // a = 2977 and b = -2384 or -2383 for every fitted case, with chi2 0
+  localparam int Phi0Offset = (2048 + 2977) >>> 4;
+  localparam int Qpt = 8 * (2 * Column - 31) - 19;
+
+  function new(bht_env env);
+    super.new(env, "fit_short_cut");
+  endfunction
+
+  // P = r at K = 4096 and column 16, so a radius with r + y a multiple of 64 reaches residual y
+  function int radius_of(int layer);
+    int offset = (-end_stub[layer] - SpecLayerRadius[layer]) % 64;
+    return SpecLayerRadius[layer] + (offset < 0 ? offset + 64 : offset);
+  endfunction
+
+  function word_t short_entry(int layer);
+    word_t value = '0;
+    value[63] = 1'b1;
+    value[62:60] = 3'(layer);
+    value[59:48] = 12'(radius_of(layer));
+    value[33:26] = 8'd64;
+    value[25:12] = 14'(ZStub);
+    value[11:6] = 6'd8;
+    value[5:0] = 6'd16;
+    return value;
+  endfunction
+
+  // module m of every link is layer m
+  task short_start(output longint first, input bht_config c);
+    env.wait_until(env.reset_to[0] + 3);
+    for (int link = 0; link < NumLinks; link++) begin
+      for (int l = 0; l < NumLayers; l++) begin
+        word_t entry = short_entry(l);
+        bit [15:0] addr = 16'(AddrLutBase + AddrLutPairStride * (link / 2) + 8 * (128 * (link % 2) + l));
+        env.post_write(addr, entry[31:0]);
+        env.post_write(addr + 4, entry[63:32]);
+      end
+    end
+    env.apb_drain();
+    env.commit(c);
+    first = env.lock_at(env.next_start()) + PeriodCycles;
+  endtask
+
+  // phi0 = 64 s - 65536 - r for strip s, so the strip below puts the stub on the row and residual
+  function void short_stub(bht_event ev, int layer, int row, int residual, int track);
+    bht_stub stub = new();
+    int sum = residual + radius_of(layer);
+    int start = $urandom % NumLinks;
+    int link = -1;
+    if (sum % 64 != 0) $fatal(1, "short stub: residual %0d not reachable in layer %0d", residual, layer);
+    for (int i = 0; i < NumLinks; i++) begin
+      int candidate = (start + i) % NumLinks;
+      if (ev.link_stubs[candidate].size() >= StubsPerFrame) continue;
+      if (link < 0 || ev.link_stubs[candidate].size() < ev.link_stubs[link].size())
+        link = candidate;
+    end
+    stub.link = link;
+    stub.module_id = layer;
+    stub.layer = layer;
+    stub.strip = 64 * row + 32 + floor_div(sum, 64);
+    stub.column = 0;
+    stub.bend = 2 * Column - 31;
+    stub.track = track;
+    ev.link_stubs[link].push_back(stub);
+  endfunction
+
+  function bht_event short_event();
+    bht_event ev = env.gen.new_event();
+    for (int k = 0; k < Cands; k++) begin
+      bht_track_truth truth = new();
+      truth.index = k;
+      truth.qpt_value = 2 * Column - 31;
+      truth.phi0 = base_phi0(k);
+      truth.z0 = ZStub;
+      truth.tanl = 0.0;
+      ev.tracks.push_back(truth);
+      for (int l = 0; l < NumLayers; l++) begin
+        if (!layers[k][l]) continue;
+        short_stub(ev, l, rows[k], end_stub[l], k);
+        if (doubled[k][l]) short_stub(ev, l, rows[k], line_a[l] + (l < 4 ? -1024 : 1024), -1);
+      end
+    end
+    ev.finalize();
+    return ev;
+  endfunction
+
+  // phi0 of the bin centre
+  function int base_phi0(int k);
+    return 4096 + 256 * (rows[k] - 16) + 128;
+  endfunction
+
+  function int expected_mask(int k, int cut);
+    return cut < 2 ? tight_mask[k] : open_mask[k];
+  endfunction
+
+  function string expected_text(int k, int cut);
+    int mask = expected_mask(k, cut);
+    if (mask == 0) return "a fit reject";
+    return $sformatf("mask %07b quality %0d phi0 %0d qpt %0d", mask, popcount(mask),
+                     base_phi0(k) - 128 + Phi0Offset, Qpt);
+  endfunction
+
+  // output tracks and the model's fits against the hand-worked outcome
+  function void check_case(int index, int cut, ref int rejects);
+    bht_out_event out = output_of(cases[index].id);
+    bht_model_event predicted = env.model.event_of(cases[index].id);
+    int fitted = 0;
+    if (out == null || predicted == null) begin
+      env.fail($sformatf("%s: no output or no model event", case_names[index]));
+      return;
+    end
+    for (int k = 0; k < Cands; k++) begin
+      int mask = expected_mask(k, cut);
+      string want = expected_text(k, cut);
+      string seen = "no track";
+      string model_seen = "a fit reject";
+      if (mask == 0) rejects++;
+      else fitted++;
+      foreach (out.tracks[i]) begin
+        int distance = out.tracks[i].phi0 - base_phi0(k);
+        if (out.tracks[i].sector != Sector || distance < -512 || distance >= 512) continue;
+        seen = mask == 0 ? "a track" : $sformatf("mask %07b quality %0d phi0 %0d qpt %0d",
+                                                 out.tracks[i].mask, out.tracks[i].quality,
+                                                 out.tracks[i].phi0, out.tracks[i].qpt);
+      end
+      foreach (predicted.fitted[i])
+      if (predicted.fitted[i].sector == Sector && predicted.fitted[i].cand == k)
+        model_seen = $sformatf("mask %07b quality %0d phi0 %0d qpt %0d", predicted.fitted[i].mask,
+                               predicted.fitted[i].quality, predicted.fitted[i].phi0 & 16383,
+                               predicted.fitted[i].qpt);
+      if ((mask == 0 ? seen != "no track" : seen != want))
+        env.fail($sformatf("%s, %s: output has %s, the case expects %s", case_names[index],
+                           cand_names[k], seen, want));
+      if (model_seen != want)
+        env.fail($sformatf("%s, %s: the model predicts %s, the case expects %s", case_names[index],
+                           cand_names[k], model_seen, want));
+      $display("%s: %s, %s: expected %s, output %s, model %s", name, case_names[index],
+               cand_names[k], want, seen, model_seen);
+    end
+    if (out.tracks.size() != fitted)
+      env.fail($sformatf("%s: %0d tracks, expected %0d", case_names[index], out.tracks.size(),
+                         fitted));
+  endfunction
+
+  task run();
+    longint first;
+    bht_config c;
+    int rejects = 0;
+    if (!env.estimator_en) skip("this build has no track estimator (EstimatorEnable = 0)");
+    c = bench_config();
+    c.k = 4096;
+    c.qpt_gain = 4096;
+    c.min_layers = 6;
+    for (int cut = 0; cut < Cuts; cut++) begin
+      bht_config next = c.copy();
+      next.residual_cut = cut;
+      cases.push_back(short_event());
+      case_configs.push_back(next);
+      case_names.push_back($sformatf("residual cut %0d", cut));
+    end
+    env.model.keep_history = 1;
+    short_start(first, case_configs[0]);
+    run_cases(first);
+    for (int cut = 0; cut < Cuts; cut++) check_case(cut, cut, rejects);
+    settle_counters();
+    check_counter(AddrFitRejectCount, rejects, "fit rejects");
+  endtask
+endclass
 // verilator lint_on WIDTHEXPAND
 // verilator lint_on WIDTHTRUNC
