@@ -300,8 +300,15 @@ that relies on the model's words alone, the row says so.
        stub, so a ``residual_cut`` of 0 or 1 drops an end of the line.
      - lesser
      - None. A ``residual_cut`` below 3 is outside normal use.
-     - None. No test or proof covers this case, because no fix was made and
-       the case lies outside normal use.
+     - ``fit_short_cut`` sends the case at residual cuts 0, 1, 2 and 3 in
+       turn. Three candidates of one sector hold these end stubs. In the
+       first, layers 1 to 5 hold a stub on line A and a second one 1024
+       away, so that only line A is formed. The second is the same without
+       layer 3, and in the third every layer holds one stub on line A.
+       Each output track and each of the model's fits is checked against
+       the outcome worked from the specification, and so is the fit-reject
+       counter. Layer 6 leaves the mask at cuts 0 and 1, and the second
+       candidate is then a fit reject against a ``min_layers`` of 6.
    * - V5
      - At the reduced size the estimator reads candidates of event N up to 29
        cycles after their track start, after event N + 2 has reloaded the

@@ -823,6 +823,23 @@ The last column names the design review cases that the test covers.
        stubs shows a count of 7, which a wrapped count (an even number)
        never does
      -
+   * - ``fit_short_cut``
+     - 82
+     - 1-1
+     - A table of its own with K = 4096, where each layer's module radius
+       is chosen so that residuals of 2047 and -2048 can be reached. Three
+       candidates in column 16 of sector 2 have single stubs at 2047 in
+       layer 0 and -2048 in layer 6. The first has two stubs in each of
+       layers 1 to 5, one on line A and one 1024 away. The second is the
+       same without layer 3, and the third has one stub on line A in every
+       layer. The event is sent four times, with residual cuts of 0, 1, 2
+       and 3 and a minimum of 6 layers.
+     - Mask, quality, phi0 and q/pt of each candidate, in the output and in
+       the model's fits, against the outcome worked from the specification.
+       Line A puts layer 6 at -2050, so the layer is dropped at cuts 0
+       and 1 and the second candidate is a fit reject. The fit-reject
+       counter reads 2.
+     - V4
 
 A truth track is found when exactly one output track lies within 24 q/pt units
 (1.5 columns) and 384 phi units (1.5 rows) of it. In ``efficiency`` each output
