@@ -299,7 +299,7 @@ that relies on the model's words alone, the row says so.
        floor of the shift puts the estimate of layer 6 two units from its own
        stub, so a ``residual_cut`` of 0 or 1 drops an end of the line.
      - lesser
-     - None. A ``residual_cut`` below 3 is outside normal use.
+     - None. A ``residual_cut`` below 2 is outside normal use.
      - ``fit_short_cut`` sends the case at residual cuts 0, 1, 2 and 3 in
        turn. Three candidates of one sector hold these end stubs. In the
        first, layers 1 to 5 hold a stub on line A and a second one 1024

@@ -379,11 +379,12 @@ The Gate level section of `doc/verification.rst` has the table.
   no top-level test.
 - `make ci` on two cores misses the half-hour aim, at 68 minutes (see
   Running).
-- With a `residual_cut` below 3, single stubs at y = 2047 in layer 0 and
+- With a `residual_cut` of 0 or 1, single stubs at y = 2047 in layer 0 and
   y = -2048 in layer 6 put the first estimate of layer 6 two units from its
   own stub, so the cut drops an end of the line (case V4 of the design
-  review). No fix was made and no test covers it, because such a cut is
-  outside normal use.
+  review). No fix was made, because such a cut is outside normal use.
+  `fit_short_cut` sends the case at cuts 0 to 3 and checks the specified
+  outcome.
 - The egress reads the event summary in the cycle in which the next ranking
   rewrites it. This works because the write takes effect at the end of that
   cycle, and an assertion in the egress checker guards it.
