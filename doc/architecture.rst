@@ -673,27 +673,27 @@ the units times their copies, not the result of one run of the whole block.
    * - ``bht_merger``
      - 1
      - 218,767
-     - 267,571
+     - 267,849
      - 45,642
-     - 56,565
+     - 56,949
      - 54,272
-     - 5,375,137
+     - 5,390,988
    * - \ \ ``bht_merge_intake``
      - 1
      -
-     - 52,263
+     - 52,448
      -
      - 17,284
      -
-     - 1,450,184
+     - 1,450,611
    * - \ \ ``bht_dup_remover``
      - 1
      - 74,388
-     - 126,689
+     - 126,782
      - 10,229
-     - 21,145
+     - 21,529
      - 20,480
-     - 2,099,912
+     - 2,115,337
    * - \ \ ``bht_merge_rank``
      - 1
      -
@@ -745,11 +745,11 @@ the units times their copies, not the result of one run of the whole block.
    * - all copies
      -
      - 3,471,871
-     - 3,029,011
+     - 3,029,289
      - 570,867
-     - 562,634
+     - 563,018
      -
-     - 56,210,275
+     - 56,226,126
 
 Storage counts the elastic buffers of the link receivers (six words of 68
 bits), the configuration slots (2,728 bits) and descriptor slots (497 bits)
@@ -859,11 +859,11 @@ flattening it into its parent.
      - 2.384
      - 0.190
      - 6.435
-     - 4.705
+     - 4.245
      - 2.384
      - 462 of 714
-     - 25.6 min, 1.5 GB
-     - 5.9 min, 1.5 GB
+     - 8.4 min, 1.5 GB
+     - 4.1 min, 1.5 GB
    * - ``bht_vertex``
      - 2.447
      - 0.195
@@ -932,9 +932,14 @@ leaves flops. ``make synth-unit UNIT=bht_track_line SYNTH_BUILD=0-1`` gives
 3,638 cells and 926 flops per copy, 2.401 ns of setup slack, and 138 of its
 143 output bits from flops, the other five being constants.
 
+The duplicate remover, which the layout takes on its own, registers its
+outcome, so all 385 of its output bits leave flops. ``make synth-unit
+UNIT=bht_dup_remover`` gives 126,337 cells, 21,529 flops, 2.447 ns of setup
+slack and 7.739 ns from register to register.
+
 The Yosys and OpenROAD columns give the run time and peak memory of each
 unit, measured while other jobs shared the machine. The Yosys runs add up to
-109 minutes and the OpenROAD runs to 67 minutes, and no run needed more than
+92 minutes and the OpenROAD runs to 65 minutes, and no run needed more than
 1.6 GB.
 
 Not covered
@@ -1093,7 +1098,7 @@ The states are those at the end of this release's work.
      - laid out (Results)
    * - ``bht_dup_remover``
      - reduced
-     - 126,614, reduced 27,758 in the flow
+     - 126,337, reduced 27,758 in the flow (before the outcome was registered)
      - not laid out, one attempt at 30 percent utilization, stopped in the first pass of detailed routing with 7,404 violations after 2 h 11 min. Setup slack was -0.07 ns at the slow corner after global routing, on the path from the beaten flags through the keep logic to the kept outputs. That attempt read the remover before its outcome was registered. The outcome now leaves flops (see the back-end document), so this path ends inside the remover
    * - ``bht_merge_rank``
      - full
