@@ -3,8 +3,9 @@
 
 REDUCED_DEFINES := $(shell grep '^+define+' rtl/bht_reduced.f)
 
-# main-path tests of dv/tb/tests.list that the reduced size runs, on their own seeds
-REDUCED_TESTS := smoke random full_occupancy latency
+# tests of dv/tb/tests.list that the reduced size runs, on their own seeds: the main path, and
+# the counter saturation, which is skipped at the full size
+REDUCED_TESTS := smoke random full_occupancy latency event_counter_saturation
 REDUCED_RUNS := $(foreach test,$(TOP_TESTS),\
   $(if $(filter $(lastword $(subst @, ,$(test))),$(REDUCED_TESTS)),top.reduced.$(firstword $(subst @, ,$(test)))))
 
@@ -14,10 +15,13 @@ $(BUILD)/tb/reduced/sim: FORCE
 
 $(foreach run,$(REDUCED_RUNS),$(eval $(call top_run_rule,reduced,$(lastword $(subst ., ,$(run))))))
 
+# the counter saturation runs 2.3 million cycles, over ten minutes on a loaded machine
+REDUCED_TIMEOUT ?= 3600
+
 .PHONY: reduced $(REDUCED_RUNS)
 reduced: tools
 	@mkdir -p $(BUILD)/test $(BUILD)/coverage
-	@$(MAKE) -j$(words $(REDUCED_RUNS)) $(REDUCED_RUNS) || true
+	@$(MAKE) -j$(words $(REDUCED_RUNS)) TEST_TIMEOUT=$(REDUCED_TIMEOUT) $(REDUCED_RUNS) || true
 	@$(MAKE) test-summary SUMMARY_RUNS="$(REDUCED_RUNS)"
 
 # gate level, one unit of build 1-1 at a time

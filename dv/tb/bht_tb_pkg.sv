@@ -22,5 +22,6 @@ package bht_tb_pkg;
   `include "tests/coverage_tests.svh"
   `include "tests/interface_tests.svh"
   `include "tests/status_tests.svh"
+  `include "tests/event_counter_tests.svh"
   `include "tests/bht_test_list.svh"
 endpackage

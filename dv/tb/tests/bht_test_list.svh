@@ -224,6 +224,10 @@ function automatic bht_test create_test(string name, bht_env env);
       bht_bin_count_test test = new(env);
       return test;
     end
+    "event_counter_saturation": begin
+      bht_event_counter_saturation_test test = new(env);
+      return test;
+    end
     default: return null;
   endcase
 endfunction
