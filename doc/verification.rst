@@ -200,16 +200,18 @@ SKIPPED``, never ``TEST PASSED``, and is reported as SKIP.
      - 0-1, 0-0
      - skipped, no track estimator
 
-Every other test of ``OMISSION_TESTS`` runs in full on every build. Two tests
-check less with the estimator, because a fitted q/pt and phi0 can stray into
-the next bin when the stubs are spread over their bins. ``hough_peaks`` then
-checks one output track per specified peak but not its bin, and
-``hough_fill`` accepts the row-0 track within one row. Both open the residual
-cut in that build. Neither is in ``OMISSION_TESTS``, so both run on build 1-1
-only, and in ``make test`` the bin of a peak is checked only through the
-model's words and by the unit testbench ``accumulator``. The ``merger_`` tests
-work out the tan lambda of a track by the rule of the build (the regression,
-or the line through the outermost layers).
+Every other test of ``OMISSION_TESTS`` runs in full on every build.
+``event_counter_saturation`` is skipped on build 1-1 too, because it runs at
+the reduced size only (see Reduced size). Two tests check less with the
+estimator, because a fitted q/pt and phi0 can stray into the next bin when the
+stubs are spread over their bins. ``hough_peaks`` then checks one output track
+per specified peak but not its bin, and ``hough_fill`` accepts the row-0 track
+within one row. Both open the residual cut in that build. Neither is in
+``OMISSION_TESTS``, so both run on build 1-1 only, and in ``make test`` the
+bin of a peak is checked only through the model's words and by the unit
+testbench ``accumulator``. The ``merger_`` tests work out the tan lambda of a
+track by the rule of the build (the regression, or the line through the
+outermost layers).
 
 Reduced size
 ------------
@@ -230,9 +232,13 @@ gives for the reduced size.
 
 ``make reduced`` builds the testbench of build 1-1 from that file list into
 ``build/tb/reduced/sim``, with every bound checker, and runs ``smoke``,
-``random``, ``full_occupancy`` and ``latency`` with their seeds of
-``dv/tb/tests.list``. It runs outside ``make ci``. The runs below were made
-with it on the RTL of this release, with 32 vertex bins, and all four passed.
+``random``, ``full_occupancy``, ``latency`` and ``event_counter_saturation``
+with their seeds of ``dv/tb/tests.list``. It runs outside ``make ci``, and
+its runs have a time limit of an hour (``REDUCED_TIMEOUT``) instead of the
+900 seconds of ``make test``. The runs below were made with it on the RTL of
+this release, with 32 vertex bins, one run at a time. Four passed. ``smoke``
+fails on its ``STATUS`` read after the events (see Known issues), with every
+output word matching the model.
 
 .. list-table::
    :header-rows: 1
@@ -262,6 +268,25 @@ with it on the RTL of this release, with 32 vertex bins, and all four passed.
      - 812 frames, 8,120 words, no difference
      - 167 cycles for each of 200 events
      - 1,638 of 1,675 tracks found (97.8%)
+   * - ``event_counter_saturation``
+     - 82
+     - 262,780 frames, 2,627,800 words, no difference
+     - 167 cycles for each of 65,540 events
+     -
+
+``event_counter_saturation`` is the only test that runs at the reduced size
+alone. At the full size it prints ``TEST SKIPPED``, because its 65,537 locks
+and 65,540 events would take about 25 minutes there. At the reduced size its
+2,299,139 cycles (1,246,127 for the locks and 1,051,333 for the events) took
+733 seconds in ``make reduced`` (its run ``top.reduced.67``), beside about ten
+layout runs on six cores. The 116 reads of the event counter across saturation
+saw 65,534 eight times. The stub pattern comes from a search on the model at
+the start of the run, and on seed 82 it has six stubs that overflow sector 0
+alone. The locks run before the events and never reach a period start, because
+a re-lock drops the events in flight and the interface specification leaves
+open which of their increments were taken. A re-lock in every event would
+therefore leave every counter unpredictable. At the full size the
+once-per-event counters reach 65,535 only in the unit testbench ``backend``.
 
 Earlier runs stopped on ``a_hold_lifetime`` of ``bht_associator_chk``, which
 then asked that the bins and flags be held for ``Period + LatEstimator``
@@ -756,9 +781,8 @@ The last column names the design review cases that the test covers.
      - The sector 0 truncation counter reads 65,448 (216 copies per event)
        before the saturating event and 65,535 after it and after two more,
        the other sectors read 0, and every full event sets the sector 0
-       truncation flag. No per-link error counter is run to saturation at
-       the top level, because one count per event would take 65,535 events
-       (the backend unit testbench saturates them).
+       truncation flag. The per-link error counters are run to saturation
+       by ``event_counter_saturation``, at the reduced size only.
      -
    * - ``reset_words``
      - 77
@@ -809,9 +833,8 @@ The last column names the design review cases that the test covers.
        0 after the clear and 384 three events later. The link 3 and link 12
        error counters equal the event count and the other 88 read 0. The
        once-per-event counters (link errors, overflows, events,
-       resynchronizations and locks) are not run to saturation at the top
-       level, because that would take 65,535 events (the backend unit
-       testbench saturates them).
+       resynchronizations and locks) are run to saturation by
+       ``event_counter_saturation``, at the reduced size only.
      -
    * - ``bin_count_saturation``
      - 81
@@ -822,6 +845,28 @@ The last column names the design review cases that the test covers.
      - Every output word matches the model, and every track with doubled
        stubs shows a count of 7, which a wrapped count (an even number)
        never does
+     -
+   * - ``event_counter_saturation``
+     - 82
+     - reduced size only
+     - 65,537 header clusters, each locked and re-locked before its first
+       period start, then 65,540 events in rounds of 65,534, 1, 3 and, after
+       a counter clear, 2. Every event has link 3 missing, a wrong event ID
+       on link 7, a timeout at slot 1 on link 9, a stub word in the trailer
+       slot of link 11, a CRC error on link 12, an event ID jump and six stubs
+       that overflow the candidates of sector 0. Every link is masked between
+       rounds.
+     - After each round, with every counter at rest, all 113 counters are
+       read and compared with the model. The five error counters of those
+       links, the resynchronization counter and the sector 0 overflow counter
+       read 65,534, then 65,535 after one and after three more events, 0
+       after the clear and 2 two events later. The lock counter reads 65,534,
+       65,535 and 65,535 after 65,534, 65,535 and 65,537 locks. The other link
+       and overflow counters, the truncation and the bend-filter counters
+       read 0. The event counter, which counts every period while the timer
+       is locked, is read every other cycle as it passes 65,534 and must lie
+       between the events that are complete and those that have started,
+       never fall, read 65,534 and end at 65,535.
      -
 
 A truth track is found when exactly one output track lies within 24 q/pt units
@@ -938,26 +983,27 @@ specification. The mutants of a unit run against its testbench.
        link status, commit and table write timing, frames cut by a re-lock
        and a reset, stub identities, and the duplicate and ownership rules
 
-The register file counters are saturated in ``backend`` by two runs, because
-a top-level test would need 65,535 events (2,359,260 cycles) to saturate a
-counter that takes one increment per event. The first run raises the
-truncation and bend-filter inputs by 9 and the reject, ownership and duplicate
-inputs by 4 in each of 7,300 cycles, which saturates the truncation and
-bend-filter counters, and reads them before and after a clear. The second run
-comes after every other case, so the random draws of the earlier cases do not
-change. It raises all counter inputs by one in each of 65,534 cycles, which is
-the fastest the per-link error, overflow, event, resynchronization and lock
-counters take, since each adds at most one per cycle. All 113 counters (the 90
-per-link error counters, 8 truncation and 8 overflow counters and the seven
-single counters) are then read at 65,534. One cycle of the largest increments
-(1, or 9 and 4 for the multi-increment counters) takes every counter to
-65,535, and they still read 65,535 after 100 more such cycles. After a clear
-they read 0, and 2 after two more cycles of single increments. Every read is
-compared with the register model, and the model value with the expected count.
-The merger and egress clock is stopped for this run, because the two units
-are idle and their evaluation would take most of its simulation time. The run
-takes 67,681 cycles on each seed (``make unit.backend.1``, whose log prints
-it).
+The register file counters are saturated in ``backend`` by two runs. A
+top-level test needs 65,535 events (2,359,260 cycles at the full size) to
+saturate a counter that takes one increment per event, so at the top level
+those counters are saturated only at the reduced size (see Reduced size). The
+first run raises the truncation and bend-filter inputs by 9 and the reject,
+ownership and duplicate inputs by 4 in each of 7,300 cycles, which saturates
+the truncation and bend-filter counters, and reads them before and after a
+clear. The second run comes after every other case, so the random draws of the
+earlier cases do not change. It raises all counter inputs by one in each of
+65,534 cycles, which is the fastest the per-link error, overflow, event,
+resynchronization and lock counters take, since each adds at most one per
+cycle. All 113 counters (the 90 per-link error counters, 8 truncation and 8
+overflow counters and the seven single counters) are then read at 65,534. One
+cycle of the largest increments (1, or 9 and 4 for the multi-increment
+counters) takes every counter to 65,535, and they still read 65,535 after 100
+more such cycles. After a clear they read 0, and 2 after two more cycles of
+single increments. Every read is compared with the register model, and the
+model value with the expected count. The merger and egress clock is stopped
+for this run, because the two units are idle and their evaluation would take
+most of its simulation time. The run takes 67,681 cycles on each seed (``make
+unit.backend.1``, whose log prints it).
 
 Bound checkers
 --------------
@@ -2336,13 +2382,17 @@ failed and 11 skipped or listed. It ran on six cores beside up to ten layout
 runs, so its time of 70 minutes is not a measurement. The earlier two-core run, on
 the tree before this release's new tests, gave 128 passed.
 
+These runs came before ``event_counter_saturation`` was added. ``make ci``
+now runs it on build 1-1, where it is skipped, and ``make ci`` was not run
+again for it.
+
 Known issues
 ~~~~~~~~~~~~
 
 ``dv/known_issues.list`` names each test that is expected to fail, as
 ``test`` or ``test@build``, with its reason. ``make test`` reports such a run
-as KNOWN instead of FAIL, and as passing with a note once it passes. The list
-holds one line.
+as KNOWN instead of FAIL, and as passing with a note once it passes. A run
+of ``make reduced`` is named ``test@reduced``. The list holds two lines.
 
 .. list-table::
    :header-rows: 1
@@ -2353,3 +2403,10 @@ holds one line.
      - Without the estimator, z0 comes from the line through the innermost
        and outermost kept stubs, and 92 of 100 events have the vertex bin
        within 2 bins of the truth, against the required 95
+   * - ``smoke@reduced``
+     - The model predicts ``STATUS.EVENT_ID`` from the update time
+       T0 + D + 41, which the interface specification gives for the full
+       size. At the reduced size the design already shows a later event's ID
+       (``0x16`` against ``0x14`` in the read after the events), and the
+       specification gives no time for that size. Every output word matches
+       the model.

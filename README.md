@@ -177,9 +177,13 @@ size. The reduced build of `rtl/bht_reduced.f` has a 16-cycle period, an
 8 x 8 Hough array, 4 candidates per sector and 32 vertex bins, and the
 specification gives it a latency of 167 cycles (150 without the estimator).
 It is linted and elaborated in `make ci` and used by the proofs and the
-layout. `make reduced` runs `smoke`, `random`, `full_occupancy` and `latency`
-at that size, outside `make ci`. All four passed on the RTL of this release,
-with every output word matching the model and 167 cycles for every event.
+layout. `make reduced` runs `smoke`, `random`, `full_occupancy`, `latency`
+and `event_counter_saturation` at that size, outside `make ci`. On the RTL
+of this release every output word of the five runs matched the model, with
+167 cycles for every event, and four of them passed. `smoke` fails on its
+`STATUS` read, because the model takes the event ID's full-size update time
+at the reduced size too, and is listed in `dv/known_issues.list` as
+`smoke@reduced`.
 
 ## Results
 
@@ -361,19 +365,30 @@ The Gate level section of `doc/verification.rst` has the table.
   of setup slack after global routing. Of the estimator's parts, only the
   regression has no clean layout. The Layout section of
   `doc/architecture.rst` has every figure.
-- No top-level test drives a counter that takes at most one increment per
-  event to saturation. These are the 90 per-link error counters, the
-  overflow counters and the event, resynchronization and lock counters. Each
+- The counters that take at most one increment per event (the 90 per-link
+  error counters, the overflow counters and the event and resynchronization
+  counters) and the lock counter are run to saturation at the top level only
+  at the reduced size, by `event_counter_saturation` in `make reduced`
+  (2,299,139 cycles, 733 seconds on a shared machine). At the full size each
   would need 65,535 events, which is 2,359,260 cycles or about 25 minutes of
-  simulation (the 12,329 cycles of `saturation` take 7.7 seconds). The
-  backend unit testbench saturates them at unit level instead. It drives the
-  register file's counter inputs directly, one increment per cycle, and
-  takes every one of the 113 counters, the ownership-drop counter included,
-  through 65,534 and 65,535, holds it there and clears it (67,681 cycles in
-  `make unit.backend.1`). That run checks the counters alone, not the units
-  that raise their increments. At the top level `reject_saturation` saturates the fit-reject counter, with a
-  missing link and a CRC error counted in every event beside it, and the
-  truncation, bend-filter and duplicate-removal counters are saturated by
+  simulation (the 12,329 cycles of `saturation` take 7.7 seconds), so the
+  test prints TEST SKIPPED there and `make ci` reports it as skipped. The
+  locks run in a phase of their own, each re-locked before its first period
+  start. A re-lock in every event would drop the events in flight, and the
+  specification leaves open which of their increments were taken, so no
+  counter could then be predicted. The test saturates one counter of each
+  error status (link 3 missing, link 7 misaligned, link 9 timeout, link 11
+  framing, link 12 CRC error) and the overflow counter of sector 0, and the
+  other 85 link and 7 overflow counters stay at 0. The event counter counts
+  every period while the timer is locked, so it never stands still. It is
+  read every other cycle across its saturation and checked against the
+  events that are complete and those that have started, not by one exact
+  read at 65,534. The backend unit testbench takes every one of the 113
+  counters, the ownership-drop counter included, through 65,534 and 65,535,
+  holds it there and clears it (67,681 cycles in `make unit.backend.1`),
+  driving the register file's counter inputs directly. At the top level
+  `reject_saturation` saturates the fit-reject counter, and the truncation,
+  bend-filter and duplicate-removal counters are saturated by
   `truncation_saturation`, `saturation` and `merger_removal_saturation`. The
   ownership-drop counter, which takes up to 128 per event, is saturated by
   no top-level test.
