@@ -270,7 +270,7 @@ class bht_event_counter_saturation_test extends bht_status_test;
     longint phase_start;
     bit [31:0] data;
     if (!ReducedSize) begin
-      $display("event_counter_saturation: skipped, runs at the reduced size only (make reduced), because its 2.4 million cycles would take about 25 minutes at the full size");
+      $display("event_counter_saturation: skipped, runs at the reduced size only (make reduced), because its 2.3 million cycles would take about 25 minutes at the full size");
       $display("TEST SKIPPED");
       $finish;
     end
