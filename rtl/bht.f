@@ -26,6 +26,8 @@ rtl/bht_estimator_ends.sv
 rtl/bht_estimator_line.sv
 rtl/bht_estimator_choice.sv
 rtl/bht_estimator_select.sv
+rtl/bht_estimator_numerator.sv
+rtl/bht_estimator_solve.sv
 rtl/bht_estimator_regress.sv
 rtl/bht_estimator_control.sv
 rtl/bht_estimator_grade.sv

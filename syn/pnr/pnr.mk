@@ -3,8 +3,8 @@ PNR_UNITS ?= bht_link_rx bht_event_timer bht_link_align bht_egress bht_regfile b
   bht_schedule bht_dist_intake bht_dist_lane bht_dist_accept bht_dist_pop bht_sector_fifo \
   bht_stub_store bht_accumulator bht_peak_finder bht_associator \
   bht_estimator_control bht_estimator_ends bht_estimator_line bht_estimator_choice \
-  bht_estimator_regress bht_estimator_grade bht_merge_intake bht_dup_remover \
-  bht_merge_rank bht_merge_output bht_vertex
+  bht_estimator_numerator bht_estimator_solve bht_estimator_grade bht_merge_intake \
+  bht_dup_remover bht_merge_rank bht_merge_output bht_vertex
 # units past about 40,000 cells are laid out at the reduced size of rtl/bht_reduced.f
 PNR_REDUCED ?= bht_sector_fifo bht_accumulator bht_associator bht_merge_intake \
   bht_dup_remover bht_merge_output bht_vertex
