@@ -68,7 +68,8 @@ Units
        in r-phi and r-z, chi2 and quality (``bht_estimator_control``,
        ``bht_estimator_select`` with ``bht_estimator_ends``,
        ``bht_estimator_line`` and ``bht_estimator_choice``,
-       ``bht_estimator_regress`` with ``bht_estimator_mul``,
+       ``bht_estimator_regress`` with ``bht_estimator_numerator``,
+       ``bht_estimator_solve`` and ``bht_estimator_mul``,
        ``bht_estimator_grade``)
      - flops, constant tables indexed by the layer pattern
    * - ``bht_merger``
@@ -972,7 +973,7 @@ finder and the associator are the parts of the sector, the intake FIFO is a
 part of the distributor with its intake, lanes, acceptance and pop stage, the
 merger's parts are its intake, duplicate remover, ranking and output buffer,
 and the track estimator's parts are its control, the line ends, the line (one
-per line), the choice of line, the regression and the back end. A
+per line), the choice of line, the regression's two parts and the back end. A
 part is read with the parameters that its parent gives it, where they differ
 from its defaults (``PNR_PARAMS_<unit>`` in ``syn/pnr/config.mk``). The
 schedule takes an ``EstimatorEnable`` of 1 and the intake FIFO an entry width
@@ -1071,10 +1072,14 @@ The states are those at the end of this release's work.
      - full
      - 4,680
      - laid out (Results)
-   * - ``bht_estimator_regress``
+   * - ``bht_estimator_numerator``
      - full
-     - 39,573
-     - not laid out, two attempts. The first stopped in detailed routing after 151 minutes with 4,280 violations half-way through the first pass. The second was stopped in detailed routing before its first pass after 2 h 12 min, 52 minutes of them in global routing (setup slack 1.53 ns after global routing). The flow's synthesis gives 95,233 cells, so the core is sized for more than twice the placed area
+     - 21,709
+     - not yet laid out
+   * - ``bht_estimator_solve``
+     - full
+     - 17,951
+     - not yet laid out
    * - ``bht_estimator_grade``
      - full
      - 10,773
@@ -1083,6 +1088,10 @@ The states are those at the end of this release's work.
      -
      - 53,771 with its parts
      - not in ``PNR_UNITS``, instances and wires only, covered by its parts
+   * - ``bht_estimator_regress``
+     -
+     - 39,660 with its parts
+     - not in ``PNR_UNITS``, instances and wires only, covered by its parts. Before its split it was read whole at 39,573 cells and had two attempts. The first stopped in detailed routing after 151 minutes with 4,280 violations half-way through the first pass. The second was stopped in detailed routing before its first pass after 2 h 12 min, 52 minutes of them in global routing (setup slack 1.53 ns after global routing). The flow's synthesis gave 95,233 cells, so the core was sized for more than twice the placed area
    * - ``bht_estimator``
      -
      - 106,000 with its parts
@@ -1121,8 +1130,11 @@ of line. ``bht_estimator`` and ``bht_estimator_select`` hold only instances
 and wires. Every part has fewer than 40,000 cells at full size, so none is
 read at the reduced size. For the estimator's parts the table gives the cells
 of ``make synth-unit`` on the part alone, as the layout flow reads it. The
-regression, with 39,573 cells alone and 36,419 inside the estimator, is the
-largest part and was not split. Before the split the selection stage had
+regression, with 39,573 cells alone and 36,419 inside the estimator, did not
+finish detailed routing whole, so it is split at its numerator registers into
+the numerator part (stages 7 to 13) and the solve part (stages 14 to 16), and
+``bht_estimator_regress`` holds only their instances. Before its own split
+the selection stage had
 52,286 cells and 4,586 flops in one module, and the estimator had 16,140
 cells and 3,364 flops of its own at the reduced size.
 

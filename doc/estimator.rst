@@ -61,7 +61,13 @@ read address leaves from a register. T is the track start ``T0 + OfsTrack``.
      - differences of the cost sums, choice of line and the stubs it keeps
    * - ``bht_estimator_regress``
      - 7 to 16
-     - pattern tables, sums, numerators and the products with DR[F]
+     - instances of the numerator part and the solve part
+   * - ``bht_estimator_numerator``
+     - 7 to 13
+     - pattern tables, sums, numerator products and numerators
+   * - ``bht_estimator_solve``
+     - 14 to 16
+     - products of the numerators with DR[F] and their shifts
    * - ``bht_estimator_mul``
      -
      - multiplier split into 16-bit slices over three stages
@@ -69,8 +75,8 @@ read address leaves from a register. T is the track start ``T0 + OfsTrack``.
      - 17 to 23
      - saturation, slope terms, q/pt, phi0, fit residuals, chi2 and quality
 
-Every module except the two wrappers and the multiplier is laid out as a part
-of its own (see the Layout section of the architecture document). Every
+Every module except the three wrappers and the multiplier is laid out as a
+part of its own (see the Layout section of the architecture document). Every
 signal between two parts leaves a flop, apart from the configuration fields,
 which the control part selects by parity. The valid bits of the control
 pipeline enable the data registers of every other part. The ends part
@@ -78,7 +84,9 @@ registers the line ends and their residuals in stage 1, and each line
 registers its own span and end layers in stage 2, so that its gain lookup and
 product start from its own flops. Lines A and C share the inner end and lines
 A and B the outer end, so the layer numbers of these two ends are held twice.
-Synthesis merges the copies again where the pipe is mapped as a whole.
+Synthesis merges the copies again where the pipe is mapped as a whole. The
+regression is cut at the numerators of stage 13, so the solve part reads the
+four numerators and ``DR[F]`` (159 bits) from flops of the numerator part.
 
 Ports
 -----
@@ -462,6 +470,12 @@ two end layers behind the gain table and keeps the 53 gain bits that are not
 constant in flops. Inside the pipe the selection has the 4,586 flops of the
 single module before the split and the seven side flops.
 
+The regression alone had 39,573 cells and 2,822 flops before its split, and
+its two parts have 39,660 cells and the same flops. The solve part forms its
+partial products straight from its inputs, so its worst path runs from an
+input, which arrives 3.0 ns after the clock edge, through the first stage of a
+multiplier.
+
 .. list-table:: Parts alone at the slow corner, ``make synth-unit UNIT=<module>``
    :header-rows: 1
 
@@ -490,11 +504,16 @@ single module before the split and the seven side flops.
      - 743
      - 1,075
      - 2.018, input to register
-   * - ``bht_estimator_regress``
-     - 39,573
-     - 2,822
-     - 267
+   * - ``bht_estimator_numerator``
+     - 21,709
+     - 2,026
+     - 356
      - 2.447, register to output
+   * - ``bht_estimator_solve``
+     - 17,951
+     - 796
+     - 230
+     - 1.099, input to register
    * - ``bht_estimator_grade``
      - 10,773
      - 965
@@ -563,3 +582,13 @@ size (pipe 0), with the registers of both versions paired by name and ABC's
 ``dprove`` proving every output and paired register equal from an all-zero
 start, in 144 s. The proof is not part of any make target and was not repeated
 after the split landed, whose RTL it covers unchanged.
+
+The later split of the regression into the numerator and solve parts was
+checked against the regression module before it, alone and at full size, in
+two ways. Yosys flattened both versions, took the instance names of the parts
+off the register and wire names, paired the two by name (``equiv_make``) and
+proved all 8,019 paired bits with ``equiv_simple``, among them every output
+bit and every register bit, each from the paired bits one cycle earlier, so
+``equiv_induct`` had none left (10 s). ABC's ``dprove`` proved the miter of
+the two versions (6,106 latches) from an all-zero start, with no pairing
+given, in 18 s. Both proofs were run by hand outside make.
