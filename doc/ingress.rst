@@ -76,7 +76,8 @@ Timing
    * - T0 + OfsDesc
      - descriptor and counter increments
 
-``OfsLaneFirst`` is D + 8 and ``OfsDesc`` is D + 40. Each receiver registers
+``OfsLaneFirst`` is D + 8 and ``OfsDesc`` is D + 40 (D + 20 at the reduced
+size, whose frames hold 6 stub words). Each receiver registers
 its pins, and a word written into its buffer can be read two cycles after it
 was at the pins. The aligner therefore evaluates the read of pin time
 T0 + D + 2k in cycle T0 + D + 2k + 2, when the buffer holds exactly the words

@@ -853,7 +853,8 @@ Counters are 16 bits wide, saturate at 65535 and read in bits 15:0.
 ``STATUS.LOCKED`` is 1 from the cycle after the lock decision until the timer
 unlocks. ``STATUS.COMMIT_PENDING`` is 1 while a commit waits for a period
 start. A read of ``STATUS`` that completes at cycle c returns in
-``EVENT_ID`` the event ID of the latest event with T0 + D + 41 <= c. An event
+``EVENT_ID`` the event ID of the latest event with T0 + D + 41 <= c
+(T0 + D + 21 at the reduced size, whose frames hold 6 stub words). An event
 dropped by a reset or a re-lock before that cycle leaves the field unchanged,
 and a re-lock keeps its value.
 

@@ -236,9 +236,9 @@ gives for the reduced size.
 with their seeds of ``dv/tb/tests.list``. It runs outside ``make ci``, and
 its runs have a time limit of an hour (``REDUCED_TIMEOUT``) instead of the
 900 seconds of ``make test``. The runs below were made with it on the RTL of
-this release, with 32 vertex bins, one run at a time. Four passed. ``smoke``
-fails on its ``STATUS`` read after the events (see Known issues), with every
-output word matching the model.
+this release, with 32 vertex bins, one run at a time, and all five passed.
+``smoke`` reads ``STATUS.EVENT_ID`` at the reduced size's update time
+T0 + D + 21 of the interface specification.
 
 .. list-table::
    :header-rows: 1
@@ -278,8 +278,9 @@ output word matching the model.
 alone. At the full size it prints ``TEST SKIPPED``, because its 65,537 locks
 and 65,540 events would take about 25 minutes there. At the reduced size its
 2,299,139 cycles (1,246,127 for the locks and 1,051,333 for the events) took
-733 seconds in ``make reduced`` (its run ``top.reduced.67``), beside about ten
-layout runs on six cores. The 116 reads of the event counter across saturation
+733 seconds in its first run and 703 seconds in its last (``make
+top.reduced.69``, the run that ``make reduced`` starts), beside seven layout
+runs on six cores. The 116 reads of the event counter across saturation
 saw 65,534 eight times. The stub pattern comes from a search on the model at
 the start of the run, and on seed 82 it has six stubs that overflow sector 0
 alone. The locks run before the events and never reach a period start, because
@@ -2409,7 +2410,7 @@ Known issues
 ``dv/known_issues.list`` names each test that is expected to fail, as
 ``test`` or ``test@build``, with its reason. ``make test`` reports such a run
 as KNOWN instead of FAIL, and as passing with a note once it passes. A run
-of ``make reduced`` is named ``test@reduced``. The list holds two lines.
+of ``make reduced`` is named ``test@reduced``. The list holds one line.
 
 .. list-table::
    :header-rows: 1
@@ -2420,10 +2421,3 @@ of ``make reduced`` is named ``test@reduced``. The list holds two lines.
      - Without the estimator, z0 comes from the line through the innermost
        and outermost kept stubs, and 92 of 100 events have the vertex bin
        within 2 bins of the truth, against the required 95
-   * - ``smoke@reduced``
-     - The model predicts ``STATUS.EVENT_ID`` from the update time
-       T0 + D + 41, which the interface specification gives for the full
-       size. At the reduced size the design already shows a later event's ID
-       (``0x16`` against ``0x14`` in the read after the events), and the
-       specification gives no time for that size. Every output word matches
-       the model.

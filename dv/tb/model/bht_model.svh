@@ -35,7 +35,7 @@ localparam bit [31:0] SpecIdValue = 32'h4248_5401;
 localparam int SpecLayerRadius[7] = '{400, 600, 840, 1120, 1440, 1800, 2160};
 
 // cycles from an event's header window end (T0 + D) to the first STATUS read that returns its ID
-localparam int unsigned SpecStatusIdDelay = 41;
+localparam int unsigned SpecStatusIdDelay = ReducedSize ? 21 : 41;
 
 class bht_out_frame;
   int link;

@@ -179,11 +179,8 @@ specification gives it a latency of 167 cycles (150 without the estimator).
 It is linted and elaborated in `make ci` and used by the proofs and the
 layout. `make reduced` runs `smoke`, `random`, `full_occupancy`, `latency`
 and `event_counter_saturation` at that size, outside `make ci`. On the RTL
-of this release every output word of the five runs matched the model, with
-167 cycles for every event, and four of them passed. `smoke` fails on its
-`STATUS` read, because the model takes the event ID's full-size update time
-at the reduced size too, and is listed in `dv/known_issues.list` as
-`smoke@reduced`.
+of this release all five passed, with every output word matching the model
+and 167 cycles for every event.
 
 ## Results
 
