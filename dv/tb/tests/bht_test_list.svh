@@ -160,6 +160,10 @@ function automatic bht_test create_test(string name, bht_env env);
       bht_merger_removal_saturation_test test = new(env);
       return test;
     end
+    "owner_drop_saturation": begin
+      bht_owner_drop_saturation_test test = new(env);
+      return test;
+    end
     "merger_config_per_event": begin
       bht_merger_config_per_event_test test = new(env);
       return test;

@@ -760,6 +760,171 @@ class bht_merger_removal_saturation_test extends bht_merger_test;
   endtask
 endclass
 
+// ownership drops past 65535. No stub is copied with both margins at 0, and every track fits a
+// tan lambda outside the eta sector that holds both its stubs, so each event drops 128 tracks
+class bht_owner_drop_saturation_test extends bht_merger_test;
+  localparam int PerEvent = NumSectors * NumCands;
+  bht_config busy;
+  bht_config quiet;
+  bht_event samples[$];
+  bht_merger_cand sample_cands[$][$];
+  longint first;
+  int sent;
+
+  function new(bht_env env);
+    super.new(env, "owner_drop_saturation");
+  endfunction
+
+  // eta boundaries at -200, 0 and 200 in units of 1/512
+  function bht_config owner_config();
+    bht_config value = bench_config();
+    value.eta_boundary[1] = -200;
+    value.eta_boundary[2] = 0;
+    value.eta_boundary[3] = 200;
+    value.peak_threshold = 2;
+    value.min_layers = 2;
+    return value;
+  endfunction
+
+  // layers 0 and 6 only, with a z offset that keeps both stubs inside their eta sector while the
+  // line through them has a tan lambda of about 30, 23, -24 and -31 in eta sectors 0 to 3
+  function void layout(ref bht_merger_track tracks[$]);
+    int inner_z[NumEtaSectors] = '{-1004, -100, 100, 1004};
+    int outer_z[NumEtaSectors] = '{-900, -20, 20, 900};
+    tracks.delete();
+    for (int s = 0; s < NumSectors; s++) begin
+      for (int n = 0; n < NumCands; n++) begin
+        bht_merger_track track = line_track(s % 2, 1 + 2 * (n % 8), n < 8 ? 14 : 10, 'h41, 0.0, 0.0);
+        track.z[0] = inner_z[s/2];
+        track.z[NumLayers-1] = outer_z[s/2];
+        tracks.push_back(track);
+      end
+    end
+  endfunction
+
+  function longint period_after(longint cycle);
+    return first + PeriodCycles * ((cycle - first) / PeriodCycles + 1);
+  endfunction
+
+  task read_exact(bit [15:0] addr, output bit [31:0] data);
+    bht_apb_item item = new();
+    item.addr = addr;
+    env.apb_do(item);
+    data = item.rdata;
+    if (!item.exact) env.fail($sformatf("read of %h not predicted exactly by the model", addr));
+  endtask
+
+  // events from a period start on, with the links enabled for those periods only. The two sets
+  // differ in the link enable word alone, so one staging write and the commit fit in the first
+  // period of a one-event round
+  task round(int count, int expected);
+    bht_event events[$];
+    longint start;
+    longint last;
+    env.write(AddrStageBase, busy.word(0));
+    start = period_after(env.cycle + 2);
+    env.wait_until(start + 2);
+    env.write(AddrCtrl, 32'h1);
+    env.active = busy.copy();
+    start += PeriodCycles;
+
+    // the quiet periods since the last round have taken event ids too
+    env.gen.next_id += 16'd1000;
+    for (int i = 0; i < count; i++) begin
+      bht_merger_track tracks[$];
+      layout(tracks);
+      events.push_back(track_event(tracks));
+      if (i == 0 || i == count - 1) begin
+        bht_merger_cand cands[$];
+        int drops = 0;
+        predict_all(busy, tracks, cands);
+        resolve(busy, cands);
+        foreach (cands[n]) if (cands[n].fate == MergerOwnershipDrop) drops++;
+        if (drops != PerEvent || cands.size() != PerEvent)
+          $fatal(1, "owner_drop_saturation: the layout gives %0d candidates and %0d ownership drops, not %0d",
+                 cands.size(), drops, PerEvent);
+        samples.push_back(events[$]);
+        sample_cands.push_back(cands);
+      end
+    end
+    send_all(start, events);
+
+    env.wait_until(start + 2);
+    env.write(AddrStageBase, quiet.word(0));
+    last = start + PeriodCycles * (count - 1);
+    env.wait_until(last + 2);
+    env.write(AddrCtrl, 32'h1);
+    env.active = quiet.copy();
+    if (env.cycle >= last + PeriodCycles)
+      env.fail($sformatf("quiet set committed at cycle %0d, after the period of the last event", env.cycle));
+    sent += count;
+    env.wait_until(last + env.latency + 3 * PeriodCycles);
+    check_counter(AddrOwnerDropCount, expected, $sformatf("ownership drops after %0d events", sent));
+  endtask
+
+  // every other counter against the model, and against the count of the test where it has one
+  task check_others(string what, int locks);
+    bit [31:0] data;
+    for (int l = 0; l < NumLinks; l++) begin
+      for (int k = 0; k < NumErrorKinds; k++) begin
+        read_exact(16'(AddrLinkCountBase + 32 * l + 4 * k), data);
+        if (data != 0) env.fail($sformatf("%s: link %0d counter %0d reads %0d", what, l, k, data));
+      end
+    end
+    for (int s = 0; s < NumSectors; s++) begin
+      read_exact(16'(AddrTruncCountBase + 4 * s), data);
+      if (data != 0) env.fail($sformatf("%s: truncation counter %0d reads %0d", what, s, data));
+      read_exact(16'(AddrOverflowCountBase + 4 * s), data);
+      if (data != 0) env.fail($sformatf("%s: overflow counter %0d reads %0d", what, s, data));
+    end
+    read_exact(AddrBendDropCount, data);
+    if (data != 0) env.fail($sformatf("%s: bend-filter drops read %0d", what, data));
+    read_exact(AddrFitRejectCount, data);
+    if (data != 0) env.fail($sformatf("%s: fit rejects read %0d", what, data));
+    read_exact(AddrDupDropCount, data);
+    if (data != 0) env.fail($sformatf("%s: duplicate removals read %0d", what, data));
+    read_exact(AddrLockCount, data);
+    if (data != locks) env.fail($sformatf("%s: locks read %0d, expected %0d", what, data, locks));
+    read_exact(AddrResyncCount, data);
+    $display("%s: resynchronizations read %0d", name, data);
+
+    // the event counter counts every period while locked, so the model may not predict it
+    env.read(AddrEventCount, data);
+  endtask
+
+  task run();
+    longint lock;
+    busy = owner_config();
+    quiet = busy.copy();
+    quiet.link_enable = '0;
+
+    // links masked from the first period start on
+    env.wait_until(env.reset_to[0] + 3);
+    program_bench();
+    env.commit(busy);
+    env.write_staging(quiet);
+    lock = env.lock_at(env.next_start());
+    first = lock + PeriodCycles;
+    env.wait_until(lock + 2 * Skew + 4);
+    env.write(AddrCtrl, 32'h1);
+    env.active = quiet.copy();
+    env.wait_until(first + 2);
+
+    // one event short of saturation, the event that passes it, then three more
+    round(511, 511 * PerEvent);
+    round(1, 65535);
+    round(3, 65535);
+    check_others("after 515 events", 1);
+
+    env.write(AddrCtrl, 32'h4);
+    env.wait_cycles(4);
+    check_counter(AddrOwnerDropCount, 0, "ownership drops after a clear");
+    round(2, 2 * PerEvent);
+    check_others("two events after the clear", 0);
+    foreach (samples[i]) check_event($sformatf("sample %0d", i), samples[i], busy, sample_cands[i]);
+  endtask
+endclass
+
 // phi boundary, phi margin and eta margin committed in every period, each event checked with
 // its own set
 class bht_merger_config_per_event_test extends bht_merger_test;
