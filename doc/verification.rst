@@ -609,6 +609,22 @@ The last column names the design review cases that the test covers.
        event, until the counter passes 65535
      - As ``merger_eta_chain``, the duplicate removal counter saturates
      - S4
+   * - ``owner_drop_saturation``
+     - 83
+     - 1-1
+     - Phi and eta margins of 0 and eta boundaries at -200, 0 and 200, with 16 tracks
+       of layers 0 and 6 in every sector. A z offset keeps both stubs of a
+       track in one eta sector while its tan lambda lies outside that
+       sector. Rounds of 511, 1 and 3 events, a counter clear and 2 more,
+       with every link masked between rounds.
+     - Every track is an ownership drop, 128 per event, and no track
+       leaves. The ownership-drop counter reads 65,408 one event short of
+       saturation, 65,535 after the event that passes it and after three
+       more, 0 after the clear and 256 two events later. The link error,
+       truncation, overflow, bend-filter, fit-reject and duplicate removal
+       counters read 0 and the lock counter 1 before the clear and 0 after
+       it.
+     -
    * - ``merger_config_per_event``
      - 56
      - 1-1
@@ -1021,6 +1037,12 @@ model value with the expected count. The merger and egress clock is stopped
 for this run, because the two units are idle and their evaluation would take
 most of its simulation time. The run takes 67,681 cycles on each seed (``make
 unit.backend.1``, whose log prints it).
+
+At the top level, the counters that take several increments per event are
+saturated in a few hundred events by ``truncation_saturation``,
+``counters``, ``saturation``, ``reject_saturation``, ``merger_removal_saturation`` and
+``owner_drop_saturation``. The last takes 34,615 cycles on build 1-1 (its run
+in ``make test``).
 
 Bound checkers
 --------------

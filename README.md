@@ -391,7 +391,8 @@ The Gate level section of `doc/verification.rst` has the table.
   bend-filter and duplicate-removal counters are saturated by
   `truncation_saturation`, `saturation` and `merger_removal_saturation`. The
   ownership-drop counter, which takes up to 128 per event, is saturated by
-  no top-level test.
+  `owner_drop_saturation` after 512 events of 128 drops each (34,615
+  cycles in `make test` on build 1-1).
 - `make ci` on two cores misses the half-hour aim, at 68 minutes (see
   Running).
 - With a `residual_cut` of 0 or 1, single stubs at y = 2047 in layer 0 and
