@@ -1108,7 +1108,7 @@ The states are those at the end of this release's work.
    * - ``bht_dup_remover``
      - reduced
      - 126,337, reduced 27,758 in the flow (before the outcome was registered)
-     - not laid out, one attempt at 30 percent utilization, stopped in the first pass of detailed routing with 7,404 violations after 2 h 11 min. Setup slack was -0.07 ns at the slow corner after global routing, on the path from the beaten flags through the keep logic to the kept outputs. That attempt read the remover before its outcome was registered. The outcome now leaves flops (see the back-end document), so this path ends inside the remover
+     - laid out (Results) at the second attempt, with its outcome registered. The first attempt, at 30 percent utilization like the second, read the remover before its outcome was registered and was stopped in the first pass of detailed routing with 7,404 violations after 2 h 11 min, with -0.07 ns of setup slack at the slow corner after global routing on the path from the beaten flags through the keep logic to the kept outputs. The second had 1.31 ns there
    * - ``bht_merge_rank``
      - full
      - 1,992
@@ -1349,6 +1349,14 @@ again.
      - 1.170 / 2.063
      - 0.392 / 0.132
      - 70 min
+   * - ``bht_dup_remover``
+     - reduced
+     - 30,220
+     - 490,703
+     - 33.3%
+     - 1.440 / 2.198
+     - 0.434 / 0.157
+     - 87 min
    * - ``bht_merge_rank``
      - full
      - 4,391

@@ -230,7 +230,7 @@ simulation's latency checker measures.
 Every unit of build 1-1 is mapped on its own to the IHP SG13G2 cells and
 timed at 80 MHz at the slow corner after OpenROAD's `repair_design`, before
 placement, with one 3.0 ns boundary for every port between units. In total
-the units hold 3,029,011 cells, 562,634 flops and 56.2 mm2 of standard cells
+the units hold 3,029,289 cells, 563,018 flops and 56.2 mm2 of standard cells
 (SRAM macros and resizer buffers not counted). The total adds up runs of
 `make synth-unit` of every unit, made on this release's RTL except for the
 sector and the reset synchronizer, whose RTL is unchanged since their runs.
@@ -276,6 +276,7 @@ routed, no DRC violation and no negative slack at either corner at 80 MHz
 | `bht_dist_pop` | full | 8,542 | 147,014 | 55.0% | 0.496 / 1.852 | 0.398 / 0.180 | 26 min |
 | `bht_stub_store` (four SRAM macros) | full | 1,740 | 16,317 | 69.9% | 0.654 / 4.489 | 0.381 / 0.241 | 6 min |
 | `bht_merge_intake` | reduced | 26,950 | 562,611 | 54.2% | 1.170 / 2.063 | 0.392 / 0.132 | 70 min |
+| `bht_dup_remover` | reduced | 30,220 | 490,703 | 33.3% | 1.440 / 2.198 | 0.434 / 0.157 | 87 min |
 | `bht_merge_rank` | full | 4,391 | 66,010 | 55.6% | 1.365 / 2.158 | 0.402 / 0.176 | 13 min |
 | `bht_accumulator` | reduced | 18,544 | 290,095 | 48.2% | 1.407 / 2.186 | 0.369 / 0.176 | 95 min |
 | `bht_estimator_control` | full | 12,823 | 271,864 | 59.9% | 0.550 / 1.857 | 0.399 / 0.143 | 28 min |
