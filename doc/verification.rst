@@ -2213,18 +2213,22 @@ Results
 Every netlist below was synthesized again, by ``make synth-unit``'s rule,
 and every run used it. The netlists of the ingress, the estimator, the merger
 and the egress were made from the RTL of this release, the estimator's after
-its split into parts. Those of the other seven units were
-made before this release's last RTL changes, which changed none of them but
-for whitespace (the aligner's flush-closed header window, the merger's flush
-rule and the egress's named widths came later). Each unit was run
-with ``make gate-test.<unit>`` and ``make gate-reset.<unit>``, the steps of
-``make gate``, and the report with ``make gate-report``. The testbench builds
+its split into parts and the merger's with the duplicate remover's registered
+outcome. Those of the other seven units were made before this release's last
+RTL changes, which changed none of them but for whitespace (the aligner's
+flush-closed header window, the merger's flush rule and the egress's named
+widths came later). Each unit was run with ``make gate-test.<unit>`` and
+``make gate-reset.<unit>``, the steps of ``make gate``, and the report with
+``make gate-report``. The testbench builds
 ran one at a time, beside the reset checks, while other builds, proofs and
-four layouts kept the machine at a load of 13 to 27. Cells are those of the
+four layouts kept the machine at a load of 13 to 27. The merger was run again
+later beside seven layouts, at a load of 13 to 22. Cells are those of the
 synthesized netlist and gates those of its cell functions. Each time is the
 wall time and peak memory of one step, as recorded by ``/usr/bin/time`` in
 ``make gate``: Yosys writing the cell functions, the Verilator step and the
 C++ compile of ``tb_top``, and the Icarus build and run of the reset check.
+In the merger's row the Icarus figure is the build and the run together, with
+the larger of their two peaks.
 
 .. list-table::
    :header-rows: 1
@@ -2302,14 +2306,14 @@ C++ compile of ``tb_top``, and the Icarus build and run of the reset check.
      - 5 min, 0.8 GB
      - 18 s, 1.0 GB
    * - ``bht_merger``
-     - 267,571
-     - 865,669
+     - 267,849
+     - 866,967
      - passed
      - passed
-     - 2 min, 5.3 GB
-     - 10 min, 8.7 GB
-     - 4 min, 0.9 GB
-     - 67 s, 3.0 GB
+     - 3 min, 5.3 GB
+     - 15 min, 8.8 GB
+     - 10 min, 8.1 GB
+     - 3 min, 3.0 GB
    * - ``bht_vertex``
      - 69,843
      - 172,884
@@ -2350,7 +2354,8 @@ passed.
 The largest build was that of ``bht_distributor``, whose Verilator step
 peaked at 10.0 GB, and with one sector in gates the Verilator step of
 ``bht_sector`` peaked at 7.4 GB. Compiling the C++ without optimization took
-1 to 4 minutes per unit. The first build of ``bht_reset_sync`` was compiled at
+1 to 5 minutes per unit, except for the merger, whose compile took 10 minutes
+and peaked at 8.1 GB. The first build of ``bht_reset_sync`` was compiled at
 ``-O1`` and took 26 minutes, so its testbench was built again without
 optimization and the run repeated. The row gives the second build.
 
