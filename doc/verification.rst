@@ -2212,23 +2212,23 @@ Results
 
 Every netlist below was synthesized again, by ``make synth-unit``'s rule,
 and every run used it. The netlists of the ingress, the estimator, the merger
-and the egress were made from the RTL of this release, the estimator's after
-its split into parts and the merger's with the duplicate remover's registered
-outcome. Those of the other seven units were made before this release's last
-RTL changes, which changed none of them but for whitespace (the aligner's
-flush-closed header window, the merger's flush rule and the egress's named
-widths came later). Each unit was run with ``make gate-test.<unit>`` and
-``make gate-reset.<unit>``, the steps of ``make gate``, and the report with
-``make gate-report``. The testbench builds
-ran one at a time, beside the reset checks, while other builds, proofs and
-four layouts kept the machine at a load of 13 to 27. The merger was run again
-later beside seven layouts, at a load of 13 to 22. Cells are those of the
-synthesized netlist and gates those of its cell functions. Each time is the
+and the egress were made from the RTL of this release, the estimator's with
+its regression split into a numerator part and a solve part and the merger's
+with the duplicate remover's registered outcome. Those of the other seven
+units were made before this release's last RTL changes, which changed none of
+them but for whitespace (the aligner's flush-closed header window, the
+merger's flush rule and the egress's named widths came later). Each unit was
+run with ``make gate-test.<unit>`` and ``make gate-reset.<unit>``, the steps
+of ``make gate``, and the report with ``make gate-report``. The testbench
+builds ran one at a time, beside the reset checks, while other builds, proofs
+and four layouts kept the machine at a load of 13 to 27. The merger and the
+estimator were run again later, on their new netlists, beside seven layouts
+at a load of 13 to 24. Cells are those of the synthesized netlist and gates those of its cell functions. Each time is the
 wall time and peak memory of one step, as recorded by ``/usr/bin/time`` in
 ``make gate``: Yosys writing the cell functions, the Verilator step and the
 C++ compile of ``tb_top``, and the Icarus build and run of the reset check.
-In the merger's row the Icarus figure is the build and the run together, with
-the larger of their two peaks.
+In the rows of the merger and the estimator the Icarus figure is the build and
+the run together, with the larger of their two peaks.
 
 .. list-table::
    :header-rows: 1
@@ -2297,14 +2297,14 @@ the larger of their two peaks.
      - 3 min, 1.2 GB
      - 2 min, 2.5 GB
    * - ``bht_estimator``
-     - 106,000
-     - 256,109
+     - 106,706
+     - 257,103
      - passed
      - passed
-     - 45 s, 1.8 GB
-     - 4 min, 3.0 GB
-     - 5 min, 0.8 GB
-     - 18 s, 1.0 GB
+     - 68 s, 1.8 GB
+     - 5 min, 3.1 GB
+     - 5 min, 0.7 GB
+     - 25 s, 1.0 GB
    * - ``bht_merger``
      - 267,849
      - 866,967
@@ -2349,7 +2349,10 @@ Every ``smoke`` run printed exactly one netlist line, from ``u_reset_sync``,
 words) against the model with no mismatch and measured a latency of 315 cycles
 on all 10 events, as the RTL does. Every reset check ended with no unknown
 control output in the 400 cycles after reset. ``make gate-report`` then
-passed.
+passed. The later run of the merger and the estimator had only their own
+results in its build folder, so its ``make gate-report`` gave both of them
+PASS in both checks and failed on the other nine units, which it found
+without results.
 
 The largest build was that of ``bht_distributor``, whose Verilator step
 peaked at 10.0 GB, and with one sector in gates the Verilator step of

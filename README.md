@@ -309,11 +309,12 @@ gates, the other copies in RTL.
 All eleven units of build 1-1 passed both checks (`make gate-test.<unit>`,
 `make gate-reset.<unit>`, `make gate-report`), with every output word of
 `smoke` matching the model and 315 cycles for every event. The netlists of
-the ingress, the estimator (after its split into parts), the merger (with the
-duplicate remover's registered outcome) and the egress were made from the RTL
-of this release, and those of the other seven
-units from the RTL before this release's last changes, which touched none of
-them but for whitespace. The
+the ingress, the estimator (with its regression split into a numerator part
+and a solve part), the merger (with the duplicate remover's registered
+outcome) and the egress were made from the RTL of this release, and those of
+the other seven units from the RTL before this release's last changes, which
+touched none of them but for whitespace. The merger and the estimator were
+checked again on their new netlists apart from the other nine units. The
 largest step was the distributor's Verilator build (980,177 gates, 10.0 GB).
 The Gate level section of `doc/verification.rst` has the table.
 
