@@ -634,11 +634,11 @@ the units times their copies, not the result of one run of the whole block.
    * - ``bht_estimator``
      - 4
      - 65,572
-     - 106,000
+     - 106,706
      - 8,636
-     - 10,915
+     - 10,917
      -
-     - 1,563,936
+     - 1,568,192
    * - \ \ ``bht_estimator_control``
      - 4
      -
@@ -650,27 +650,27 @@ the units times their copies, not the result of one run of the whole block.
    * - \ \ ``bht_estimator_select``
      - 4
      - 8,776
-     - 53,379
+     - 54,048
      - 1,986
      - 4,593
      -
-     - 741,897
+     - 745,837
    * - \ \ ``bht_estimator_regress``
      - 4
      - 39,665
-     - 36,419
+     - 36,465
      - 2,824
-     - 2,722
+     - 2,724
      -
-     - 493,483
+     - 493,848
    * - \ \ ``bht_estimator_grade``
      - 4
      -
-     - 10,749
+     - 10,740
      -
      - 965
      -
-     - 151,163
+     - 151,113
    * - ``bht_merger``
      - 1
      - 218,767
@@ -746,11 +746,11 @@ the units times their copies, not the result of one run of the whole block.
    * - all copies
      -
      - 3,471,871
-     - 3,029,289
+     - 3,032,113
      - 570,867
-     - 563,018
+     - 563,026
      -
-     - 56,226,126
+     - 56,243,150
 
 Storage counts the elastic buffers of the link receivers (six words of 68
 bits), the configuration slots (2,728 bits) and descriptor slots (497 bits)
@@ -1091,7 +1091,7 @@ The states are those at the end of this release's work.
      - laid out (Results)
    * - ``bht_estimator_select``
      -
-     - 53,771 with its parts
+     - 54,048 with its parts
      - not in ``PNR_UNITS``, instances and wires only, covered by its parts
    * - ``bht_estimator_regress``
      -
@@ -1099,7 +1099,7 @@ The states are those at the end of this release's work.
      - not in ``PNR_UNITS``, instances and wires only, covered by its parts. Before its split it was read whole at 39,573 cells and had two attempts. The first stopped in detailed routing after 151 minutes with 4,280 violations half-way through the first pass. The second was stopped in detailed routing before its first pass after 2 h 12 min, 52 minutes of them in global routing (setup slack 1.53 ns after global routing). The flow's synthesis gave 95,233 cells, so the core was sized for more than twice the placed area
    * - ``bht_estimator``
      -
-     - 106,000 with its parts
+     - 106,706 with its parts
      - not in ``PNR_UNITS``, instances and wires only, covered by its parts
    * - ``bht_merge_intake``
      - reduced

@@ -436,25 +436,25 @@ design. Hold timing and the fast corner are not checked.
      - Flops
      - Area (um2)
    * - ``bht_estimator``
-     - 106,000
-     - 10,915
-     - 1,563,936
+     - 106,706
+     - 10,917
+     - 1,568,192
    * - ``bht_estimator_control``
      - 5,453
      - 2,635
      - 177,394
    * - ``bht_estimator_select``
-     - 53,379
+     - 54,048
      - 4,593
-     - 741,897
+     - 745,837
    * - ``bht_estimator_regress``
-     - 36,419
-     - 2,722
-     - 493,483
+     - 36,465
+     - 2,724
+     - 493,848
    * - ``bht_estimator_grade``
-     - 10,749
+     - 10,740
      - 965
-     - 151,163
+     - 151,113
 
 The three lines of the first estimate triple the offset products of stage 3
 and the distances of stage 4, which makes the selection the largest module of

@@ -230,7 +230,7 @@ simulation's latency checker measures.
 Every unit of build 1-1 is mapped on its own to the IHP SG13G2 cells and
 timed at 80 MHz at the slow corner after OpenROAD's `repair_design`, before
 placement, with one 3.0 ns boundary for every port between units. In total
-the units hold 3,029,289 cells, 563,018 flops and 56.2 mm2 of standard cells
+the units hold 3,032,113 cells, 563,026 flops and 56.2 mm2 of standard cells
 (SRAM macros and resizer buffers not counted). The total adds up runs of
 `make synth-unit` of every unit, made on this release's RTL except for the
 sector and the reset synchronizer, whose RTL is unchanged since their runs.
@@ -338,7 +338,7 @@ The Gate level section of `doc/verification.rst` has the table.
   bases were compared with the former offsets by random simulation only; the
   equivalence proof did not finish. The elaboration check that stops a size
   whose vertex search outlasts the period has never been seen to fire.
-- Area: each estimator pipe is 106,000 cells with the three-line first
+- Area: each estimator pipe is 106,706 cells with the three-line first
   estimate and its cost stage (62,335 with one line). The duplicate remover holds a beaten-by matrix of 10,112 flops. A version
   with one bit per compared pair halved the flops, but its pair comparisons
   raised the elaborated cell count from 298,812 to 364,283 and it was not
