@@ -34,10 +34,10 @@ module bht_estimator
 
   // regression
   logic [9:0] regress_en;
-  logic signed [15:0] phi_intercept;
-  logic signed [15:0] phi_slope;
-  logic signed [17:0] z_intercept;
-  logic signed [16:0] z_slope;
+  logic signed [FitPhiInterceptWidth-1:0] phi_intercept;
+  logic signed [FitPhiSlopeWidth-1:0] phi_slope;
+  logic signed [FitZInterceptWidth-1:0] z_intercept;
+  logic signed [FitZSlopeWidth-1:0] z_slope;
 
   // back end
   logic [6:0] grade_en;

@@ -4,10 +4,10 @@ module bht_estimator_grade
     input logic       clk_i,
     input logic [6:0] en_i,
 
-    input logic signed [15:0] phi_intercept_i,
-    input logic signed [15:0] phi_slope_i,
-    input logic signed [17:0] z_intercept_i,
-    input logic signed [16:0] z_slope_i,
+    input logic signed [FitPhiInterceptWidth-1:0] phi_intercept_i,
+    input logic signed [    FitPhiSlopeWidth-1:0] phi_slope_i,
+    input logic signed [  FitZInterceptWidth-1:0] z_intercept_i,
+    input logic signed [      FitZSlopeWidth-1:0] z_slope_i,
 
     input logic [ NumLayers-1:0]                    mask_i,
     input logic [  RowWidth-1:0]                    row_i,
@@ -22,10 +22,10 @@ module bht_estimator_grade
     output track_t        track_o
 );
 
-  localparam int unsigned PhiInterceptWidth = 16;
-  localparam int unsigned PhiSlopeWidth = 16;
-  localparam int unsigned ZInterceptWidth = 18;
-  localparam int unsigned ZSlopeWidth = 17;
+  localparam int unsigned PhiInterceptWidth = FitPhiInterceptWidth;
+  localparam int unsigned PhiSlopeWidth = FitPhiSlopeWidth;
+  localparam int unsigned ZInterceptWidth = FitZInterceptWidth;
+  localparam int unsigned ZSlopeWidth = FitZSlopeWidth;
   localparam int unsigned SlopeShift = 10;
   localparam int unsigned TermProductWidth = PhiSlopeWidth + RadiusWidth + 1;
   localparam int unsigned TermWidth = 17;

@@ -8,18 +8,18 @@ module bht_estimator_numerator
     input logic [NumLayers-1:0][ResidualWidth-1:0] fit_residual_i,
     input logic [NumLayers-1:0][       ZWidth-1:0] fit_z_i,
 
-    output logic        [24:0] det_recip_o,
-    output logic signed [37:0] na_o,
-    output logic signed [26:0] nb_o,
-    output logic signed [39:0] nz_o,
-    output logic signed [28:0] nt_o
+    output logic        [FitDetRecipWidth-1:0] det_recip_o,
+    output logic signed [      FitNaWidth-1:0] na_o,
+    output logic signed [      FitNbWidth-1:0] nb_o,
+    output logic signed [      FitNzWidth-1:0] nz_o,
+    output logic signed [      FitNtWidth-1:0] nt_o
 );
 
   localparam int unsigned NumPatterns = 2 ** NumLayers;
   localparam int unsigned LayerCountWidth = 3;
   localparam int unsigned S1Width = 14;
   localparam int unsigned S2Width = 24;
-  localparam int unsigned DetRecipWidth = 25;
+  localparam int unsigned DetRecipWidth = FitDetRecipWidth;
   localparam int unsigned DetRecipShift = 40;
   localparam int unsigned RyWidth = ResidualWidth + RadiusWidth;
   localparam int unsigned RzWidth = ZWidth + RadiusWidth;
@@ -27,10 +27,10 @@ module bht_estimator_numerator
   localparam int unsigned SryWidth = RyWidth + 2;
   localparam int unsigned SzWidth = ZWidth + 3;
   localparam int unsigned SrzWidth = RzWidth + 2;
-  localparam int unsigned NaWidth = 38;
-  localparam int unsigned NbWidth = 27;
-  localparam int unsigned NzWidth = 40;
-  localparam int unsigned NtWidth = 29;
+  localparam int unsigned NaWidth = FitNaWidth;
+  localparam int unsigned NbWidth = FitNbWidth;
+  localparam int unsigned NzWidth = FitNzWidth;
+  localparam int unsigned NtWidth = FitNtWidth;
   localparam int unsigned HalfLayers = 4;
 
   // S1[F] = sum R, S2[F] = sum R^2 over the layers of pattern F

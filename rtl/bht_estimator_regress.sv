@@ -8,17 +8,17 @@ module bht_estimator_regress
     input logic [NumLayers-1:0][ResidualWidth-1:0] fit_residual_i,
     input logic [NumLayers-1:0][       ZWidth-1:0] fit_z_i,
 
-    output logic signed [15:0] phi_intercept_o,
-    output logic signed [15:0] phi_slope_o,
-    output logic signed [17:0] z_intercept_o,
-    output logic signed [16:0] z_slope_o
+    output logic signed [FitPhiInterceptWidth-1:0] phi_intercept_o,
+    output logic signed [    FitPhiSlopeWidth-1:0] phi_slope_o,
+    output logic signed [  FitZInterceptWidth-1:0] z_intercept_o,
+    output logic signed [      FitZSlopeWidth-1:0] z_slope_o
 );
 
-  logic        [24:0] det_recip_s7;
-  logic signed [37:0] na_s7;
-  logic signed [26:0] nb_s7;
-  logic signed [39:0] nz_s7;
-  logic signed [28:0] nt_s7;
+  logic        [FitDetRecipWidth-1:0] det_recip_s7;
+  logic signed [      FitNaWidth-1:0] na_s7;
+  logic signed [      FitNbWidth-1:0] nb_s7;
+  logic signed [      FitNzWidth-1:0] nz_s7;
+  logic signed [      FitNtWidth-1:0] nt_s7;
 
   // pattern tables, sums, numerator products and numerators
   bht_estimator_numerator u_numerator (

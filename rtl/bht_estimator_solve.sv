@@ -1,38 +1,31 @@
-module bht_estimator_solve (
+module bht_estimator_solve
+  import bht_pkg::*;
+(
     input logic       clk_i,
     input logic [2:0] en_i,
 
-    input logic        [24:0] det_recip_i,
-    input logic signed [37:0] na_i,
-    input logic signed [26:0] nb_i,
-    input logic signed [39:0] nz_i,
-    input logic signed [28:0] nt_i,
+    input logic        [FitDetRecipWidth-1:0] det_recip_i,
+    input logic signed [      FitNaWidth-1:0] na_i,
+    input logic signed [      FitNbWidth-1:0] nb_i,
+    input logic signed [      FitNzWidth-1:0] nz_i,
+    input logic signed [      FitNtWidth-1:0] nt_i,
 
-    output logic signed [15:0] phi_intercept_o,
-    output logic signed [15:0] phi_slope_o,
-    output logic signed [17:0] z_intercept_o,
-    output logic signed [16:0] z_slope_o
+    output logic signed [FitPhiInterceptWidth-1:0] phi_intercept_o,
+    output logic signed [    FitPhiSlopeWidth-1:0] phi_slope_o,
+    output logic signed [  FitZInterceptWidth-1:0] z_intercept_o,
+    output logic signed [      FitZSlopeWidth-1:0] z_slope_o
 );
 
-  localparam int unsigned DetRecipWidth = 25;
   localparam int unsigned DetRecipShift = 40;
   localparam int unsigned PhiSlopeShift = 30;
   localparam int unsigned ZSlopeShift = 31;
-  localparam int unsigned NaWidth = 38;
-  localparam int unsigned NbWidth = 27;
-  localparam int unsigned NzWidth = 40;
-  localparam int unsigned NtWidth = 29;
-  localparam int unsigned PhiInterceptWidth = 16;
-  localparam int unsigned PhiSlopeWidth = 16;
-  localparam int unsigned ZInterceptWidth = 18;
-  localparam int unsigned ZSlopeWidth = 17;
 
   // products with DR[F]
   bht_estimator_mul #(
-      .AWidth  (NaWidth),
-      .BWidth  (DetRecipWidth),
+      .AWidth  (FitNaWidth),
+      .BWidth  (FitDetRecipWidth),
       .Shift   (DetRecipShift),
-      .OutWidth(PhiInterceptWidth)
+      .OutWidth(FitPhiInterceptWidth)
   ) u_phi_intercept (
       .clk_i    (clk_i),
       .en_i     (en_i),
@@ -42,10 +35,10 @@ module bht_estimator_solve (
   );
 
   bht_estimator_mul #(
-      .AWidth  (NbWidth),
-      .BWidth  (DetRecipWidth),
+      .AWidth  (FitNbWidth),
+      .BWidth  (FitDetRecipWidth),
       .Shift   (PhiSlopeShift),
-      .OutWidth(PhiSlopeWidth)
+      .OutWidth(FitPhiSlopeWidth)
   ) u_phi_slope (
       .clk_i    (clk_i),
       .en_i     (en_i),
@@ -55,10 +48,10 @@ module bht_estimator_solve (
   );
 
   bht_estimator_mul #(
-      .AWidth  (NzWidth),
-      .BWidth  (DetRecipWidth),
+      .AWidth  (FitNzWidth),
+      .BWidth  (FitDetRecipWidth),
       .Shift   (DetRecipShift),
-      .OutWidth(ZInterceptWidth)
+      .OutWidth(FitZInterceptWidth)
   ) u_z_intercept (
       .clk_i    (clk_i),
       .en_i     (en_i),
@@ -68,10 +61,10 @@ module bht_estimator_solve (
   );
 
   bht_estimator_mul #(
-      .AWidth  (NtWidth),
-      .BWidth  (DetRecipWidth),
+      .AWidth  (FitNtWidth),
+      .BWidth  (FitDetRecipWidth),
       .Shift   (ZSlopeShift),
-      .OutWidth(ZSlopeWidth)
+      .OutWidth(FitZSlopeWidth)
   ) u_z_slope (
       .clk_i    (clk_i),
       .en_i     (en_i),

@@ -88,6 +88,17 @@ package bht_pkg;
   parameter int unsigned CountWidth = 3;
   parameter int unsigned RecipShift = 20;
 
+  // regression numerators, determinant reciprocal and fit outputs
+  parameter int unsigned FitNaWidth = 38;
+  parameter int unsigned FitNbWidth = 27;
+  parameter int unsigned FitNzWidth = 40;
+  parameter int unsigned FitNtWidth = 29;
+  parameter int unsigned FitDetRecipWidth = 25;
+  parameter int unsigned FitPhiInterceptWidth = 16;
+  parameter int unsigned FitPhiSlopeWidth = 16;
+  parameter int unsigned FitZInterceptWidth = 18;
+  parameter int unsigned FitZSlopeWidth = 17;
+
   // index widths derived from the sizes
   parameter int unsigned LayerIdWidth = $clog2(NumLayers);
   parameter int unsigned SectorIdWidth = $clog2(NumSectors);
