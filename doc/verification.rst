@@ -1466,7 +1466,7 @@ reported as listed only if ``dv/known_issues.list`` had a line named
 ``coverage``, and it has none.
 
 The coverage report of the ``make ci`` run of the Runs section covered
-97.0% of the lines (2,408 of 2,483) and 96.6% of the branches (632 of 654),
+97.0% of the lines (2,415 of 2,490) and 96.7% of the branches (646 of 668),
 with no exclusion.
 
 Shared stubs between fitted tracks
@@ -2408,8 +2408,8 @@ every word of every run.
      - Skipped
      - Failed
    * - 1-1
-     - 53
-     - none
+     - 58
+     - ``event_counter_saturation``, which runs at the reduced size only
      - none
    * - 0-1
      - 15
@@ -2425,14 +2425,10 @@ every word of every run.
      - none
 
 With the unit testbenches on seeds 1 to 3 and the sixteen runs of ``make
-formal``, the ``.ci/run`` of this release's tree gave 145 runs passed, none
-failed and 11 skipped or listed. It ran on six cores beside up to ten layout
-runs, so its time of 70 minutes is not a measurement. The earlier two-core run, on
+formal``, the ``.ci/run`` of this release's tree gave 147 runs passed, none
+failed and 12 skipped or listed. It ran on six cores beside up to seven layout
+runs, so its time of 58 minutes is not a measurement. The earlier two-core run, on
 the tree before this release's new tests, gave 128 passed.
-
-These runs came before ``event_counter_saturation`` was added. ``make ci``
-now runs it on build 1-1, where it is skipped, and ``make ci`` was not run
-again for it.
 
 Known issues
 ~~~~~~~~~~~~

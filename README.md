@@ -94,7 +94,7 @@ make target beside it, as described under Results.
 | Distributor conservation | proved at a small size | proved, bounded at 16 cycles from reset | `make formal` (`formal.dist_conservation`) |
 | Bank never voted and scanned in one cycle | proved at a small size | proved by k-induction, unbounded | `make formal` (`formal.bank_exclusive`) |
 | Latency bound | proved at a small size | proved by k-induction for the event timer and the schedule, both track builds | `make formal` (`formal.latency_bound`, `formal.latency_bound_line`) |
-| Line and branch coverage of `rtl/` | 90% each | 97.0% of the lines and 96.6% of the branches, no exclusion | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% each | 97.0% of the lines and 96.7% of the branches, no exclusion | `make coverage` |
 | Cover points of the test plan | every point | 96 of 96, no waiver | `make coverage` |
 | One-line RTL faults | 30, none surviving, at most two waived | 41 rows, 30 killed, 9 proved equivalent, 2 waived, none surviving | `make mutants` |
 | Run time of the extended CI | about half an hour | 68 minutes on two cores and 15 minutes on eight, on the tree before this release's last ten tests; not measured on this release's tree, whose run shared the machine with layout runs | `make ci` |
@@ -156,10 +156,10 @@ machine otherwise idle, took 15 minutes (111 CPU-minutes) with the same
 results. Both are inside CI's two-hour limit; the two-core run misses the aim
 of half an hour. Those runs were made before this release added ten top-level
 tests (about a minute and a half of simulation), one proof (half a minute) and
-new unit cases. A run of `.ci/run` on this release's tree, on six cores
-shared with up to ten layout runs and so not a timing measurement, took
-70 minutes, passed 145 runs, failed none and skipped or listed 11, and
-left 4.1 GB in its build folder.
+new unit cases. A run of `.ci/run` on this release's tree with an empty
+`HOME`, on six cores shared with up to seven layout runs and so not a timing
+measurement, took 58 minutes, passed 147 runs, failed none and skipped or
+listed 12.
 
 ## Builds
 
@@ -198,11 +198,14 @@ Builds 1-0 and 0-0 give 315 and 298 cycles. The model holds the
 specification's latency of each build as its own figure, and the checker
 compares every event with it, with every other event of the run and with the
 320-cycle limit. Every output word of every top-level test is also compared
-with the reference model in `dv/tb/model`. The figures above are from the
-`.ci/run` of this release's tree and equal those of the earlier two-core run.
+with the reference model in `dv/tb/model`. The figures above are from a
+`.ci/run` of this release's tree before its last RTL changes and equal those
+of the earlier two-core run. Those changes left every output word of every
+top-level test matching the unchanged model in the last `.ci/run`, whose own
+logs of these figures were not kept.
 
 `make coverage` over the runs of this release's `.ci/run` gave 97.0% of the
-lines (2,408 of 2,483) and 96.6% of the branches (632 of 654) of `rtl/`, with no exclusion, and hit
+lines (2,415 of 2,490) and 96.7% of the branches (646 of 668) of `rtl/`, with no exclusion, and hit
 all 96 cover points of the testbench, with no waiver. The mutant table has
 30 mutants killed, 9 proved equivalent and 2 waived, with none surviving. The deliberate latency bug of `dv/tb/bugs/bugs.tsv`
 (one more output register, with the package's latency raised to match) fails
