@@ -1044,7 +1044,7 @@ The states are those at the end of this release's work.
    * - ``bht_sector_fifo``
      - reduced
      - 31,849
-     - not laid out, two attempts. The first stopped in detailed routing after 156 minutes with 16,781 violations. The second, at 30 percent utilization, was stopped in the first pass of detailed routing with 6,458 violations after 2 h 11 min (setup slack 1.42 ns at the slow corner after global routing)
+     - laid out (Results) at the third attempt, which ran the second attempt's configuration (30 percent utilization) to its end. The first stopped in detailed routing after 156 minutes with 16,781 violations, and the second was stopped in the first pass of detailed routing with 6,458 violations after 2 h 11 min (setup slack 1.42 ns at the slow corner after global routing)
    * - ``bht_stub_store``
      - full
      - 23 and four macros
@@ -1060,7 +1060,7 @@ The states are those at the end of this release's work.
    * - ``bht_associator``
      - reduced
      - 98,228, reduced 34,208 in the flow
-     - not laid out, one attempt at 30 percent utilization, stopped in the second pass of detailed routing with 12,880 violations left by the first, after 1 h 22 min (setup slack 1.23 ns after global routing)
+     - laid out (Results) at the second attempt, which ran the first attempt's configuration (30 percent utilization) to its end. The first was stopped in the second pass of detailed routing with 12,880 violations left by the first, after 1 h 22 min (setup slack 1.23 ns after global routing)
    * - ``bht_estimator_control``
      - full
      - 5,455
@@ -1079,12 +1079,12 @@ The states are those at the end of this release's work.
      - laid out (Results)
    * - ``bht_estimator_numerator``
      - full
-     - 21,709
-     - not yet laid out
+     - 21,709, 33,103 in the flow
+     - not laid out, one attempt at 40 percent utilization on one thread, stopped after 62 minutes, 60 percent into the first pass of detailed routing with 4,748 violations, when it could not end within the time left (setup slack 1.50 ns after global routing)
    * - ``bht_estimator_solve``
      - full
-     - 17,951
-     - not yet laid out
+     - 17,951, 34,506 in the flow
+     - laid out (Results) at the first attempt, on one thread
    * - ``bht_estimator_grade``
      - full
      - 10,773
@@ -1116,11 +1116,11 @@ The states are those at the end of this release's work.
    * - ``bht_merge_output``
      - reduced
      - 87,586, reduced 21,970
-     - not laid out, two attempts. The first stopped in detailed routing after 147 minutes with 18,097 violations. The second, at 30 percent utilization, was stopped in the first pass of detailed routing with 3,835 violations after 2 h 11 min (setup slack 1.55 ns after global routing)
+     - not laid out, three attempts. The first stopped in detailed routing after 147 minutes with 18,097 violations. The second, at 30 percent utilization, was stopped in the first pass of detailed routing with 3,835 violations after 2 h 11 min (setup slack 1.55 ns after global routing). The third ran the second's configuration again and was stopped after 2 h 14 min, 60 percent into the first pass with 7,567 violations, when it could not end within the time left
    * - ``bht_vertex``
      - reduced
      - reduced 10,663
-     - not laid out, two attempts. The first was stopped in its first pass of detailed routing. The second, at 30 percent utilization, left 9,051 violations after the first pass and was stopped in the second with 7,936 after 2 h 11 min (setup slack 0.01 ns after global routing)
+     - laid out (Results) at the third attempt, which ran the second attempt's configuration (30 percent utilization) to its end on a less loaded machine. Its detailed routing left 9,051 violations after the first pass, as at the second attempt, and none after the fifth. The first attempt was stopped in its first pass of detailed routing, and the second was stopped in its second pass with 7,936 violations after 2 h 11 min. Setup slack after global routing was 0.011 ns at the slow corner, on an input to a flop, and 0.774 ns after detailed routing
    * - ``bht_reset_sync``
      -
      - 3
@@ -1437,12 +1437,61 @@ again.
      - 1.527 / 2.222
      - 0.457 / 0.164
      - 155 min
+   * - ``bht_vertex``
+     - reduced
+     - 17,072
+     - 208,685
+     - 31.0%
+     - 0.774 / 2.254
+     - 0.487 / 0.175
+     - 2 h 56 min
+   * - ``bht_associator``
+     - reduced
+     - 38,822
+     - 742,160
+     - 34.8%
+     - 1.369 / 2.151
+     - 0.377 / 0.114
+     - 3 h 32 min
+   * - ``bht_sector_fifo``
+     - reduced
+     - 30,173
+     - 453,595
+     - 37.7%
+     - 1.556 / 2.229
+     - 0.391 / 0.110
+     - 3 h 39 min
+   * - ``bht_estimator_solve``
+     - full
+     - 28,558
+     - 321,815
+     - 33.4%
+     - 0.808 / 2.251
+     - 0.439 / 0.118
+     - 144 min
 
 Cells and area count the standard cells of the final layout without fill, so
 they include the clock tree and the buffers of the timing repair, most of them
 hold buffers for the 0.2 ns margin. Run time is the wall-clock time of
 ``make pnr-<unit>``. The acceptance stage's die is sized for its pins, hence
 its utilization of 2.4 percent.
+
+The last runs of this release took the intake FIFO, the merger's output
+buffer and the vertex histogrammer through the configuration of their second
+attempts again, with the associator's second attempt, the duplicate remover
+with its registered outcome and the regression's two parts, seven runs at a
+time at first and four at the end, beside one ``.ci/run``. The remover, the
+histogrammer, the associator, the intake FIFO and the regression's solve
+part routed clean. The merger's output buffer and the numerator part were
+stopped in their first pass of detailed routing when they could not end
+within the time left. In every run the first pass left 0.3 to 0.5
+violations per instance, mostly Metal2 spacing and shorts at cell pins, the
+second pass about halved them, the third changed little and the fourth and
+fifth cleared them, as in the clean runs before. Detailed routing is
+therefore limited by machine time here rather than by the configuration. A
+``PLACE_DENSITY`` below the flow's 0.6 for the units at 30 percent
+utilization, which would spread their cells over the core, has not been
+tried.
 
 The second attempts of this release at the intake FIFO, the merger's output
 buffer, the vertex histogrammer and the estimator's regression, with the

@@ -238,7 +238,9 @@ the units hold 3,032,113 cells, 563,026 flops and 56.2 mm2 of standard cells
 `make synth-unit` of every unit, made on this release's RTL except for the
 sector and the reset synchronizer, whose RTL is unchanged since their runs.
 The sector's run timed its pop inputs against the former 4.0 ns boundary,
-later than the 3.0 ns they have now. Every unit met setup;
+later than the 3.0 ns they have now. The estimator's run, and the netlist
+that `make gate` checked, came before the regression's widths were named in
+`bht_pkg`, a change of names only. Every unit met setup;
 the worst slack is 1.537 ns in the ingress. Every unit output leaves a flop
 or is a constant, so no path between units goes untimed. Hold is negative
 before placement in the geometry unit (-0.908 ns) and the sector
@@ -287,6 +289,10 @@ routed, no DRC violation and no negative slack at either corner at 80 MHz
 | `bht_estimator_choice` | full | 9,719 | 137,666 | 51.9% | 0.917 / 2.223 | 0.397 / 0.152 | 40 min |
 | `bht_estimator_grade` | full | 16,644 | 210,496 | 44.9% | 1.264 / 2.238 | 0.404 / 0.140 | 130 min |
 | `bht_estimator_line` (one of three) | full | 22,652 | 244,588 | 32.6% | 1.527 / 2.222 | 0.457 / 0.164 | 155 min |
+| `bht_vertex` | reduced | 17,072 | 208,685 | 31.0% | 0.774 / 2.254 | 0.487 / 0.175 | 2 h 56 min |
+| `bht_associator` | reduced | 38,822 | 742,160 | 34.8% | 1.369 / 2.151 | 0.377 / 0.114 | 3 h 32 min |
+| `bht_sector_fifo` | reduced | 30,173 | 453,595 | 37.7% | 1.556 / 2.229 | 0.391 / 0.110 | 3 h 39 min |
+| `bht_estimator_solve` | full | 28,558 | 321,815 | 33.4% | 0.808 / 2.251 | 0.439 / 0.118 | 144 min |
 
 The dies of the distributor's acceptance and pop stages and of the schedule
 are sized for their port bits (5,796, 2,127 and 4,331), hence the acceptance
@@ -353,20 +359,23 @@ The Gate level section of `doc/verification.rst` has the table.
   and the ranking). `make synth-unit` of the parent times them across the
   parts; a layout run of one part does not.
 - Layout is not complete, so `make pnr` does not pass and release 1.0 is not
-  reached. The peak finder missed at both attempts: with the platform's
-  derating its detailed routing still had 45,869 violations a tenth of the
-  way into the first repair pass, and with the derating of 0.5 (setup
-  1.290 / 2.077 ns and hold 0.382 / 0.196 ns after clock tree synthesis)
-  global routing left 20 routing cells over capacity. The intake FIFO, the
-  merger's output buffer, the vertex histogrammer and the estimator's
-  regression did not finish detailed routing at either attempt. At the
-  second, on a machine shared by up to ten runs, they were stopped after
-  about two hours with 6,458, 3,835 and 7,936 violations, and the regression
-  before the end of its first pass. The associator and the duplicate remover
-  were stopped at their first attempt with 12,880 and 7,404 violations. The duplicate
-  remover's kept outputs come through logic from its flops and had -0.07 ns
-  of setup slack after global routing. Of the estimator's parts, only the
-  regression has no clean layout. The Layout section of
+  reached. Three units and parts have no clean layout. The peak finder
+  missed at both attempts: with the platform's derating its detailed routing
+  still had 45,869 violations a tenth of the way into the first repair pass,
+  and with the derating of 0.5 (setup 1.290 / 2.077 ns and hold
+  0.382 / 0.196 ns after clock tree synthesis) global routing left 20
+  routing cells over capacity. A core for 30 percent utilization, which
+  routed the other flop-heavy units, has not been tried on it. The merger's
+  output buffer did not finish detailed routing at any of three attempts.
+  The best, at 30 percent utilization, was stopped after 2 h 11 min in its
+  first pass with 3,835 violations (setup slack 1.55 ns after global
+  routing). The estimator's numerator part had one attempt, stopped after
+  62 minutes 60 percent into its first pass with 4,748 violations (setup
+  slack 1.50 ns after global routing). Before its split the regression had
+  two attempts whole. These runs were stopped because they could not end in
+  the time left, not because they had stopped converging, and their
+  violation counts followed those of the clean runs at the same pass. More machine
+  time is the next step for them. The Layout section of
   `doc/architecture.rst` has every figure.
 - The counters that take at most one increment per event (the 90 per-link
   error counters, the overflow counters and the event and resynchronization
