@@ -84,8 +84,9 @@ export CORE_AREA = 20 20 1040 1040
 # mostly flops with wide multiplexers behind them, still had over 8,000
 # violations each in their first detailed routing pass at 40 percent, so they
 # are spread wider; the associator and the duplicate remover, of the same
-# kind, take the same.
-else ifneq ($(filter $(UNIT),bht_sector_fifo bht_merge_output bht_vertex bht_associator bht_dup_remover),)
+# kind, take the same. The peak finder left global routing cells over
+# capacity at 40 percent in a band across its core, so it is spread too.
+else ifneq ($(filter $(UNIT),bht_sector_fifo bht_merge_output bht_vertex bht_associator bht_dup_remover bht_peak_finder),)
 export CORE_UTILIZATION ?= 30
 else
 export CORE_UTILIZATION ?= 40
