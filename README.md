@@ -102,8 +102,9 @@ make target beside it, as described under Results.
 | Layout at 80 MHz | every net routed, no DRC violation, no negative setup or hold slack at the slow and fast corners | met by the units and parts listed under Layout, not met by the others | `make pnr`, `make pnr-report` |
 | Synthesized netlist in one top-level test and out of reset from X | `smoke` passes, every control output known | passed by every unit of build 1-1, one unit at a time (see Gate level); not measured for the whole block, which does not fit Verilator in the memory of this machine | `make gate` |
 
-Release 1.0 is not reached yet, because not every unit and part has a clean
-layout (see Layout and Known issues).
+Every unit and part of `PNR_UNITS` now has a clean layout, but release 1.0
+is not declared yet, because its release checks are not finished (see Known
+issues).
 
 ## Layout of the repository
 
@@ -293,6 +294,9 @@ routed, no DRC violation and no negative slack at either corner at 80 MHz
 | `bht_associator` | reduced | 38,822 | 742,160 | 34.8% | 1.369 / 2.151 | 0.377 / 0.114 | 3 h 32 min |
 | `bht_sector_fifo` | reduced | 30,173 | 453,595 | 37.7% | 1.556 / 2.229 | 0.391 / 0.110 | 3 h 39 min |
 | `bht_estimator_solve` | full | 28,558 | 321,815 | 33.4% | 0.808 / 2.251 | 0.439 / 0.118 | 144 min |
+| `bht_estimator_numerator` | full | 30,183 | 388,410 | 38.6% | 1.589 / 2.235 | 0.382 / 0.135 | 45 min |
+| `bht_peak_finder` | full | 24,838 | 369,740 | 38.2% | 1.536 / 2.205 | 0.396 / 0.136 | 54 min |
+| `bht_merge_output` | reduced | 34,648 | 602,533 | 31.9% | 1.586 / 2.238 | 0.381 / 0.114 | 65 min |
 
 The dies of the distributor's acceptance and pop stages and of the schedule
 are sized for their port bits (5,796, 2,127 and 4,331), hence the acceptance
@@ -358,25 +362,13 @@ The Gate level section of `doc/verification.rst` has the table.
   flops to the FIFO banks, and a few bits of the pop stage, the merger intake
   and the ranking). `make synth-unit` of the parent times them across the
   parts; a layout run of one part does not.
-- Layout is not complete, so `make pnr` does not pass and release 1.0 is not
-  reached. Three units and parts have no clean layout. The peak finder
-  missed at both attempts: with the platform's derating its detailed routing
-  still had 45,869 violations a tenth of the way into the first repair pass,
-  and with the derating of 0.5 (setup 1.290 / 2.077 ns and hold
-  0.382 / 0.196 ns after clock tree synthesis) global routing left 20
-  routing cells over capacity. A core for 30 percent utilization, which
-  routed the other flop-heavy units, has not been tried on it. The merger's
-  output buffer did not finish detailed routing at any of three attempts.
-  The best, at 30 percent utilization, was stopped after 2 h 11 min in its
-  first pass with 3,835 violations (setup slack 1.55 ns after global
-  routing). The estimator's numerator part had one attempt, stopped after
-  62 minutes 60 percent into its first pass with 4,748 violations (setup
-  slack 1.50 ns after global routing). Before its split the regression had
-  two attempts whole. These runs were stopped because they could not end in
-  the time left, not because they had stopped converging, and their
-  violation counts followed those of the clean runs at the same pass. More machine
-  time is the next step for them. The Layout section of
-  `doc/architecture.rst` has every figure.
+- The last three layouts (the peak finder at 30 percent utilization, the
+  merger's output buffer and the estimator's numerator part) routed clean,
+  three runs side by side with 2, 3 and 3 threads. The release checks that
+  follow them were not finished: the commit that each earlier layout and
+  gate-level run read is not yet given in the tables, and `.ci/run` has not
+  been repeated on this tree on eight and on two cores. Release 1.0 is
+  therefore not declared.
 - The counters that take at most one increment per event (the 90 per-link
   error counters, the overflow counters and the event and resynchronization
   counters) and the lock counter are run to saturation at the top level only
