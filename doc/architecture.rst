@@ -1056,7 +1056,7 @@ The states are those at the end of this release's work.
    * - ``bht_peak_finder``
      - full
      - 14,203
-     - not laid out, two attempts (see Results). The first stopped at clock tree synthesis on the constraints error, since fixed. The second left 20 global routing cells over capacity
+     - laid out at the third attempt, at 30 percent utilization (24,838 cells, setup 1.536 / 2.205 ns, hold 0.396 / 0.136 ns, 54 min on two threads). The first stopped at clock tree synthesis on the constraints error, since fixed. The second, at 40 percent, left 20 global routing cells over capacity
    * - ``bht_associator``
      - reduced
      - 98,228, reduced 34,208 in the flow
@@ -1080,7 +1080,7 @@ The states are those at the end of this release's work.
    * - ``bht_estimator_numerator``
      - full
      - 21,709, 33,103 in the flow
-     - not laid out, one attempt at 40 percent utilization on one thread, stopped after 62 minutes, 60 percent into the first pass of detailed routing with 4,748 violations, when it could not end within the time left (setup slack 1.50 ns after global routing)
+     - laid out at the second attempt, at 40 percent utilization on three threads (30,183 cells, setup 1.589 / 2.235 ns, hold 0.382 / 0.135 ns, 45 min). The first, on one thread, was stopped after 62 minutes, 60 percent into the first pass of detailed routing with 4,748 violations, when it could not end within the time left (setup slack 1.50 ns after global routing)
    * - ``bht_estimator_solve``
      - full
      - 17,951, 34,506 in the flow
@@ -1116,7 +1116,7 @@ The states are those at the end of this release's work.
    * - ``bht_merge_output``
      - reduced
      - 87,586, reduced 21,970
-     - not laid out, three attempts. The first stopped in detailed routing after 147 minutes with 18,097 violations. The second, at 30 percent utilization, was stopped in the first pass of detailed routing with 3,835 violations after 2 h 11 min (setup slack 1.55 ns after global routing). The third ran the second's configuration again and was stopped after 2 h 14 min, 60 percent into the first pass with 7,567 violations, when it could not end within the time left
+     - laid out at the fourth attempt, which ran the second's configuration to its end on three threads (34,648 cells, setup 1.586 / 2.238 ns, hold 0.381 / 0.114 ns, 65 min). The first stopped in detailed routing after 147 minutes with 18,097 violations. The second, at 30 percent utilization, was stopped in the first pass of detailed routing with 3,835 violations after 2 h 11 min (setup slack 1.55 ns after global routing). The third ran the second's configuration again and was stopped after 2 h 14 min, 60 percent into the first pass with 7,567 violations, when it could not end within the time left
    * - ``bht_vertex``
      - reduced
      - reduced 10,663

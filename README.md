@@ -300,8 +300,8 @@ routed, no DRC violation and no negative slack at either corner at 80 MHz
 
 The dies of the distributor's acceptance and pop stages and of the schedule
 are sized for their port bits (5,796, 2,127 and 4,331), hence the acceptance
-stage's low utilization. The other units and parts have no clean layout of
-this release (see Known issues). The Layout section of `doc/architecture.rst` lists
+stage's low utilization. The peak finder, the output buffer and the numerator part ran
+three at a time with 2, 3 and 3 threads on an otherwise idle machine. The Layout section of `doc/architecture.rst` lists
 every unit and part with its size and state.
 
 ### Gate level (`make gate`)
