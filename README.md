@@ -99,7 +99,7 @@ make target beside it, as described under Results.
 | One-line RTL faults | 30, none surviving, at most two waived | 41 rows, 30 killed, 9 proved equivalent, 2 waived, none surviving | `make mutants` |
 | Run time of the extended CI | about half an hour | 68 minutes on two cores and 15 minutes on eight, on the tree before this release's last ten tests; not measured on this release's tree, whose run shared the machine with layout runs | `make ci` |
 | Full-size design synthesized and timed at 80 MHz, slow corner | failing paths fixed in the RTL | every unit met setup before placement, worst slack 1.537 ns, with hold left to the layout (see Synthesis) | `make synth`, `make synth-unit` |
-| Layout at 80 MHz | every net routed, no DRC violation, no negative setup or hold slack at the slow and fast corners | met by the units and parts listed under Layout, not met by the others | `make pnr`, `make pnr-report` |
+| Layout at 80 MHz | every net routed, no DRC violation, no negative setup or hold slack at the slow and fast corners | met by every unit and part of `PNR_UNITS` (see Layout); `make pnr` not yet repeated on the release tree as one run | `make pnr`, `make pnr-report` |
 | Synthesized netlist in one top-level test and out of reset from X | `smoke` passes, every control output known | passed by every unit of build 1-1, one unit at a time (see Gate level); not measured for the whole block, which does not fit Verilator in the memory of this machine | `make gate` |
 
 Every unit and part of `PNR_UNITS` now has a clean layout, but release 1.0
