@@ -846,9 +846,9 @@ Register map
      - bits 63:32 of entry i of pair p
      - not reset
 
-Addresses between the ranges above, and link counter addresses with L above
-17 or k above 4, are unmapped.
-Counters are 16 bits wide, saturate at 65535 and read in bits 15:0.
+Every address outside the ranges above is unmapped, and so is a link counter
+address with L above 17 or k above 4. Counters are 16 bits wide, saturate at
+65535 and read in bits 15:0.
 
 ``STATUS.LOCKED`` is 1 from the cycle after the lock decision until the timer
 unlocks. ``STATUS.COMMIT_PENDING`` is 1 while a commit waits for a period
