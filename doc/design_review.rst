@@ -144,11 +144,13 @@ that relies on the model's words alone, the row says so.
    * - R11
      - A bounded proof of the latency bound would need about 260 cycles.
      - lesser
-     - The stubs per frame and the skew budget are package parameters, so the
-       proof can run at a short period.
+     - The stubs per frame and the skew budget are package parameters, so a
+       proof can run at a short period. The proof that is run instead covers
+       the event timer and the schedule controller by induction at the full
+       period.
      - ``formal.latency_bound`` and ``formal.latency_bound_line`` of
-       ``make formal``, which prove the schedule controller by induction
-       (see the Formal proofs section of the verification document)
+       ``make formal``, k-induction of depth 20 (see the Formal proofs
+       section of the verification document)
    * - S1
      - With the window opened 24 cycles after the first stub reached the
        distributor, 72 copies arriving in stub cycles 24 to 31 could not all be
@@ -415,7 +417,7 @@ that relies on the model's words alone, the row says so.
        also keeps ``FillCycles + 6`` within ``Period + LatVertex``.
      - The elaboration check in ``make lint`` and ``make elab`` of the
        reduced size, where it holds (8 + 4 against 16), and ``make
-       reduced``, outside ``make ci``, whose four tests matched the model in
+       reduced``, outside ``make ci``, whose five tests matched the model in
        every output word, vertex bins included (Reduced size section of the
        verification document).
    * - W4
