@@ -929,6 +929,46 @@ of a noise stub at the bin centre, a chi-square equal to the cut, a saturated
 chi-square and both quality steps. These are checked by the tests that build
 them. Those that a cover point counts are listed in the Cover points section.
 
+The directed tests that the requirements ask for are the following. The block
+has one clock domain and one reset (``rst_ni``), so every reset case is a
+reset of the whole block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Tests
+   * - Equal-count plateaus
+     - ``hough_peaks``, ``plateau``, ``cover_sectors`` (six-bin staircase),
+       unit ``accumulator``
+   * - A track straddling a sector boundary
+     - ``hough_peaks`` (the eta and the phi boundary), ``dup_sweep`` (every
+       phi and eta boundary and the corners), ``efficiency``
+   * - Counter saturation
+     - ``bin_count_saturation`` (bin counts past 7), ``counters``,
+       ``saturation``, ``truncation_saturation``, ``reject_saturation``,
+       ``merger_removal_saturation``, ``owner_drop_saturation``,
+       ``event_counter_saturation`` (reduced size only), unit ``backend``
+   * - Sector truncation in mid-event
+     - ``hough_fill`` (144 copies in mid-event), ``dup_truncated``, unit
+       ``distributor``
+   * - A CRC error or a missing link on one event
+     - ``link_errors``, ``counter_clear_edges``, ``status_precedence``
+   * - A configuration write under traffic
+     - ``config``, ``config_traffic``, ``commit_edges``,
+       ``merger_config_per_event``, ``vertex_config``
+   * - A reset with no traffic
+     - the first reset of every test, the unlocked reset of ``reset_words``
+   * - A reset in mid-traffic
+     - ``reset``, ``reset_traffic``, ``cover_reset``, ``apb_timing``,
+       ``merger_flush``, ``lock`` (released at every phase of a cluster)
+   * - A transfer in the first cycle after reset ends
+     - ``reset`` (an APB read and a header cluster), ``cover_reset`` (an APB
+       write), ``apb_timing`` (a table write and a table read waiting over a
+       reset), ``reset_words`` (link words in the last reset cycle and
+       headers in the first cycle out)
+
 Some outcomes follow from the specification and are checked as such. A vertex
 at bin 255 is reported as bin 254, because the window sum of bin 254 is never
 smaller and ties go to the lower bin. An isolated bin b gives vertex bin
