@@ -882,7 +882,7 @@ The last column names the design review cases that the test covers.
      - V4
    * - ``event_counter_saturation``
      - 82
-     - reduced size only
+     - 1-1 (skipped), reduced size
      - 65,537 header clusters, each locked and re-locked before its first
        period start, then 65,540 events in rounds of 65,534, 1, 3 and, after
        a counter clear, 2. Every event has link 3 missing, a wrong event ID
