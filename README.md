@@ -262,43 +262,60 @@ the ports are timed against the clock's arrival at the unit's earliest
 register clock pin, at each corner separately, and every unit without SRAM
 macros takes the flow's usual layer derating of 0.5.
 
-These units and parts have a layout of this release's RTL with every net
-routed, no DRC violation and no negative slack at either corner at 80 MHz
-(`make pnr-report`, two threads each on a shared machine):
+These units and parts have a layout with every net routed, no DRC violation
+and no negative slack at either corner at 80 MHz (`make pnr-report`, two
+threads each on a shared machine). The RTL column gives the last commit that
+changed the unit's RTL files (its own module, the modules and RAM wrappers it
+instantiates and `rtl/bht_pkg.sv`) in the tree that its run read:
 
-| Unit | Size | Cells | Area (um2) | Utilization | Setup slow / fast (ns) | Hold slow / fast (ns) | Run time |
-|---|---|---|---|---|---|---|---|
-| `bht_link_rx` | full | 3,862 | 69,922 | 50.7% | 0.696 / 1.920 | 0.459 / 0.181 | 24 min |
-| `bht_event_timer` | full | 1,632 | 28,419 | 51.0% | 1.329 / 2.166 | 0.371 / 0.190 | 6 min |
-| `bht_link_align` | full | 28,998 | 494,694 | 54.9% | 0.256 / 1.714 | 0.391 / 0.119 | 56 min |
-| `bht_regfile` | full | 23,565 | 411,901 | 49.6% | 0.978 / 2.179 | 0.448 / 0.161 | 2 h 55 min |
-| `bht_egress` | full | 6,622 | 91,787 | 42.9% | 1.521 / 2.226 | 0.410 / 0.179 | 25 min |
-| `bht_schedule` | full | 22,984 | 438,600 | 42.3% | 1.466 / 2.207 | 0.380 / 0.115 | 29 min |
-| `bht_geom` (one SRAM macro) | full | 4,628 | 77,201 | 67.4% | 1.018 / 2.011 | 0.321 / 0.138 | 17 min |
-| `bht_dist_intake` | full | 1,597 | 21,475 | 55.1% | 1.301 / 2.177 | 0.404 / 0.198 | 17 min |
-| `bht_dist_lane` (one of nine) | full | 11,635 | 135,191 | 42.8% | 1.545 / 2.239 | 0.414 / 0.175 | 54 min |
-| `bht_dist_accept` | full | 3,927 | 44,812 | 2.4% | 0.266 / 1.739 | 0.432 / 0.132 | 33 min |
-| `bht_dist_pop` | full | 8,542 | 147,014 | 55.0% | 0.496 / 1.852 | 0.398 / 0.180 | 26 min |
-| `bht_stub_store` (four SRAM macros) | full | 1,740 | 16,317 | 69.9% | 0.654 / 4.489 | 0.381 / 0.241 | 6 min |
-| `bht_merge_intake` | reduced | 26,950 | 562,611 | 54.2% | 1.170 / 2.063 | 0.392 / 0.132 | 70 min |
-| `bht_dup_remover` | reduced | 30,220 | 490,703 | 33.3% | 1.440 / 2.198 | 0.434 / 0.157 | 87 min |
-| `bht_merge_rank` | full | 4,391 | 66,010 | 55.6% | 1.365 / 2.158 | 0.402 / 0.176 | 13 min |
-| `bht_accumulator` | reduced | 18,544 | 290,095 | 48.2% | 1.407 / 2.186 | 0.369 / 0.176 | 95 min |
-| `bht_estimator_control` | full | 12,823 | 271,864 | 59.9% | 0.550 / 1.857 | 0.399 / 0.143 | 28 min |
-| `bht_estimator_ends` | full | 17,994 | 300,610 | 55.8% | 1.311 / 2.145 | 0.426 / 0.132 | 116 min |
-| `bht_estimator_choice` | full | 9,719 | 137,666 | 51.9% | 0.917 / 2.223 | 0.397 / 0.152 | 40 min |
-| `bht_estimator_grade` | full | 16,644 | 210,496 | 44.9% | 1.264 / 2.238 | 0.404 / 0.140 | 130 min |
-| `bht_estimator_line` (one of three) | full | 22,652 | 244,588 | 32.6% | 1.527 / 2.222 | 0.457 / 0.164 | 155 min |
-| `bht_vertex` | reduced | 17,072 | 208,685 | 31.0% | 0.774 / 2.254 | 0.487 / 0.175 | 2 h 56 min |
-| `bht_associator` | reduced | 38,822 | 742,160 | 34.8% | 1.369 / 2.151 | 0.377 / 0.114 | 3 h 32 min |
-| `bht_sector_fifo` | reduced | 30,173 | 453,595 | 37.7% | 1.556 / 2.229 | 0.391 / 0.110 | 3 h 39 min |
-| `bht_estimator_solve` | full | 28,558 | 321,815 | 33.4% | 0.808 / 2.251 | 0.439 / 0.118 | 144 min |
+| Unit | Size | Cells | Area (um2) | Utilization | Setup slow / fast (ns) | Hold slow / fast (ns) | Run time | RTL |
+|---|---|---|---|---|---|---|---|---|
+| `bht_link_rx` | full | 3,862 | 69,922 | 50.7% | 0.696 / 1.920 | 0.459 / 0.181 | 24 min | `39e4fc5` |
+| `bht_event_timer` | full | 1,632 | 28,419 | 51.0% | 1.329 / 2.166 | 0.371 / 0.190 | 6 min | `d95ded1` |
+| `bht_link_align` | full | 28,998 | 494,694 | 54.9% | 0.256 / 1.714 | 0.391 / 0.119 | 56 min | `4a942c1` |
+| `bht_regfile` | full | 23,565 | 411,901 | 49.6% | 0.978 / 2.179 | 0.448 / 0.161 | 2 h 55 min | `d8be10f` |
+| `bht_egress` | full | 6,622 | 91,787 | 42.9% | 1.521 / 2.226 | 0.410 / 0.179 | 25 min | `77c7282` |
+| `bht_schedule` | full | 22,984 | 438,600 | 42.3% | 1.466 / 2.207 | 0.380 / 0.115 | 29 min | `39e4fc5` |
+| `bht_geom` (one SRAM macro) | full | 4,628 | 77,201 | 67.4% | 1.018 / 2.011 | 0.321 / 0.138 | 17 min | `d8be10f` |
+| `bht_dist_intake` | full | 1,597 | 21,475 | 55.1% | 1.301 / 2.177 | 0.404 / 0.198 | 17 min | `39e4fc5` |
+| `bht_dist_lane` (one of nine) | full | 11,635 | 135,191 | 42.8% | 1.545 / 2.239 | 0.414 / 0.175 | 54 min | `39e4fc5` |
+| `bht_dist_accept` | full | 3,927 | 44,812 | 2.4% | 0.266 / 1.739 | 0.432 / 0.132 | 33 min | `39e4fc5` |
+| `bht_dist_pop` | full | 8,542 | 147,014 | 55.0% | 0.496 / 1.852 | 0.398 / 0.180 | 26 min | `39e4fc5` |
+| `bht_stub_store` (four SRAM macros) | full | 1,740 | 16,317 | 69.9% | 0.654 / 4.489 | 0.381 / 0.241 | 6 min | `d95ded1` |
+| `bht_merge_intake` | reduced | 26,950 | 562,611 | 54.2% | 1.170 / 2.063 | 0.392 / 0.132 | 70 min | `d95ded1`, older RTL |
+| `bht_dup_remover` | reduced | 30,220 | 490,703 | 33.3% | 1.440 / 2.198 | 0.434 / 0.157 | 87 min | `01944dd` |
+| `bht_merge_rank` | full | 4,391 | 66,010 | 55.6% | 1.365 / 2.158 | 0.402 / 0.176 | 13 min | `d95ded1`, older RTL |
+| `bht_accumulator` | reduced | 18,544 | 290,095 | 48.2% | 1.407 / 2.186 | 0.369 / 0.176 | 95 min | `39e4fc5` |
+| `bht_estimator_control` | full | 12,823 | 271,864 | 59.9% | 0.550 / 1.857 | 0.399 / 0.143 | 28 min | `073f6d1` |
+| `bht_estimator_ends` | full | 17,994 | 300,610 | 55.8% | 1.311 / 2.145 | 0.426 / 0.132 | 116 min | `fe54374` |
+| `bht_estimator_choice` | full | 9,719 | 137,666 | 51.9% | 0.917 / 2.223 | 0.397 / 0.152 | 40 min | `ae30e8b` |
+| `bht_estimator_grade` | full | 16,644 | 210,496 | 44.9% | 1.264 / 2.238 | 0.404 / 0.140 | 130 min | `073f6d1`, older RTL |
+| `bht_estimator_line` (one of three) | full | 22,652 | 244,588 | 32.6% | 1.527 / 2.222 | 0.457 / 0.164 | 155 min | `ae30e8b` |
+| `bht_vertex` | reduced | 17,072 | 208,685 | 31.0% | 0.774 / 2.254 | 0.487 / 0.175 | 2 h 56 min | `39e4fc5` |
+| `bht_associator` | reduced | 38,822 | 742,160 | 34.8% | 1.369 / 2.151 | 0.377 / 0.114 | 3 h 32 min | `39e4fc5` |
+| `bht_sector_fifo` | reduced | 30,173 | 453,595 | 37.7% | 1.556 / 2.229 | 0.391 / 0.110 | 3 h 39 min | `39e4fc5` |
+| `bht_estimator_solve` | full | 28,558 | 321,815 | 33.4% | 0.808 / 2.251 | 0.439 / 0.118 | 144 min | `3239576`, older RTL |
 
 The dies of the distributor's acceptance and pop stages and of the schedule
 are sized for their port bits (5,796, 2,127 and 4,331), hence the acceptance
-stage's low utilization. The other units and parts have no clean layout of
-this release (see Known issues). The Layout section of `doc/architecture.rst` lists
-every unit and part with its size and state.
+stage's low utilization.
+
+Four rows were read from older RTL and have not been run again. The merger's
+intake predates `008788d`, which keeps its outcome bits and rank bases
+unwritten when a flush meets their write cycle, and `c541a11`, which names its
+drop-count width. The ranking stage predates `c541a11`, which writes its track
+count as `TrailerEventTracksWidth'(...)` (8 bits) in place of `8'(...)`. The
+estimator's grade and solve parts predate `aa52441`, which takes their fit
+widths from `bht_pkg` in place of literals. Read from the diffs, the changes
+of `c541a11` to the ranking stage and those of `aa52441` alter the text only
+and leave every width as it was. In the rows of `d95ded1` and `d8be10f` the
+package has since been reindented (`39e4fc5`, whitespace only). After every
+run `aa52441` also added nine regression widths to the package, which only the
+estimator's regression and back end use.
+
+The other units and parts have no clean layout of this release (see Known
+issues). The Layout section of `doc/architecture.rst` lists every unit and part
+with its size and state.
 
 ### Gate level (`make gate`)
 
