@@ -99,12 +99,12 @@ make target beside it, as described under Results.
 | One-line RTL faults | 30, none surviving, at most two waived | 41 rows, 30 killed, 9 proved equivalent, 2 waived, none surviving | `make mutants` |
 | Run time of the extended CI | about half an hour | 68 minutes on two cores and 15 minutes on eight, on the tree before this release's last ten tests; not measured on this release's tree, whose run shared the machine with layout runs | `make ci` |
 | Full-size design synthesized and timed at 80 MHz, slow corner | failing paths fixed in the RTL | every unit met setup before placement, worst slack 1.537 ns, with hold left to the layout (see Synthesis) | `make synth`, `make synth-unit` |
-| Layout at 80 MHz | every net routed, no DRC violation, no negative setup or hold slack at the slow and fast corners | met by every unit and part of `PNR_UNITS` (see Layout); `make pnr` not yet repeated on the release tree as one run | `make pnr`, `make pnr-report` |
+| Layout at 80 MHz | every net routed, no DRC violation, no negative setup or hold slack at the slow and fast corners | met by every unit and part of `PNR_UNITS`, four of them on older RTL, one of which (`bht_merge_intake`) has changed in function since (see Layout); `make pnr` not yet repeated on the release tree as one run | `make pnr`, `make pnr-report` |
 | Synthesized netlist in one top-level test and out of reset from X | `smoke` passes, every control output known | passed by every unit of build 1-1, one unit at a time (see Gate level); not measured for the whole block, which does not fit Verilator in the memory of this machine | `make gate` |
 
-Every unit and part of `PNR_UNITS` now has a clean layout, but release 1.0
-is not declared yet, because its release checks are not finished (see Known
-issues).
+Every unit and part of `PNR_UNITS` has a clean layout, four of them of older
+RTL, but release 1.0 is not declared yet, because its release checks are not
+finished (see Known issues).
 
 ## Layout of the repository
 
@@ -264,8 +264,8 @@ register clock pin, at each corner separately, and every unit without SRAM
 macros takes the flow's usual layer derating of 0.5.
 
 These units and parts have a layout with every net routed, no DRC violation
-and no negative slack at either corner at 80 MHz (`make pnr-report`, two
-threads each on a shared machine). The RTL column gives the last commit that
+and no negative slack at either corner at 80 MHz (`make pnr-report`). The
+RTL column gives the last commit that
 changed the unit's RTL files (its own module, the modules and RAM wrappers it
 instantiates and `rtl/bht_pkg.sv`) in the tree that its run read:
 
@@ -302,7 +302,8 @@ instantiates and `rtl/bht_pkg.sv`) in the tree that its run read:
 
 The dies of the distributor's acceptance and pop stages and of the schedule
 are sized for their port bits (5,796, 2,127 and 4,331), hence the acceptance
-stage's low utilization.
+stage's low utilization. All runs but the last three had two threads each
+on a shared machine.
 
 Four rows were read from older RTL and have not been run again. The merger's
 intake predates `008788d`, which keeps its outcome bits and rank bases
@@ -318,8 +319,9 @@ run `aa52441` also added nine regression widths to the package, which only the
 estimator's regression and back end use.
 
 The peak finder, the merger's output buffer and the numerator part ran three
-at a time with 2, 3 and 3 threads on an otherwise idle machine. The Layout section of `doc/architecture.rst` lists every unit and part
-with its size and state.
+at a time with 2, 3 and 3 threads and no other heavy job beside them. The
+Layout section of `doc/architecture.rst` lists every unit and part with its
+size and state.
 
 ### Gate level (`make gate`)
 
@@ -384,9 +386,9 @@ The Gate level section of `doc/verification.rst` has the table.
   three runs side by side with 2, 3 and 3 threads. The release checks that
   follow them were not finished: four layout rows were read from older
   RTL and not run again (see Layout), the gate-level table and the
-  architecture's layout table do not give the commit each run read, and `.ci/run` has not
-  been repeated on this tree on eight and on two cores. Release 1.0 is
-  therefore not declared.
+  architecture's layout table do not give the commit each run read, and
+  `.ci/run` has not been repeated on this tree on eight and on two cores.
+  Release 1.0 is therefore not declared.
 - The counters that take at most one increment per event (the 90 per-link
   error counters, the overflow counters and the event and resynchronization
   counters) and the lock counter are run to saturation at the top level only
