@@ -205,9 +205,9 @@ from registers one cycle later. Every output of the track line that is not a
 constant comes from a flop. Both sectors are given the same candidate number
 in every cycle, and only the sector whose turn it is uses the data. Every slot
 carries the sector and the candidate number. ``track.valid`` is set only for a
-valid candidate whose association mask has at least ``min_layers`` layers, and
-it is 0 in every cycle outside the 32 slots. ``line_reg_reject_o`` is asserted
-in the slot of each valid candidate with fewer layers.
+valid candidate whose association mask is not empty and has at least
+``min_layers`` layers, and it is 0 in every cycle outside the 32 slots.
+``line_reg_reject_o`` is asserted in the slot of every other valid candidate.
 
 Arithmetic
 ~~~~~~~~~~
@@ -238,8 +238,8 @@ one wide add.
 
 phi0 is the signed 16-bit value before wrapping. It runs from -3968 (row 0,
 origin 0) to 20351 (row 31, origin 16383). A candidate with an empty
-association mask, which can pass only with ``min_layers`` = 0, is given
-``tanl`` = 0 and ``z0`` = 0.
+association mask is rejected even with ``min_layers`` = 0, because it has no
+stub to give z.
 
 Verification
 ------------
