@@ -8,8 +8,9 @@ output links. Nothing inside the block waits on data, so every event leaves a
 fixed number of cycles after it arrives.
 
 This document defines everything that can be seen at the ports and registers.
-All numbers are for the default build parameters in ``bht_pkg``. The unit
-documents describe how the RTL reaches this behaviour.
+All numbers are for the default build parameters in ``bht_pkg``, and Reduced
+size gives the sizes of the reduced compile. The unit documents describe how
+the RTL reaches this behaviour.
 
 Conventions
 -----------
@@ -715,10 +716,9 @@ errors.
    * - reduced size (``rtl/bht_reduced.f``), without the estimator
      - 150
 
-All are within the required 320 cycles. The reduced size keeps the register
-map and port widths but has shorter frames, a skew budget D of 4 and a smaller
-Hough array, so its figures apply to that compile only. The budget, stage by
-stage, is given in the Schedule section of the Bodmin-HT architecture.
+All are within the required 320 cycles. The reduced figures apply to that
+compile only (see Reduced size). The budget, stage by stage, is given in the
+Schedule section of the Bodmin-HT architecture.
 
 Registers
 ---------
@@ -854,9 +854,8 @@ address with L above 17 or k above 4. Counters are 16 bits wide, saturate at
 unlocks. ``STATUS.COMMIT_PENDING`` is 1 while a commit waits for a period
 start. A read of ``STATUS`` that completes at cycle c returns in
 ``EVENT_ID`` the event ID of the latest event with T0 + D + 41 <= c
-(T0 + D + 21 at the reduced size, whose frames hold 6 stub words). An event
-dropped by a reset or a re-lock before that cycle leaves the field unchanged,
-and a re-lock keeps its value.
+(T0 + D + 21 at the reduced size). An event dropped by a reset or a re-lock
+before that cycle leaves the field unchanged, and a re-lock keeps its value.
 
 Configuration
 ~~~~~~~~~~~~~
@@ -957,3 +956,59 @@ Build options
 ``EstimatorEnable`` and ``VertexEnable`` leave out the track estimator and the
 vertex histogrammer. The BUILD register reports both. The builds differ only as
 described in Track parameters without the estimator, Vertex and Latency.
+
+Reduced size
+------------
+
+The file list ``rtl/bht_reduced.f`` compiles a reduced size of the block for
+the formal proofs, the layout of units and a few top-level tests. It keeps the
+ports, the register map, every word format and fixed-point format, the 18
+links, the eight sectors and the seven layers. The sizes below change, and
+every rule of this document applies with the reduced figure in place of the
+full one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - Full
+     - Reduced
+   * - stub words per input frame
+     - 16
+     - 6
+   * - event period (cycles)
+     - 36
+     - 16
+   * - skew budget D
+     - 8
+     - 4
+   * - copies accepted per sector and event
+     - 72
+     - 32
+   * - Hough columns and rows
+     - 32 and 32
+     - 8 and 8
+   * - candidates per sector
+     - 16
+     - 4
+   * - track slots per output frame
+     - 32
+     - 8
+   * - vertex histogram bins
+     - 256
+     - 32
+
+The constants of the bin arithmetic follow the array. With C columns and N
+rows:
+
+* the bend filter adds ``16 (C - 1)`` to ``lo`` and ``hi`` in place of 496 and
+  clips ``col_hi`` at C - 1,
+* column c has the column value 2c - (C - 1), and peaks are compared with
+  columns from C - 1 down to 0,
+* ``row(c) = (phi0(c) >>> 12) + N / 2``,
+* a bin centre gives ``qpt = 8 (2 c_b - (C - 1))`` and the phi0 term
+  ``256 (r_b - N / 2)``, in both builds.
+
+At the reduced size C and N are 8, so the bend filter adds 112 and the row
+offset is 4. An output frame is a header, 8 track slots and a trailer on 10
+cycles, followed by six idle cycles.
