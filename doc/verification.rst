@@ -1823,9 +1823,11 @@ re-lock, and the property does not cover that cycle.
 Latency
 ~~~~~~~
 
-A bounded proof of the whole block would have to unroll more than 300 cycles.
-The proof covers instead the two units that fix every event's timing, the
-event timer and the schedule controller, by induction and at full period.
+A bounded proof of the whole block would have to unroll more than L (315
+cycles in the build with the estimator), because the lock comes before the
+first period start. The proof covers instead the two units that fix every
+event's timing, the event timer and the schedule controller, by induction and
+at full period.
 
 ``bht_event_timer_chk`` shows that the lock places the period phase so that
 the first period start falls exactly one period after the cycle of the locking
@@ -2030,10 +2032,13 @@ solvers, and they add up to about 12 minutes, which four cores share, with
 ``dist_conservation`` the longest single run. A whole ``make formal`` at that
 load took 8 minutes and reported 13 runs passed and none failed.
 
-These runs predate the change of the schedule controller that tracks events
-by slot and phase. That change replaced the lemma ``age_matches_starts``, on
-which F05 failed, by ``slot_matches_starts``, and it rewrote the harnesses of
-``bank_exclusive`` and ``latency_bound``. The earlier two-core ``make ci``
+The rows from ``dist_conservation`` to F09 come from runs that predate the
+change of the schedule controller that tracks events by slot and phase, and
+they name the assertions of that time. The change replaced the lemma
+``age_matches_starts``, on which F05 failed, by ``slot_matches_starts`` of
+``bht_schedule_chk``, and it rewrote the harnesses of ``bank_exclusive`` and
+``latency_bound``. The rows of ``rank_exclusive``, F10 and F11 come from a
+later run on the changed schedule. The earlier two-core ``make ci``
 run and a ``make formal`` run after the Verible formatting of this release ran
 all thirteen again on the changed RTL, and the ``make ci`` run of the Runs
 section ran them with the ranking proof and its two bugs, sixteen runs in all.
@@ -2083,7 +2088,9 @@ of the other bugs and the times of these runs are not recorded here.
      - 114
      - 45
    * - F05
-     - induction step fails, ``age_matches_starts``
+     - induction step fails, ``age_matches_starts``, a lemma of the
+       schedule before the change. In the later ``make formal`` run F05
+       failed on ``schedule_phase_lemma``.
      - 49
      - 23
    * - F06
@@ -2144,24 +2151,119 @@ file, and the row is placed by its old text.
 
 ``make mutants`` and ``make ci`` apply each row to a copy of the RTL, build
 the row's unit testbench on the copy and run seeds 1 to 3. A seed that fails
-kills the mutant. A row with an equivalence proof in ``dv/mutants/eqy`` (a
-Yosys script, eqy on the cone of the changed flops, or a SymbiYosys miter of
-the whole unit) is proved instead of simulated. A row whose unit testbench
-does not pass yet is not run. The summary fails on a survivor, a run stopped
-by its wall-clock limit (ten times the unchanged run plus 60 s), a failed
-proof, a row that cannot be placed, and more than two waivers. A row that does
-not build or whose line is gone fails nothing and is then taken out of the
-table.
+kills the mutant. A row with an equivalence proof in ``dv/mutants/eqy`` is
+proved instead of simulated. A row whose unit testbench does not pass yet is
+not run. The summary fails on a survivor, a run stopped by its wall-clock
+limit (ten times the unchanged run plus 60 s), a failed proof, a row that
+cannot be placed, and more than two waivers. A row that does not build or
+whose line is gone fails nothing and is then taken out of the table.
 
 The table has 41 rows, 21 in control and 20 in data logic. The ``make ci``
 run of the Runs section killed 30 of them, proved 9 equivalent and found none
 surviving. Two are waived: M013, which changes only an elaboration check of
 ``bht_accumulator`` (its ``$error`` fails lint and the simulation is
 unchanged), and M022 of ``bht_track_line``, whose two branches return
-``Z0Min`` when the value equals ``Z0Min``. The earlier two-core run also
-found the line of M029 in ``bht_merger.sv`` gone, because the ownership rule
-had moved into the duplicate remover, and the row has since been taken out of
-the table.
+``Z0Min`` when the value equals ``Z0Min``.
+
+Only M017 is proved by eqy, and no row by mcy. Five rows are proved by plain
+Yosys scripts and three by SymbiYosys on a miter of the distributor. Five of
+the nine proofs run at reduced parameters, to keep them short, so they show
+the equivalence at those sizes only. At the full size these five rest on the
+argument given at the top of their script.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Tool
+     - Parameters
+   * - M006, M008, M009
+     - ``bht_distributor``
+     - SymbiYosys, mode prove (``abc scorr``, then ``pdr``), on the miter
+       ``distributor_miter.sv`` of the unit and its changed copy
+     - reduced: 1 lane, a cap of 2 copies, FIFO depth 2, 2 intake cycles and
+       a window of 4
+   * - M017
+     - ``bht_accumulator``
+     - eqy, SAT strategy of depth 2, on the input cone of ``vote_layer_q``
+     - full size
+   * - M026, M027
+     - ``bht_merge_output``
+     - Yosys ``equiv_make`` and ``equiv_simple`` on the next state of
+       ``out_q``
+     - reduced: ``-G Candidates=4``
+   * - M030
+     - ``bht_merge_intake``
+     - Yosys ``equiv_make`` and ``equiv_simple`` on the next state of
+       ``read_body_s1``
+     - full size
+   * - M032
+     - ``bht_estimator``
+     - Yosys ``equiv_make``, ``equiv_simple`` and ``equiv_induct`` on the
+       flattened unit
+     - full size
+   * - M046
+     - ``bht_egress``
+     - Yosys ``equiv_make`` and ``equiv_simple`` on the whole unit
+     - full size, build with the histogrammer only
+
+Five rows have left the table since the first draw, each because RTL changes
+removed its line. M007 and M041 also had equivalence proofs, which left with
+them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Old text and file
+     - Change that removed the line
+   * - M007
+     - ``intake_parity_q <= 1'b0;`` in ``bht_distributor.sv``
+     - the distributor's intake and fill window moved onto ``bht_event_seq``
+   * - M021
+     - ``read_active_q <= read_slot_q != SlotWidth'(Slots - 1);`` in
+       ``bht_track_line.sv``
+     - the track line's candidate reads moved onto the shared event
+       sequencer
+   * - M029
+     - ``assign lane_keep[pipe] = take & owned(`` in ``bht_merger.sv``
+     - the ownership rule moved into the duplicate remover. The row stayed in
+       the table until the earlier two-core run found the line gone.
+   * - M041
+     - ``for (int bin = 0; bin < Bins; bin++) begin`` in ``bht_vertex.sv``
+     - the single-bank histogram fill and the window search in two halves
+   * - M042
+     - ``fill_busy_q   <= 1'b0;`` in ``bht_vertex.sv``
+     - as M041
+
+Three rows were re-pointed instead of removed. When an RTL change rewrote
+their line, their old and new text were rewritten to the new line with the
+same operator, so they no longer apply the fault first drawn.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Drawn on
+     - Now on
+   * - M031
+     - ``valid: (sched_track_i.start || read_active_q) && !flush_i,`` in
+       ``bht_estimator.sv``
+     - ``valid: read_live && !flush_i,`` in ``bht_estimator_control.sv``,
+       after the estimator's candidate reads moved onto the shared event
+       sequencer
+   * - M038
+     - ``return (owned_x && !owned_y) || (owned_x == owned_y && entry_x <
+       entry_y);`` in ``bht_dup_remover.sv``
+     - ``return (quality_x > quality_y) || (quality_x == quality_y &&
+       ahead);``, rewritten twice, when the address order became ``ahead``
+       and when quality was put ahead of ownership
+   * - M040
+     - ``assign snap = fill_busy_q && fill_step_q == StepWidth'(StepSnap) &&
+       !flush_i;`` in ``bht_vertex.sv``
+     - the same expression on ``fill_busy`` and ``fill_step``, after the
+       single-bank histogram fill
 
 Gate level
 ----------
@@ -2487,3 +2589,18 @@ of ``make reduced`` is named ``test@reduced``. The list holds one line.
      - Without the estimator, z0 comes from the line through the innermost
        and outermost kept stubs, and 92 of 100 events have the vertex bin
        within 2 bins of the truth, against the required 95
+
+Three more limits are known that no listed test shows:
+
+* The four column bases of the bin function were compared with the former
+  per-column offsets by random simulation only, because their equivalence
+  proof did not finish.
+* In a chain of four duplicates W, X, Y and Z, in which each beats the next
+  and only neighbours are duplicates, W, Y and Z are kept, so Y and Z leave as
+  two copies of one track. The interface specification states this limit.
+  The model showed such a chain once in 2,000 events of build 0-1. Which test
+  and seed that run used is not recorded.
+* ``dup_sweep`` fails in the model on seed 11, because a boundary track whose
+  votes split across two rows reaches the peak threshold in neither sector,
+  which the test does not expect. ``make test`` runs it on its fixed seed 31
+  only.
