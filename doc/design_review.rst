@@ -142,7 +142,9 @@ that relies on the model's words alone, the row says so.
        ``hough_peaks`` (24 tracks in one event), ``random``, unit ``backend``
        (ranking order)
    * - R11
-     - A bounded proof of the latency bound would need about 260 cycles.
+     - A bounded proof of the latency bound would have to unroll more than
+       L (315 cycles in the build with the estimator), because the lock
+       comes before the first period start.
      - lesser
      - The stubs per frame and the skew budget are package parameters, so a
        proof can run at a short period. The proof that is run instead covers
