@@ -1,5 +1,5 @@
 # the class testbench at the reduced size of rtl/bht_reduced.f, and the gate-level checks of
-# the reduced block (build 1-1), all outside make ci
+# each unit of build 1-1 at full size, all outside make ci
 
 REDUCED_DEFINES := $(shell grep '^+define+' rtl/bht_reduced.f)
 
