@@ -360,16 +360,42 @@ The Gate level section of `doc/verification.rst` has the table.
 - Without the estimator the vertex target is missed (`vertex@0-1`), because
   z0 then comes from the line through two stubs. It is listed in
   `dv/known_issues.list`.
-- `dup_sweep` runs on one seed. On other seeds a boundary track whose votes
-  split across two rows can fail to reach the peak threshold in either sector
-  (seen in the model on seed 11), which the test does not expect.
-- The distributor proof is bounded at 16 cycles from reset, and the latency
-  proof covers the event timer and the schedule only. The proof of the
-  merger's output slots covers its ranking, with the intake's counting
-  assumed. The bin function's four column
-  bases were compared with the former offsets by random simulation only; the
-  equivalence proof did not finish. The elaboration check that stops a size
-  whose vertex search outlasts the period has never been seen to fire.
+- On seed 11 of `dup_sweep` a boundary track whose votes split across two
+  rows reaches the peak threshold in neither sector (seen in the model), which
+  the test does not expect. `make test` runs only its fixed seed 31.
+- The distributor proof is bounded at 16 cycles from reset, because a depth
+  of 24 did not finish within the 15-minute limit. To keep it short it runs
+  with an intake FIFO of 8 entries (108 in the full build) and sectors 2 to 7
+  cut, and it cuts the multipliers of the eta test, so the membership rule is
+  checked in simulation only.
+- The latency proof covers the event timer and the schedule only, and the
+  proof of the merger's output slots covers its ranking with the intake's
+  counting assumed, because a bounded proof of the whole block would need more
+  than L cycles and a harness with the real intake did not finish.
+- The bin function's four column bases were compared with the former offsets
+  by random simulation only, because their equivalence proof did not finish.
+- The elaboration checks that stop a size whose estimator or merger reads its
+  parity copy after a later event has rewritten it (V5 and V6 of the design
+  review) or whose vertex search outlasts the period have never been seen to
+  fire, because no size that breaks them is elaborated.
+- The deliberate formal bugs F03 to F07, F10 and F11 fail only an induction
+  step or one of its lemmas in `make formal`, which shows that the property
+  is no longer inductive but not that a trace from reset reaches the fault. A
+  bounded run outside `make formal` reached the assertions of F10 and F11
+  from reset.
+- Five of the nine mutants proved equivalent are proved at reduced
+  parameters, M006, M008 and M009 on a distributor of 1 lane with a cap of 2
+  and a FIFO of 2, and M026 and M027 at 4 candidates per sector, to keep the
+  proofs short. Only M017 is proved by eqy, the others by Yosys scripts or
+  SymbiYosys.
+- Builds 0-1, 1-0 and 0-0 have never run in gates, because `make gate` checks
+  the netlists of build 1-1 only.
+- The 96 cover points are counted over the runs of all four builds merged, so
+  the report does not show that build 1-1 alone reaches every point.
+- On build 1-1 `hough_peaks` does not check the bin of each peak, because a
+  fitted track can stray into the next bin, and the shapes of `plateau` and
+  the peak grids of `cover_sectors` are judged by the model's words alone. The peak bins are
+  checked against the model and in the unit testbench `accumulator`.
 - Area: each estimator pipe is 106,706 cells with the three-line first
   estimate and its cost stage (62,335 with one line). The duplicate remover holds a beaten-by matrix of 10,112 flops. A version
   with one bit per compared pair halved the flops, but its pair comparisons
@@ -425,6 +451,3 @@ The Gate level section of `doc/verification.rst` has the table.
   review). No fix was made, because such a cut is outside normal use.
   `fit_short_cut` sends the case at cuts 0 to 3 and checks the specified
   outcome.
-- The egress reads the event summary in the cycle in which the next ranking
-  rewrites it. This works because the write takes effect at the end of that
-  cycle, and an assertion in the egress checker guards it.
