@@ -233,21 +233,16 @@ simulation's latency checker measures.
 
 Every unit of build 1-1 is mapped on its own to the IHP SG13G2 cells and
 timed at 80 MHz at the slow corner after OpenROAD's `repair_design`, before
-placement, with one 3.0 ns boundary for every port between units. In total
-the units hold 3,032,113 cells, 563,026 flops and 56.2 mm2 of standard cells
-(SRAM macros and resizer buffers not counted). The total adds up runs of
-`make synth-unit` of every unit, made on this release's RTL except for the
-sector and the reset synchronizer, whose RTL is unchanged since their runs.
-The sector's run timed its pop inputs against the former 4.0 ns boundary,
-later than the 3.0 ns they have now. The estimator's run, and the netlist
-that `make gate` checked, came before the regression's widths were named in
-`bht_pkg`, a change of names only. Every unit met setup;
-the worst slack is 1.537 ns in the ingress. Every unit output leaves a flop
-or is a constant, so no path between units goes untimed. Hold is negative
-before placement in the geometry unit (-0.908 ns) and the sector
-(-0.889 ns), where SRAM macro inputs meet the macros' 1.0 ns hold time at the
-slow corner; hold is left to the layout flow. The per-unit tables are in the
-Synthesis and timing section of `doc/architecture.rst`.
+placement, with one 3.0 ns boundary for every port between units. One run of
+`make -j3 synth` on the release tree took 15 minutes beside three layout runs
+and passed. In total the units hold 3,032,108 cells, 563,026 flops and
+56.2 mm2 of standard cells (SRAM macros and resizer buffers not counted).
+Every unit met setup, and the worst slack is 1.537 ns in the ingress. Every
+unit output leaves a flop or is a constant, so no path between units goes
+untimed. Hold is negative before placement in the geometry unit (-0.908 ns)
+and the sector (-0.889 ns), where SRAM macro inputs meet the macros' 1.0 ns
+hold time at the slow corner, and is left to the layout flow. The per-unit
+tables are in the Synthesis and timing section of `doc/architecture.rst`.
 
 ### Layout (`make pnr`)
 
