@@ -962,8 +962,8 @@ hold repair margin of 0.2 ns. ``PNR_UNITS`` names the units and
 ``PNR_REDUCED`` those that are read at the reduced size of
 ``rtl/bht_reduced.f``. Each unit runs in ``$(BUILD)/pnr/<unit>``, with its
 log in ``flow.log`` there, on ``PNR_CORES`` threads, and ``make pnr-<unit>``
-runs one unit alone. The flow takes from a quarter of an hour to several
-hours per unit, so it runs outside ``make ci``.
+runs one unit alone. The flow takes from a few minutes to about four hours
+per unit, so it runs outside ``make ci``.
 
 Units
 ~~~~~
@@ -988,7 +988,8 @@ The table gives every unit and part of the default build with the size at
 which ``make pnr`` reads it and the state of its layout. The cell counts are
 those of ``make synth-unit`` at full size unless a reduced figure is given,
 which is the flow's own synthesis or the synthesis script at the reduced size.
-The states are those at the end of this release's work.
+Every unit and part of ``PNR_UNITS`` is laid out, and its layout figures are
+given in Results.
 
 .. list-table:: Units and parts of the default build, ``make pnr``
    :header-rows: 1
@@ -1000,95 +1001,95 @@ The states are those at the end of this release's work.
    * - ``bht_link_rx``
      - full
      - 2,978
-     - laid out (Results)
+     - laid out
    * - ``bht_event_timer``
      - full
      - 985
-     - laid out (Results)
+     - laid out
    * - ``bht_link_align``
      - full
      - 16,179
-     - laid out (Results). The first run stopped at clock tree synthesis on the constraints error, since fixed
+     - laid out
    * - ``bht_egress``
      - full
      - 6,483
-     - laid out (Results)
+     - laid out
    * - ``bht_regfile``
      - full
      - 14,380
-     - laid out (Results)
+     - laid out
    * - ``bht_geom``
      - full
      - 2,222 and one macro
-     - laid out (Results)
+     - laid out on a floorplan set by its macro
    * - ``bht_schedule``
      - full
      - 7,954
-     - laid out (Results), on a die sized for its pins
+     - laid out on a die sized for its pins
    * - ``bht_dist_intake``
      - full
      - 775
-     - laid out (Results)
+     - laid out
    * - ``bht_dist_lane``
      - full
      - 6,112, one of nine
-     - laid out (Results)
+     - laid out
    * - ``bht_dist_accept``
      - full
      - 1,672
-     - laid out (Results), on a die sized for its pins at the third attempt
+     - laid out on a die sized for its pins
    * - ``bht_dist_pop``
      - full
      - 2,314
-     - laid out (Results), on a die sized for its pins at the third attempt
+     - laid out on a die sized for its pins
    * - ``bht_sector_fifo``
      - reduced
      - 31,849
-     - laid out (Results) at the third attempt, which ran the second attempt's configuration (30 percent utilization) to its end. The first stopped in detailed routing after 156 minutes with 16,781 violations, and the second was stopped in the first pass of detailed routing with 6,458 violations after 2 h 11 min (setup slack 1.42 ns at the slow corner after global routing)
+     - laid out at 30 percent utilization
    * - ``bht_stub_store``
      - full
      - 23 and four macros
-     - laid out (Results)
+     - laid out with its macros placed by ``syn/pnr/stub_store_macros.tcl``
    * - ``bht_accumulator``
      - reduced
      - 116,727, reduced 15,618
-     - laid out (Results). An earlier run with the former port timing was also clean
+     - laid out
    * - ``bht_peak_finder``
      - full
      - 14,203
-     - laid out at the third attempt, at 30 percent utilization (24,838 cells, setup 1.536 / 2.205 ns, hold 0.396 / 0.136 ns, 54 min on two threads). The first stopped at clock tree synthesis on the constraints error, since fixed. The second, at 40 percent, left 20 global routing cells over capacity
+     - laid out at 30 percent utilization
    * - ``bht_associator``
      - reduced
      - 98,228, reduced 34,208 in the flow
-     - laid out (Results) at the second attempt, which ran the first attempt's configuration (30 percent utilization) to its end. The first was stopped in the second pass of detailed routing with 12,880 violations left by the first, after 1 h 22 min (setup slack 1.23 ns after global routing)
+     - laid out at 30 percent utilization
    * - ``bht_estimator_control``
      - full
      - 5,455
-     - laid out (Results)
+     - laid out
    * - ``bht_estimator_ends``
      - full
      - 8,829
-     - laid out (Results)
+     - laid out
    * - ``bht_estimator_line``
      - full
      - 13,431, one of three
-     - laid out (Results)
+     - laid out
    * - ``bht_estimator_choice``
      - full
      - 4,680
-     - laid out (Results)
+     - laid out
    * - ``bht_estimator_numerator``
      - full
      - 21,709, 33,103 in the flow
-     - laid out at the second attempt, at 40 percent utilization on three threads (30,183 cells, setup 1.589 / 2.235 ns, hold 0.382 / 0.135 ns, 45 min). The first, on one thread, was stopped after 62 minutes, 60 percent into the first pass of detailed routing with 4,748 violations, when it could not end within the time left (setup slack 1.50 ns after global routing)
+     - laid out
    * - ``bht_estimator_solve``
      - full
      - 17,951, 34,506 in the flow
-     - laid out (Results) at the first attempt, on one thread
+     - laid out
    * - ``bht_estimator_grade``
      - full
      - 10,773
-     - laid out (Results)
+     - laid out
    * - ``bht_estimator_select``
      -
      - 54,048 with its parts
@@ -1096,7 +1097,7 @@ The states are those at the end of this release's work.
    * - ``bht_estimator_regress``
      -
      - 39,660 with its parts
-     - not in ``PNR_UNITS``, instances and wires only, covered by its parts. Before its split it was read whole at 39,573 cells and had two attempts. The first stopped in detailed routing after 151 minutes with 4,280 violations half-way through the first pass. The second was stopped in detailed routing before its first pass after 2 h 12 min, 52 minutes of them in global routing (setup slack 1.53 ns after global routing). The flow's synthesis gave 95,233 cells, so the core was sized for more than twice the placed area
+     - not in ``PNR_UNITS``, instances and wires only, covered by its parts
    * - ``bht_estimator``
      -
      - 106,706 with its parts
@@ -1104,23 +1105,23 @@ The states are those at the end of this release's work.
    * - ``bht_merge_intake``
      - reduced
      - 52,203, reduced 14,089
-     - laid out (Results)
+     - laid out
    * - ``bht_dup_remover``
      - reduced
      - 126,337, reduced 27,758 in the flow (before the outcome was registered)
-     - laid out (Results) at the second attempt, with its outcome registered. The first attempt, at 30 percent utilization like the second, read the remover before its outcome was registered and was stopped in the first pass of detailed routing with 7,404 violations after 2 h 11 min, with -0.07 ns of setup slack at the slow corner after global routing on the path from the beaten flags through the keep logic to the kept outputs. The second had 1.31 ns there
+     - laid out at 30 percent utilization
    * - ``bht_merge_rank``
      - full
      - 1,992
-     - laid out (Results)
+     - laid out
    * - ``bht_merge_output``
      - reduced
      - 87,586, reduced 21,970
-     - laid out at the fourth attempt, which ran the second's configuration to its end on three threads (34,648 cells, setup 1.586 / 2.238 ns, hold 0.381 / 0.114 ns, 65 min). The first stopped in detailed routing after 147 minutes with 18,097 violations. The second, at 30 percent utilization, was stopped in the first pass of detailed routing with 3,835 violations after 2 h 11 min (setup slack 1.55 ns after global routing). The third ran the second's configuration again and was stopped after 2 h 14 min, 60 percent into the first pass with 7,567 violations, when it could not end within the time left
+     - laid out at 30 percent utilization
    * - ``bht_vertex``
      - reduced
      - reduced 10,663
-     - laid out (Results) at the third attempt, which ran the second attempt's configuration (30 percent utilization) to its end on a less loaded machine. Its detailed routing left 9,051 violations after the first pass, as at the second attempt, and none after the fifth. The first attempt was stopped in its first pass of detailed routing, and the second was stopped in its second pass with 7,936 violations after 2 h 11 min. Setup slack after global routing was 0.011 ns at the slow corner, on an input to a flop, and 0.774 ns after detailed routing
+     - laid out at 30 percent utilization
    * - ``bht_reset_sync``
      -
      - 3
@@ -1129,31 +1130,45 @@ The states are those at the end of this release's work.
 The track estimator is laid out by its parts. Its own logic (read sequencer,
 control pipeline, carried fields and the back end from the saturation to the
 grade) is in ``bht_estimator_control`` and ``bht_estimator_grade``. The
-selection stage is split along its pipeline registers into the line ends, one
-module per line with its gain products, distances and costs, and the choice
-of line. ``bht_estimator`` and ``bht_estimator_select`` hold only instances
-and wires. Every part has fewer than 40,000 cells at full size, so none is
-read at the reduced size. For the estimator's parts the table gives the cells
-of ``make synth-unit`` on the part alone, as the layout flow reads it. The
+selection stage had 52,286 cells and 4,586 flops in one module, so it is
+split along its pipeline registers into the line ends, one module per line
+with its gain products, distances and costs, and the choice of line. The
 regression, with 39,573 cells alone and 36,419 inside the estimator, did not
-finish detailed routing whole, so it is split at its numerator registers into
-the numerator part (stages 7 to 13) and the solve part (stages 14 to 16), and
-``bht_estimator_regress`` holds only their instances. Before its own split
-the selection stage had
-52,286 cells and 4,586 flops in one module, and the estimator had 16,140
-cells and 3,364 flops of its own at the reduced size.
+finish detailed routing whole in over two hours, so it is split at its
+numerator registers into the numerator part (stages 7 to 13) and the solve
+part (stages 14 to 16). ``bht_estimator``, ``bht_estimator_select`` and
+``bht_estimator_regress`` hold only instances and wires. Every part has fewer
+than 40,000 cells at full size, so none is read at the reduced size. For the
+estimator's parts the table gives the cells of ``make synth-unit`` on the
+part alone, as the layout flow reads it. Before the split the estimator had
+16,140 cells and 3,364 flops of its own at the reduced size.
 
 Flow configuration
 ~~~~~~~~~~~~~~~~~~
 
 The core is sized for 40 percent utilization and placed at a density of 0.6.
+The intake FIFO, the associator, the duplicate remover, the merger's output
+buffer and the vertex histogrammer are mostly flops with wide multiplexers
+behind them. At 40 percent the intake FIFO, the output buffer and the
+histogrammer still had over 8,000 violations each after the first pass of
+detailed routing, so these five parts take a core sized for 30 percent
+utilization. The peak finder takes 30 percent too, because at 40 percent its
+global routing left 20 routing cells over capacity in a band across the core.
+The utilization is taken against the area of the flow's synthesized netlist,
+which includes the buffers of the flow's ABC script. Global placement removes
+them, so a unit with many of them sits well below its target utilization.
+
 The distributor's acceptance and pop stages and the schedule have more port
-bits (5,796, 2,127 and 4,331) than such a core has pin positions two tracks
-apart on its edge, so their dies are sized for their pins instead, at about
-1.1 pins per um of die edge (1,400, 560 and 1,060 um square). The fill cells are ``sg13g2_fill_1`` and
-``sg13g2_fill_2`` only, because the decap cells break rule M1.b of the kit's
-DRC deck. The flow finds no numeric clock period in the constraints, so the
-configuration gives the mapping period (12.5 ns) from ``syn/bht.sdc``.
+bits (5,796, 2,127 and 4,331) than a core at 40 percent utilization has pin
+positions two tracks apart on its edge, and pins one track apart crowd the
+edge beyond what the global router can take. Their dies are therefore sized
+for their pins instead, at about 1.1 pins per um of die edge (1,400, 560 and
+1,060 um square), hence the acceptance stage's low utilization.
+
+The fill cells are ``sg13g2_fill_1`` and ``sg13g2_fill_2`` only, because the
+decap cells break rule M1.b of the kit's DRC deck. The flow finds no numeric
+clock period in the constraints, so the configuration gives the mapping period
+(12.5 ns) from ``syn/bht.sdc``.
 
 Every unit without SRAM macros skips the platform's global routing script
 (``FASTROUTE_TCL`` is empty) and takes the flow's usual derating of 0.5 on
@@ -1171,9 +1186,11 @@ script, with which both have routed clean.
 
 After clock tree synthesis ``syn/pnr/cts_repair.tcl`` sets the port timing
 (see Constraints) and then repairs setup and hold itself
-(``SKIP_CTS_REPAIR_TIMING``). The stock repair stops once it has added buffers
-for a fifth of the instances, and a small unit with wide inputs needs more
-hold buffers than that, so this repair runs without the limit.
+(``SKIP_CTS_REPAIR_TIMING``). It reads the constraints from ``PNR_SDC``,
+because the flow erases ``SDC_FILE`` from the environment of every stage but
+synthesis. The stock repair stops once it has added buffers for a fifth of the
+instances, and a small unit with wide inputs needs more hold buffers than
+that, so this repair runs without the limit.
 
 A unit with SRAM macros reads the macros' LEF, GDS and Liberty views at the
 slow, typical and fast corners, which ``syn/sram.mk`` names in the PDK. The
@@ -1246,17 +1263,22 @@ finished run has no metrics, so it fails the target.
 Results
 ~~~~~~~
 
-Each row is one run of ``make pnr-<unit>``, read by ``make pnr-report``, and
-every run in the table has every net routed, no DRC violation left by the
-router and no negative slack. The runs of this release used the port timing
-and the layer derating described above, on this release's RTL. They ran four
-to eight at a time on two threads each, on a machine shared with other jobs,
-so a run took several times as long as it would alone. The accumulator's run
-predates this release. Its ports were timed against a virtual clock with one
-latency pair for both corners, so the hold check at the fast corner used the
-slow-corner clock arrival and the hold repair added more delay to the ports
-than the fast corner needs. Its RTL is unchanged since, and it was not run
-again.
+Each row is one run of ``make pnr-<unit>``, read by ``make pnr-report``.
+Each run in the table has all nets routed, no DRC violation left by the router
+and no negative slack at either corner at 80 MHz.
+
+The RTL column gives the last commit that changed the unit's RTL files (its
+own module, the modules and RAM wrappers that it instantiates, and
+``rtl/bht_pkg.sv``) in the tree that its run read. The RTL of the release is
+that of ``aa52441``. Every run read the layout scripts of the release
+(``syn/pnr/config.mk``, ``syn/pnr/unit.sdc``, ``syn/pnr/cts_repair.tcl``,
+``syn/pnr/pdn.tcl``, ``syn/pnr/report.tcl`` and ``syn/bht.sdc``). None of
+them has changed since a run in a way that affects that run's unit. Where a
+row gives an older commit, the unit's RTL differs from that of the release
+only in whitespace or in package parameters that the unit does not use.
+``39e4fc5`` reformatted the package, the link aligner, the schedule and the
+top level with the same tokens, and ``aa52441`` added nine regression widths
+to the package, which only the estimator's regression and back end use.
 
 .. list-table:: Layout results, ``make pnr-report``
    :header-rows: 1
@@ -1269,6 +1291,7 @@ again.
      - Setup slow / fast (ns)
      - Hold slow / fast (ns)
      - Run time
+     - RTL
    * - ``bht_link_rx``
      - full
      - 3,862
@@ -1277,6 +1300,7 @@ again.
      - 0.696 / 1.920
      - 0.459 / 0.181
      - 24 min
+     - ``39e4fc5``
    * - ``bht_event_timer``
      - full
      - 1,632
@@ -1285,6 +1309,7 @@ again.
      - 1.329 / 2.166
      - 0.371 / 0.190
      - 6 min
+     - ``d95ded1``
    * - ``bht_link_align``
      - full
      - 28,998
@@ -1293,6 +1318,7 @@ again.
      - 0.256 / 1.714
      - 0.391 / 0.119
      - 56 min
+     - ``4a942c1``
    * - ``bht_regfile``
      - full
      - 23,565
@@ -1301,70 +1327,7 @@ again.
      - 0.978 / 2.179
      - 0.448 / 0.161
      - 2 h 55 min
-   * - ``bht_geom``
-     - full
-     - 4,628
-     - 77,201
-     - 67.4%
-     - 1.018 / 2.011
-     - 0.321 / 0.138
-     - 17 min
-   * - ``bht_dist_intake``
-     - full
-     - 1,597
-     - 21,475
-     - 55.1%
-     - 1.301 / 2.177
-     - 0.404 / 0.198
-     - 17 min
-   * - ``bht_dist_accept``
-     - full
-     - 3,927
-     - 44,812
-     - 2.4%
-     - 0.266 / 1.739
-     - 0.432 / 0.132
-     - 33 min
-   * - ``bht_dist_pop``
-     - full
-     - 8,542
-     - 147,014
-     - 55.0%
-     - 0.496 / 1.852
-     - 0.398 / 0.180
-     - 26 min
-   * - ``bht_stub_store``
-     - full
-     - 1,740
-     - 16,317
-     - 69.9%
-     - 0.654 / 4.489
-     - 0.381 / 0.241
-     - 6 min
-   * - ``bht_merge_intake``
-     - reduced
-     - 26,950
-     - 562,611
-     - 54.2%
-     - 1.170 / 2.063
-     - 0.392 / 0.132
-     - 70 min
-   * - ``bht_dup_remover``
-     - reduced
-     - 30,220
-     - 490,703
-     - 33.3%
-     - 1.440 / 2.198
-     - 0.434 / 0.157
-     - 87 min
-   * - ``bht_merge_rank``
-     - full
-     - 4,391
-     - 66,010
-     - 55.6%
-     - 1.365 / 2.158
-     - 0.402 / 0.176
-     - 13 min
+     - ``d8be10f``
    * - ``bht_egress``
      - full
      - 6,622
@@ -1373,6 +1336,7 @@ again.
      - 1.521 / 2.226
      - 0.410 / 0.179
      - 25 min
+     - ``77c7282``
    * - ``bht_schedule``
      - full
      - 22,984
@@ -1381,7 +1345,26 @@ again.
      - 1.466 / 2.207
      - 0.380 / 0.115
      - 29 min
-   * - ``bht_dist_lane``
+     - ``39e4fc5``
+   * - ``bht_geom`` (one SRAM macro)
+     - full
+     - 4,628
+     - 77,201
+     - 67.4%
+     - 1.018 / 2.011
+     - 0.321 / 0.138
+     - 17 min
+     - ``d8be10f``
+   * - ``bht_dist_intake``
+     - full
+     - 1,597
+     - 21,475
+     - 55.1%
+     - 1.301 / 2.177
+     - 0.404 / 0.198
+     - 17 min
+     - ``39e4fc5``
+   * - ``bht_dist_lane`` (one of nine)
      - full
      - 11,635
      - 135,191
@@ -1389,6 +1372,61 @@ again.
      - 1.545 / 2.239
      - 0.414 / 0.175
      - 54 min
+     - ``39e4fc5``
+   * - ``bht_dist_accept``
+     - full
+     - 3,927
+     - 44,812
+     - 2.4%
+     - 0.266 / 1.739
+     - 0.432 / 0.132
+     - 33 min
+     - ``39e4fc5``
+   * - ``bht_dist_pop``
+     - full
+     - 8,542
+     - 147,014
+     - 55.0%
+     - 0.496 / 1.852
+     - 0.398 / 0.180
+     - 26 min
+     - ``39e4fc5``
+   * - ``bht_stub_store`` (four SRAM macros)
+     - full
+     - 1,740
+     - 16,317
+     - 69.9%
+     - 0.654 / 4.489
+     - 0.381 / 0.241
+     - 6 min
+     - ``d95ded1``
+   * - ``bht_merge_intake``
+     - reduced
+     - 26,950
+     - 562,611
+     - 54.2%
+     - 1.170 / 2.063
+     - 0.392 / 0.132
+     - 70 min
+     - ``d95ded1``
+   * - ``bht_dup_remover``
+     - reduced
+     - 30,220
+     - 490,703
+     - 33.3%
+     - 1.440 / 2.198
+     - 0.434 / 0.157
+     - 87 min
+     - ``01944dd``
+   * - ``bht_merge_rank``
+     - full
+     - 4,391
+     - 66,010
+     - 55.6%
+     - 1.365 / 2.158
+     - 0.402 / 0.176
+     - 13 min
+     - ``d95ded1``
    * - ``bht_accumulator``
      - reduced
      - 18,544
@@ -1397,6 +1435,7 @@ again.
      - 1.407 / 2.186
      - 0.369 / 0.176
      - 95 min
+     - ``39e4fc5``
    * - ``bht_estimator_control``
      - full
      - 12,823
@@ -1405,6 +1444,7 @@ again.
      - 0.550 / 1.857
      - 0.399 / 0.143
      - 28 min
+     - ``073f6d1``
    * - ``bht_estimator_ends``
      - full
      - 17,994
@@ -1413,6 +1453,7 @@ again.
      - 1.311 / 2.145
      - 0.426 / 0.132
      - 116 min
+     - ``fe54374``
    * - ``bht_estimator_choice``
      - full
      - 9,719
@@ -1421,6 +1462,7 @@ again.
      - 0.917 / 2.223
      - 0.397 / 0.152
      - 40 min
+     - ``ae30e8b``
    * - ``bht_estimator_grade``
      - full
      - 16,644
@@ -1429,7 +1471,8 @@ again.
      - 1.264 / 2.238
      - 0.404 / 0.140
      - 130 min
-   * - ``bht_estimator_line``
+     - ``073f6d1``
+   * - ``bht_estimator_line`` (one of three)
      - full
      - 22,652
      - 244,588
@@ -1437,6 +1480,7 @@ again.
      - 1.527 / 2.222
      - 0.457 / 0.164
      - 155 min
+     - ``ae30e8b``
    * - ``bht_vertex``
      - reduced
      - 17,072
@@ -1445,6 +1489,7 @@ again.
      - 0.774 / 2.254
      - 0.487 / 0.175
      - 2 h 56 min
+     - ``39e4fc5``
    * - ``bht_associator``
      - reduced
      - 38,822
@@ -1453,6 +1498,7 @@ again.
      - 1.369 / 2.151
      - 0.377 / 0.114
      - 3 h 32 min
+     - ``39e4fc5``
    * - ``bht_sector_fifo``
      - reduced
      - 30,173
@@ -1461,6 +1507,7 @@ again.
      - 1.556 / 2.229
      - 0.391 / 0.110
      - 3 h 39 min
+     - ``39e4fc5``
    * - ``bht_estimator_solve``
      - full
      - 28,558
@@ -1469,109 +1516,53 @@ again.
      - 0.808 / 2.251
      - 0.439 / 0.118
      - 144 min
+     - ``3239576``
+   * - ``bht_estimator_numerator``
+     - full
+     - 30,183
+     - 388,410
+     - 38.6%
+     - 1.589 / 2.235
+     - 0.382 / 0.135
+     - 45 min
+     - ``aa52441``
+   * - ``bht_peak_finder``
+     - full
+     - 24,838
+     - 369,740
+     - 38.2%
+     - 1.536 / 2.205
+     - 0.396 / 0.136
+     - 54 min
+     - ``aa52441``
+   * - ``bht_merge_output``
+     - reduced
+     - 34,648
+     - 602,533
+     - 31.9%
+     - 1.586 / 2.238
+     - 0.381 / 0.114
+     - 65 min
+     - ``aa52441``
 
 Cells and area count the standard cells of the final layout without fill, so
 they include the clock tree and the buffers of the timing repair, most of them
-hold buffers for the 0.2 ns margin. Run time is the wall-clock time of
-``make pnr-<unit>``. The acceptance stage's die is sized for its pins, hence
-its utilization of 2.4 percent.
+hold buffers for the 0.2 ns margin. The stub store's utilization counts its
+macros, and most of its cells are hold buffers on the macro inputs.
 
-The last runs of this release took the intake FIFO, the merger's output
-buffer and the vertex histogrammer through the configuration of their second
-attempts again, with the associator's second attempt, the duplicate remover
-with its registered outcome and the regression's two parts, seven runs at a
-time at first and four at the end, beside one ``.ci/run``. The remover, the
-histogrammer, the associator, the intake FIFO and the regression's solve
-part routed clean. The merger's output buffer and the numerator part were
-stopped in their first pass of detailed routing when they could not end
-within the time left. In every run the first pass left 0.3 to 0.5
-violations per instance, mostly Metal2 spacing and shorts at cell pins, the
-second pass about halved them, the third changed little and the fourth and
-fifth cleared them, as in the clean runs before. Detailed routing is
-therefore limited by machine time here rather than by the configuration. A
-``PLACE_DENSITY`` below the flow's 0.6 for the units at 30 percent
-utilization, which would spread their cells over the core, has not been
-tried.
+Run time is the wall-clock time of ``make pnr-<unit>``. It depends on the load
+of the machine and is not comparable between rows. The estimator's solve part
+ran on one thread. The peak finder, the numerator part and the merger's output
+buffer ran three at a time on 2, 3 and 3 threads, with no other heavy job
+beside them. The other runs had two threads each and ran four to eight at a
+time on a machine shared with other jobs.
 
-The second attempts of this release at the intake FIFO, the merger's output
-buffer, the vertex histogrammer and the estimator's regression, with the
-first attempts at the associator and the duplicate remover, ran together with
-the estimator's parts and the accumulator, up to ten runs at a time on six
-cores beside ``.ci/run``. The flop-heavy parts ran at 30 percent utilization.
-After about two hours, none of the six had finished its first or second pass
-of detailed routing, and they were stopped so that the smaller runs could
-finish. Their states and figures are in the table of units and parts. Setup
-met at the slow corner after global routing in all of them but the duplicate
-remover (-0.07 ns, on the path from its beaten flags through the keep logic
-to its kept outputs, an output that does not leave a flop). In the earlier
-attempts the intake FIFO, the merger's output buffer and the regression had
-been stopped after 156, 147 and 151 minutes with 16,781, 18,097 and 4,280
-violations left. The first two runs, of the peak finder and the
-aligner, stopped at clock tree synthesis, because ``syn/pnr/cts_repair.tcl``
-looked for the constraints in ``SDC_FILE``, which the flow erases from the
-environment of every stage but synthesis. It now reads ``PNR_SDC``, and both
-units were run again. An aligner run made before its flush-closed header
-window was also clean (setup 0.169 / 1.737 ns).
+The accumulator's run used the port timing described in Constraints. An
+earlier run, with its ports timed against a virtual clock with one latency
+pair for both corners, was also clean.
 
 The aligner's worst setup path runs from the event-ID register through the
-drop decision to ``align_rx_drop_o``, against its 5.0 ns boundary. In the
-earlier aligner run the repair after clock tree synthesis left it at
--0.255 ns with placement parasitics, and the flow gave -0.081 ns after global
-routing, but the routed layout met it with 0.169 ns, and the run of this
-release meets it with 0.256 ns. The earlier run's repair after clock tree
-synthesis added 4,756 hold buffers, and the run needed 1.75 GB.
-
-The peak finder missed at both attempts of this release. The second run
-stopped in global routing. After clock tree
-synthesis it had no setup violation, and the hold repair added 2,514 buffers,
-nearly all of them for the 0.2 ns margin, since the worst hold slack before
-the repair was -0.013 ns. Each output to the associator now carries one delay
-cell (``sg13g2_dlygate4sd3_1``, 0.73 ns at the slow corner) and its output
-buffer, where the earlier port timing put two delay cells and left -0.17 ns of
-setup slack. Timed in OpenROAD from the clock tree database of that run, with
-the libraries of ``make pnr-report`` and placement parasitics, the worst setup
-slack is 1.290 and 2.077 ns and the worst hold slack 0.382 and 0.196 ns at the
-slow and fast corners. Global routing at the derating of 0.5 then left 20
-routing cells over capacity, 7 on Metal3 and 13 on Metal5, all in the
-horizontal direction and in a band from 517 to 699 um across the full height
-of the 852 um core. Metal2 to Metal5 carried 71, 79, 58 and 63 percent of
-their derated capacity. The router proposes a derating of 0.41. An earlier run
-with the platform's derating of 5 percent routed globally but had 45,869
-violations a tenth of the way into the first repair pass of detailed routing.
-A derating between the two for this unit, or a core sized for less than 40
-percent utilization, is the next step. It has not been run.
-
-The distributor's pop stage failed global routing at 40 percent utilization
-with 248 routing cells over capacity, all of them beside the pins at the die
-edges, and the acceptance stage could not place its 5,796 pins on the edge of
-such a core. Pins one track apart on a die sized for the acceptance stage
-still overflowed global routing beside the pins (382 routing cells), and a
-core for 20 percent utilization left the pop stage with 58 Metal3 spacing
-violations in detailed routing. With dies sized for their pins two tracks
-apart (``syn/pnr/config.mk``) both stages and the schedule routed clean. A
-trial run of the distributor's intake, stopped to free its threads, had five
-Metal3 spacing violations left; its run of this release routed clean.
-
-The link receiver needed no more than 0.9 GB. The stub store's utilization
-counts the macros, and most of its cells are hold buffers on the macro inputs.
-
-The geometry unit's table read data are now registered inside the unit, with
-one more wait state on the APB table read. The earlier run, in which they left
-the macro unregistered, met the 6.0 ns boundary of ``geom_reg_lut_rdata_o`` by
-0.020 ns, and the run of this release has 1.018 ns of setup slack.
-
-The repair after clock tree synthesis added 2,492 hold buffers to the
-accumulator. With the platform's derating the earlier run had over 5,000
-violations on Metal2. With the flow's usual derating of 0.5 the first pass of
-detailed routing ended with 7,542 violations, and the later passes cleared
-them (3,162, 86, then none). The run time includes about 18 minutes in which
-the run was paused while ``make ci`` was measured.
-
-The core of a unit is sized for 40 percent of the area of the flow's
-synthesized netlist, which includes the buffers of the flow's ABC script (see
-Units). Global placement removes them, so a unit with many of them sits well
-below 40 percent. The regression's synthesized netlist held 48,975 buffers,
-and its earlier run ended clock tree synthesis at 22 percent.
+drop decision to ``align_rx_drop_o``, against its 5.0 ns boundary.
 
 Memories
 --------
