@@ -469,14 +469,12 @@ still had the shift-register intake FIFO and kept every level of hierarchy.
 The last full-top run, with parallel-prefix adders everywhere and ABC
 buffering against an assumed load, gave 4,066,528 cells and 574,229 flops.
 
-The after columns and the timing table come from ``make synth-unit`` runs of
-each unit, made at different times on this tree, and every one of them read
-the present RTL of its unit. The sector's run gave its pop inputs the former
-4.0 ns boundary, later than the 3.0 ns they have now that the distributor
-registers them. The totals of all copies are the sums of the per-copy rows of
-the units times their copies, not the result of one run of the whole block.
+The after columns and the timing table come from one run of ``make synth`` on
+the release tree. The totals of all copies are the sums of the per-copy rows
+of the units times their copies, because the units are mapped one by one and
+the whole block is never mapped at once.
 
-.. list-table:: Area per copy at the slow corner, build 1-1, ``make synth-unit``
+.. list-table:: Area per copy at the slow corner, build 1-1, ``make synth``
    :header-rows: 1
 
    * - Module
@@ -506,19 +504,19 @@ the units times their copies, not the result of one run of the whole block.
    * - \ \ ``bht_link_rx``
      - 18
      - 2,980
-     - 2,978
+     - 2,981
      - 523
      - 523
      - 408
-     - 57,179
+     - 57,175
    * - \ \ ``bht_link_align``
      - 1
      - 16,035
-     - 16,179
+     - 16,132
      - 3,755
      - 3,847
      -
-     - 332,156
+     - 332,137
    * - \ \ ``bht_event_timer``
      - 1
      - 986
@@ -738,19 +736,19 @@ the units times their copies, not the result of one run of the whole block.
    * - ``bht_regfile``
      - 1
      - 15,162
-     - 14,380
+     - 14,375
      - 2,869
      - 3,329
      - 3,170
-     - 291,872
+     - 291,843
    * - all copies
      -
      - 3,471,871
-     - 3,032,113
+     - 3,032,108
      - 570,867
      - 563,026
      -
-     - 56,243,150
+     - 56,243,121
 
 Storage counts the elastic buffers of the link receivers (six words of 68
 bits), the configuration slots (2,728 bits) and descriptor slots (497 bits)
@@ -765,7 +763,7 @@ four bin functions, the associator pipeline and the three row copies of the
 peak finder. A bin function registers four column bases and P, 3P, 5P and 7P
 after its third stage, and every column forms its own offset from them by
 wiring, so no bin function holds a register of 32 column offsets. An
-estimator pipeline holds 10,915 flops, 4,593 of them in the select stage,
+estimator pipeline holds 10,917 flops, 4,593 of them in the select stage,
 which carries the three lines of the first estimate. The schedule keeps one
 configuration and one descriptor per slot and a single phase counter, and
 most of its other flops are the copies of the fields that each unit reads at its
@@ -775,13 +773,13 @@ The intake FIFO was a shift register in which every entry selected among nine
 write ports and three shift positions, and every pop enabled all of its
 flops. It is now nine interleaved banks of twelve rows with head and tail
 pointers, so that each entry has a single write source and the read ports
-select a row and a bank. This takes 438,000 cells out of the distributor. The
+select a row and a bank. This takes 411,000 cells out of the distributor. The
 two oldest entries of each FIFO are held in head registers, so that the pop
 decision and the registered pop ports start from flops. The
 bin function's residuals, which the accumulator does not use, are removed by
 flattening it into its parent.
 
-.. list-table:: Worst slack at the slow corner, build 1-1, ``make synth-unit``
+.. list-table:: Worst slack at the slow corner, build 1-1, ``make synth``
    :header-rows: 1
 
    * - Unit
@@ -809,8 +807,8 @@ flattening it into its parent.
      - 3.075
      - 1.537
      - 820 of 843
-     - 4.6 min, 0.2 GB
-     - 2.4 min, 0.4 GB
+     - 1.6 min, 0.2 GB
+     - 1.2 min, 0.4 GB
    * - ``bht_schedule``
      - 2.274
      - 0.190
@@ -818,8 +816,8 @@ flattening it into its parent.
      - 7.890
      - 2.274
      - 723 of 3801
-     - 0.3 min, 0.1 GB
-     - 1.2 min, 0.2 GB
+     - 0.1 min, 0.1 GB
+     - 0.2 min, 0.2 GB
    * - ``bht_geom``
      - 1.907
      - -0.908
@@ -836,26 +834,26 @@ flattening it into its parent.
      - 3.365
      - 2.448
      - 1073 of 1073
-     - 32.2 min, 0.7 GB
-     - 28.0 min, 1.6 GB
+     - 4.3 min, 0.8 GB
+     - 4.3 min, 1.6 GB
    * - ``bht_sector``
-     - 1.667
+     - 2.448
      - -0.889
      - 5.254
-     - 1.667
+     - 2.667
      - 2.448
      - 530 of 530
-     - 19.5 min, 1.2 GB
-     - 6.0 min, 1.3 GB
+     - 4.9 min, 1.2 GB
+     - 4.6 min, 1.3 GB
    * - ``bht_estimator``
      - 2.401
      - 0.190
-     - 3.669
-     - 6.562
+     - 3.695
+     - 6.512
      - 2.401
      - 141 of 143
-     - 2.5 min, 0.5 GB
-     - 1.7 min, 0.5 GB
+     - 2.6 min, 0.5 GB
+     - 1.4 min, 0.5 GB
    * - ``bht_merger``
      - 2.384
      - 0.190
@@ -863,8 +861,8 @@ flattening it into its parent.
      - 4.245
      - 2.384
      - 462 of 714
-     - 8.4 min, 1.5 GB
-     - 4.1 min, 1.5 GB
+     - 7.5 min, 1.6 GB
+     - 3.0 min, 1.5 GB
    * - ``bht_vertex``
      - 2.447
      - 0.195
@@ -872,8 +870,8 @@ flattening it into its parent.
      - 2.924
      - 2.447
      - 34 of 34
-     - 8.0 min, 0.5 GB
-     - 5.7 min, 0.4 GB
+     - 1.4 min, 0.4 GB
+     - 0.9 min, 0.4 GB
    * - ``bht_egress``
      - 2.424
      - 0.195
@@ -881,25 +879,28 @@ flattening it into its parent.
      - 6.431
      - 2.424
      - 6 of 6
-     - 1.0 min, 0.1 GB
-     - 0.4 min, 0.1 GB
+     - 0.3 min, 0.1 GB
+     - 0.1 min, 0.1 GB
    * - ``bht_regfile``
-     - 2.270
+     - 2.361
      - 0.190
-     - 8.144
-     - 4.612
+     - 7.804
+     - 4.568
      - 2.432
      - 533 of 533
-     - 0.4 min, 0.2 GB
-     - 0.5 min, 0.2 GB
+     - 0.2 min, 0.2 GB
+     - 0.2 min, 0.2 GB
 
 Every unit meets setup at 80 MHz. The geometry unit registers its table read
 data, so its worst setup path runs from the macro's read port into the
-transform's second stage, with 1.907 ns to spare. The register file's worst
-setup path runs from ``PADDR`` to ``PSLVERR`` with 2.270 ns to spare under the
-pin budget, and ``PREADY`` and ``PRDATA`` keep 2.416 ns and 2.848 ns. The
--0.051 ns from ``PADDR`` to ``PRDATA`` of the last full-top run was measured
-before the read select moved into the APB setup phase.
+transform's second stage, with 1.907 ns to spare. The sector's pop inputs are
+timed at the 3.0 ns boundary of any unit input and reach the accumulator with
+2.667 ns to spare, and its worst setup path runs from the associator's flags
+to the merger with 2.448 ns. The register file's worst setup path runs from
+``PADDR`` to ``PSLVERR`` with 2.361 ns to spare under the pin budget.
+``PREADY`` keeps 2.551 ns from ``PADDR``, and ``PRDATA`` keeps 2.754 ns from
+``PENABLE``. The -0.051 ns from ``PADDR`` to ``PRDATA`` of the last full-top
+run was measured before the read select moved into the APB setup phase.
 
 The hold figures below zero, in the geometry unit and the sector, are the
 1.0 ns hold time of the SRAM macros at the slow corner against an input that
@@ -940,8 +941,8 @@ slack and 7.739 ns from register to register.
 
 The Yosys and OpenROAD columns give the run time and peak memory of each
 unit, measured while other jobs shared the machine. The Yosys runs add up to
-92 minutes and the OpenROAD runs to 65 minutes, and no run needed more than
-1.6 GB.
+23 minutes and the OpenROAD runs to 16 minutes, and no run needed more than
+1.6 GB. With three units at a time, the whole run took 15 minutes.
 
 Not covered
 ~~~~~~~~~~~
