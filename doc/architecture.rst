@@ -1001,7 +1001,7 @@ given in Results.
      - State
    * - ``bht_link_rx``
      - full
-     - 2,978
+     - 2,981
      - laid out
    * - ``bht_event_timer``
      - full
@@ -1009,7 +1009,7 @@ given in Results.
      - laid out
    * - ``bht_link_align``
      - full
-     - 16,179
+     - 16,132
      - laid out
    * - ``bht_egress``
      - full
@@ -1017,7 +1017,7 @@ given in Results.
      - laid out
    * - ``bht_regfile``
      - full
-     - 14,380
+     - 14,375
      - laid out
    * - ``bht_geom``
      - full

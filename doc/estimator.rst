@@ -459,7 +459,7 @@ design. Hold timing and the fast corner are not checked.
 The three lines of the first estimate triple the offset products of stage 3
 and the distances of stage 4, which makes the selection the largest module of
 the pipe. The worst setup slack is 2.401 ns, from the read address register
-to the read address outputs, and 3.669 ns between registers. Every output
+to the read address outputs, and 3.695 ns between registers. Every output
 that is not a constant leaves from a register.
 
 Each part is also mapped and timed alone, as the layout flow reads it, with

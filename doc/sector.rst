@@ -282,8 +282,8 @@ macros are not counted.
      - 0
      - 189
 
-The worst setup slack is 1.667 ns, on the path from the pop port through the
-product of stage 1 of the accumulator's bin function. The worst slack between
-two flops is 5.254 ns and the worst to an output is 2.448 ns. Hold is -0.889 ns
+The worst setup slack is 2.448 ns, from the associator's flag registers to
+``sector_merge_flags_o``. The worst slack between two flops is 5.254 ns, and
+the pop port reaches the accumulator's bin function with 2.667 ns to spare. Hold is -0.889 ns
 before placement, where the stub store's macro inputs meet the macros' hold
 time, and is left to the layout flow.
