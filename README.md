@@ -331,16 +331,13 @@ where every control output (the output links' valid and ctrl, `PREADY` and
 Pair 0 of the geometry units, pipe 0 of the estimators and sector 0 run in
 gates, the other copies in RTL.
 
-All eleven units of build 1-1 passed both checks (`make gate-test.<unit>`,
-`make gate-reset.<unit>`, `make gate-report`), with every output word of
-`smoke` matching the model and 315 cycles for every event. The netlists of
-the ingress, the estimator (with its regression split into a numerator part
-and a solve part), the merger (with the duplicate remover's registered
-outcome) and the egress were made from the RTL of this release, and those of
-the other seven units from the RTL before this release's last changes, which
-touched none of them but for whitespace. The merger and the estimator were
-checked again on their new netlists apart from the other nine units. The
-largest step was the distributor's Verilator build (980,177 gates, 10.0 GB).
+On the release tree, after the `make synth` run above, all eleven units of
+build 1-1 passed both checks (`make gate-test.<unit>` and
+`make gate-reset.<unit>` for every unit, three units side by side, then one
+`make gate-report` over all eleven), with every output word of `smoke`
+matching the model and 315 cycles for every event. The checks took 34 minutes
+beside layout runs. The largest step was the distributor's Verilator build
+(980,177 gates, 10.0 GB).
 The Gate level section of `doc/verification.rst` has the table.
 
 ## Known issues
