@@ -2308,8 +2308,8 @@ looks at its internal signals and is left out of that unit's build
 ``bht_egress_chk`` and ``bht_regfile_chk``). The checkers of modules inside
 a unit have nothing to bind to in its gate copy and still check the RTL
 copies. Coverage counters are off. The C++ is written in output groups and
-compiled without optimization with two jobs, because the compiler takes
-nearly all of the build time and the ``smoke`` run only seconds.
+compiled without optimization with two jobs, because the build takes
+minutes and the ``smoke`` run only seconds.
 
 The reset check runs the netlist in Icarus on the PDK's own cell models
 (``sg13g2_stdcell.v`` and ``sg13g2_udp.v``, ``-gno-specify``) and SRAM models,
@@ -2375,24 +2375,17 @@ and both results, and fails unless every unit has passed both checks.
 Results
 ~~~~~~~
 
-Every netlist below was synthesized again, by ``make synth-unit``'s rule,
-and every run used it. The netlists of the ingress, the estimator, the merger
-and the egress were made from the RTL of this release, the estimator's with
-its regression split into a numerator part and a solve part and the merger's
-with the duplicate remover's registered outcome. Those of the other seven
-units were made before this release's last RTL changes, which changed none of
-them but for whitespace (the aligner's flush-closed header window, the
-merger's flush rule and the egress's named widths came later). Each unit was
-run with ``make gate-test.<unit>`` and ``make gate-reset.<unit>``, the steps
-of ``make gate``, and the report with ``make gate-report``. The testbench
-builds ran one at a time, beside the reset checks, while other builds, proofs
-and four layouts kept the machine at a load of 13 to 27. The merger and the
-estimator were run again later, on their new netlists, beside seven layouts
-at a load of 13 to 24. Cells are those of the synthesized netlist and gates those of its cell functions. Each time is the
-wall time and peak memory of one step, as recorded by ``/usr/bin/time`` in
-``make gate``: Yosys writing the cell functions, the Verilator step and the
-C++ compile of ``tb_top``, and the Icarus build and run of the reset check.
-In the rows of the merger and the estimator the Icarus figure is the build and
+Every netlist below was made by one ``make synth`` run on a clean checkout of
+this release, and every check used it. ``make gate-test.<unit>``
+and ``make gate-reset.<unit>``, the steps of ``make gate``, were then run for
+every unit in three streams of units side by side, so that the largest
+testbench builds ran apart, and ``make gate-report`` was run over all eleven
+units. Layout runs shared the machine, so the times are not those of an idle
+machine. Cells are those of the synthesized netlist and gates those of its
+cell functions. Each time is the wall time and peak memory of one step, as
+recorded by ``/usr/bin/time`` in ``make gate``: Yosys writing the cell
+functions, the Verilator step and the C++ compile of ``tb_top``, and the
+Icarus build and run of the reset check. The Icarus figure is the build and
 the run together, with the larger of their two peaks.
 
 .. list-table::
@@ -2413,126 +2406,119 @@ the run together, with the larger of their two peaks.
      - passed
      - passed
      - under 1 s, under 0.1 GB
-     - 64 s, 1.0 GB
-     - 82 s, 0.6 GB
+     - 67 s, 1.0 GB
+     - 224 s, 0.6 GB
      - under 1 s, under 0.1 GB
    * - ``bht_ingress``
      - 70,773
      - 178,845
      - passed
      - passed
-     - 25 s, 1.2 GB
-     - 3 min, 2.4 GB
-     - 3 min, 1.0 GB
-     - 13 s, 0.7 GB
+     - 27 s, 1.2 GB
+     - 187 s, 2.4 GB
+     - 242 s, 1.0 GB
+     - 12 s, 0.7 GB
    * - ``bht_schedule``
      - 7,954
      - 23,788
      - passed
      - passed
      - 2 s, 0.1 GB
-     - 87 s, 1.1 GB
-     - 3 min, 0.6 GB
-     - 16 s, 0.1 GB
+     - 74 s, 1.1 GB
+     - 54 s, 0.6 GB
+     - 3 s, 0.1 GB
    * - ``bht_geom``
      - 2,222
      - 5,826
      - passed
      - passed
+     - under 1 s, 0.1 GB
+     - 69 s, 1.1 GB
+     - 82 s, 0.6 GB
      - under 1 s, under 0.1 GB
-     - 80 s, 1.1 GB
-     - 3 min, 0.6 GB
-     - 2 s, 0.0 GB
    * - ``bht_distributor``
      - 314,558
      - 980,177
      - passed
      - passed
-     - 3 min, 5.7 GB
-     - 10 min, 10.0 GB
-     - 3 min, 1.1 GB
-     - 7 min, 3.4 GB
+     - 136 s, 5.7 GB
+     - 603 s, 10.0 GB
+     - 102 s, 1.1 GB
+     - 63 s, 3.4 GB
    * - ``bht_sector``
      - 229,181
      - 722,477
      - passed
      - passed
-     - 2 min, 4.4 GB
-     - 8 min, 7.4 GB
-     - 3 min, 1.2 GB
-     - 2 min, 2.5 GB
+     - 92 s, 4.5 GB
+     - 473 s, 7.4 GB
+     - 101 s, 1.2 GB
+     - 47 s, 2.5 GB
    * - ``bht_estimator``
      - 106,706
      - 257,103
      - passed
      - passed
-     - 68 s, 1.8 GB
-     - 5 min, 3.1 GB
-     - 5 min, 0.7 GB
-     - 25 s, 1.0 GB
+     - 36 s, 1.8 GB
+     - 201 s, 3.1 GB
+     - 129 s, 0.7 GB
+     - 13 s, 1.0 GB
    * - ``bht_merger``
      - 267,849
      - 866,967
      - passed
      - passed
-     - 3 min, 5.3 GB
-     - 15 min, 8.8 GB
-     - 10 min, 8.1 GB
-     - 3 min, 3.0 GB
+     - 179 s, 5.3 GB
+     - 589 s, 8.8 GB
+     - 277 s, 8.1 GB
+     - 69 s, 3.0 GB
    * - ``bht_vertex``
      - 69,843
      - 172,884
      - passed
      - passed
-     - 17 s, 0.8 GB
-     - 2 min, 2.1 GB
-     - 3 min, 0.6 GB
-     - 68 s, 0.7 GB
+     - 16 s, 0.8 GB
+     - 137 s, 2.1 GB
+     - 127 s, 0.6 GB
+     - 8 s, 0.7 GB
    * - ``bht_egress``
      - 6,483
      - 13,831
      - passed
      - passed
      - 1 s, 0.1 GB
-     - 76 s, 1.1 GB
-     - 2 min, 0.7 GB
+     - 79 s, 1.1 GB
+     - 77 s, 0.7 GB
      - 1 s, 0.1 GB
    * - ``bht_regfile``
      - 14,375
      - 42,307
      - passed
      - passed
-     - 4 s, 0.2 GB
-     - 81 s, 1.3 GB
-     - 4 min, 0.6 GB
-     - 9 s, 0.2 GB
+     - 3 s, 0.2 GB
+     - 92 s, 1.3 GB
+     - 96 s, 0.6 GB
+     - 3 s, 0.2 GB
 
-Every ``smoke`` run printed exactly one netlist line, from ``u_reset_sync``,
-``u_ingress``, ``u_schedule``, ``g_geom[0]``, ``u_distributor``,
-``g_sector[0]``, ``g_track[0]``, ``u_merger``, ``u_vertex``, ``u_egress`` and
-``u_regfile``. Each found 27 of 27 tracks, checked 48 output frames (1,704
-words) against the model with no mismatch and measured a latency of 315 cycles
-on all 10 events, as the RTL does. Every reset check ended with no unknown
-control output in the 400 cycles after reset. ``make gate-report`` then
-passed. The later run of the merger and the estimator had only their own
-results in its build folder, so its ``make gate-report`` gave both of them
-PASS in both checks and failed on the other nine units, which it found
-without results.
+In every ``smoke`` run exactly one copy of the unit ran the netlist and
+printed its line. Each run lasted 2,488 cycles, checked 48 output frames
+(1,704 words) against the model with no mismatch and measured a latency of
+315 cycles, which is L, on all 10 events. Every reset check ended with no
+unknown control output in the 400 cycles after reset. ``make gate-report``
+gave every unit PASS in both checks and passed.
 
-The largest build was that of ``bht_distributor``, whose Verilator step
-peaked at 10.0 GB, and with one sector in gates the Verilator step of
-``bht_sector`` peaked at 7.4 GB. Compiling the C++ without optimization took
-1 to 5 minutes per unit, except for the merger, whose compile took 10 minutes
-and peaked at 8.1 GB. The first build of ``bht_reset_sync`` was compiled at
-``-O1`` and took 26 minutes, so its testbench was built again without
-optimization and the run repeated. The row gives the second build.
+The largest build was that of ``bht_distributor``, whose Verilator step took
+603 s and peaked at 10.0 GB. The Verilator step of ``bht_merger`` peaked at
+8.8 GB, and that of ``bht_sector``, with one sector in gates, at 7.4 GB.
+Compiling the C++ without optimization took 54 to 277 s per unit. The
+merger's compile was the longest and peaked at 8.1 GB, while every other
+compile stayed at or under 1.2 GB.
 
 The other eight pairs of ``bht_geom``, the other three pipes of
 ``bht_estimator`` and the other seven sectors ran in RTL. They differ from
 copy 0 only in the index that they compare or forward, and the sectors not at
-all. The builds without the estimator or
-the histogrammer and the timing of the netlists are not part of
-``make gate`` and were not run.
+all. The builds without the estimator or the histogrammer and the timing of
+the netlists are not part of ``make gate`` and were not run.
 
 Runs
 ----
