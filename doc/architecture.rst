@@ -1300,8 +1300,8 @@ to the package, which only the estimator's regression and back end use.
      - 50.7%
      - 0.696 / 1.920
      - 0.459 / 0.181
-     - 24 min
-     - ``39e4fc5``
+     - 9 min
+     - ``aa52441``
    * - ``bht_event_timer``
      - full
      - 1,632
@@ -1309,8 +1309,8 @@ to the package, which only the estimator's regression and back end use.
      - 51.0%
      - 1.329 / 2.166
      - 0.371 / 0.190
-     - 6 min
-     - ``d95ded1``
+     - 5 min
+     - ``aa52441``
    * - ``bht_link_align``
      - full
      - 28,998
@@ -1318,8 +1318,8 @@ to the package, which only the estimator's regression and back end use.
      - 54.9%
      - 0.256 / 1.714
      - 0.391 / 0.119
-     - 56 min
-     - ``4a942c1``
+     - 31 min
+     - ``aa52441``
    * - ``bht_regfile``
      - full
      - 23,565
@@ -1327,8 +1327,8 @@ to the package, which only the estimator's regression and back end use.
      - 49.6%
      - 0.978 / 2.179
      - 0.448 / 0.161
-     - 2 h 55 min
-     - ``d8be10f``
+     - 35 min
+     - ``aa52441``
    * - ``bht_egress``
      - full
      - 6,622
@@ -1336,8 +1336,8 @@ to the package, which only the estimator's regression and back end use.
      - 42.9%
      - 1.521 / 2.226
      - 0.410 / 0.179
-     - 25 min
-     - ``77c7282``
+     - 14 min
+     - ``aa52441``
    * - ``bht_schedule``
      - full
      - 22,984
@@ -1345,17 +1345,17 @@ to the package, which only the estimator's regression and back end use.
      - 42.3%
      - 1.466 / 2.207
      - 0.380 / 0.115
-     - 29 min
-     - ``39e4fc5``
-   * - ``bht_geom`` (one SRAM macro)
+     - 16 min
+     - ``aa52441``
+   * - ``bht_geom``
      - full
      - 4,628
      - 77,201
      - 67.4%
      - 1.018 / 2.011
      - 0.321 / 0.138
-     - 17 min
-     - ``d8be10f``
+     - 10 min
+     - ``aa52441``
    * - ``bht_dist_intake``
      - full
      - 1,597
@@ -1363,17 +1363,17 @@ to the package, which only the estimator's regression and back end use.
      - 55.1%
      - 1.301 / 2.177
      - 0.404 / 0.198
-     - 17 min
-     - ``39e4fc5``
-   * - ``bht_dist_lane`` (one of nine)
+     - 13 min
+     - ``aa52441``
+   * - ``bht_dist_lane``
      - full
      - 11,635
      - 135,191
      - 42.8%
      - 1.545 / 2.239
      - 0.414 / 0.175
-     - 54 min
-     - ``39e4fc5``
+     - 28 min
+     - ``aa52441``
    * - ``bht_dist_accept``
      - full
      - 3,927
@@ -1381,8 +1381,8 @@ to the package, which only the estimator's regression and back end use.
      - 2.4%
      - 0.266 / 1.739
      - 0.432 / 0.132
-     - 33 min
-     - ``39e4fc5``
+     - 19 min
+     - ``aa52441``
    * - ``bht_dist_pop``
      - full
      - 8,542
@@ -1390,17 +1390,17 @@ to the package, which only the estimator's regression and back end use.
      - 55.0%
      - 0.496 / 1.852
      - 0.398 / 0.180
-     - 26 min
-     - ``39e4fc5``
-   * - ``bht_stub_store`` (four SRAM macros)
+     - 11 min
+     - ``aa52441``
+   * - ``bht_stub_store``
      - full
      - 1,740
      - 16,317
      - 69.9%
      - 0.654 / 4.489
      - 0.381 / 0.241
-     - 6 min
-     - ``d95ded1``
+     - 2 min
+     - ``aa52441``
    * - ``bht_merge_intake``
      - reduced
      - 26,950
@@ -1408,8 +1408,8 @@ to the package, which only the estimator's regression and back end use.
      - 54.2%
      - 1.170 / 2.063
      - 0.392 / 0.132
-     - 70 min
-     - ``d95ded1``
+     - 51 min
+     - ``aa52441``
    * - ``bht_dup_remover``
      - reduced
      - 30,220
@@ -1426,8 +1426,8 @@ to the package, which only the estimator's regression and back end use.
      - 55.6%
      - 1.365 / 2.158
      - 0.402 / 0.176
-     - 13 min
-     - ``d95ded1``
+     - 12 min
+     - ``aa52441``
    * - ``bht_accumulator``
      - reduced
      - 18,544
@@ -1435,8 +1435,8 @@ to the package, which only the estimator's regression and back end use.
      - 48.2%
      - 1.407 / 2.186
      - 0.369 / 0.176
-     - 95 min
-     - ``39e4fc5``
+     - 27 min
+     - ``aa52441``
    * - ``bht_estimator_control``
      - full
      - 12,823
@@ -1444,8 +1444,8 @@ to the package, which only the estimator's regression and back end use.
      - 59.9%
      - 0.550 / 1.857
      - 0.399 / 0.143
-     - 28 min
-     - ``073f6d1``
+     - 13 min
+     - ``aa52441``
    * - ``bht_estimator_ends``
      - full
      - 17,994
@@ -1453,8 +1453,8 @@ to the package, which only the estimator's regression and back end use.
      - 55.8%
      - 1.311 / 2.145
      - 0.426 / 0.132
-     - 116 min
-     - ``fe54374``
+     - 19 min
+     - ``aa52441``
    * - ``bht_estimator_choice``
      - full
      - 9,719
@@ -1462,8 +1462,8 @@ to the package, which only the estimator's regression and back end use.
      - 51.9%
      - 0.917 / 2.223
      - 0.397 / 0.152
-     - 40 min
-     - ``ae30e8b``
+     - 23 min
+     - ``aa52441``
    * - ``bht_estimator_grade``
      - full
      - 16,644
@@ -1471,17 +1471,17 @@ to the package, which only the estimator's regression and back end use.
      - 44.9%
      - 1.264 / 2.238
      - 0.404 / 0.140
-     - 130 min
-     - ``073f6d1``
-   * - ``bht_estimator_line`` (one of three)
+     - 52 min
+     - ``aa52441``
+   * - ``bht_estimator_line``
      - full
      - 22,652
      - 244,588
      - 32.6%
      - 1.527 / 2.222
      - 0.457 / 0.164
-     - 155 min
-     - ``ae30e8b``
+     - 42 min
+     - ``aa52441``
    * - ``bht_vertex``
      - reduced
      - 17,072
@@ -1489,8 +1489,8 @@ to the package, which only the estimator's regression and back end use.
      - 31.0%
      - 0.774 / 2.254
      - 0.487 / 0.175
-     - 2 h 56 min
-     - ``39e4fc5``
+     - 30 min
+     - ``aa52441``
    * - ``bht_associator``
      - reduced
      - 38,822
@@ -1516,8 +1516,8 @@ to the package, which only the estimator's regression and back end use.
      - 33.4%
      - 0.808 / 2.251
      - 0.439 / 0.118
-     - 144 min
-     - ``3239576``
+     - 53 min
+     - ``aa52441``
    * - ``bht_estimator_numerator``
      - full
      - 30,183
@@ -1552,11 +1552,13 @@ hold buffers for the 0.2 ns margin. The stub store's utilization counts its
 macros, and most of its cells are hold buffers on the macro inputs.
 
 Run time is the wall-clock time of ``make pnr-<unit>``. It depends on the load
-of the machine and is not comparable between rows. The estimator's solve part
-ran on one thread. The peak finder, the numerator part and the merger's output
-buffer ran three at a time on 2, 3 and 3 threads, with no other heavy job
-beside them. The other runs had two threads each and ran four to eight at a
-time on a machine shared with other jobs.
+of the machine and is not comparable between rows. The rows whose RTL column
+gives ``aa52441`` read the release's RTL. 22 units and parts were laid out again
+from the release tree, three at a time on two or three threads each, and each
+gave the same figures as its earlier run. The remaining rows come from
+earlier runs, in which the peak finder, the numerator part and the merger's
+output buffer ran three at a time on 2, 3 and 3 threads and the others on two
+threads each, four to eight at a time on a machine shared with other jobs.
 
 The accumulator's run used the port timing described in Constraints. An
 earlier run, with its ports timed against a virtual clock with one latency

@@ -1692,9 +1692,8 @@ and 79, six of them near a boundary. Eight events miss the vertex, each by
 3 bins, because z0 then comes from the line through two stubs. The ``vertex``
 test therefore fails in that build and is listed in ``dv/known_issues.list``.
 
-These figures are from the ``make ci`` run of the Runs section. The earlier
-runs on two and on eight cores, made before this release's last ten tests,
-gave the same figures.
+These figures are from the ``.ci/run`` of the release tree on two cores
+(Runs), and its run on eight cores gave the same figures.
 
 Formal proofs
 -------------
@@ -2308,7 +2307,7 @@ looks at its internal signals and is left out of that unit's build
 ``bht_egress_chk`` and ``bht_regfile_chk``). The checkers of modules inside
 a unit have nothing to bind to in its gate copy and still check the RTL
 copies. Coverage counters are off. The C++ is written in output groups and
-compiled without optimization with two jobs, because the build takes
+compiled without optimization with ``TOP_BUILD_JOBS`` jobs, because the build takes
 minutes and the ``smoke`` run only seconds.
 
 The reset check runs the netlist in Icarus on the PDK's own cell models
@@ -2553,10 +2552,11 @@ every word of every run.
      - none
 
 With the unit testbenches on seeds 1 to 3 and the sixteen runs of ``make
-formal``, the ``.ci/run`` of this release's tree gave 147 runs passed, none
-failed and 12 skipped or listed. It ran on six cores beside up to seven layout
-runs, so its time of 58 minutes is not a measurement. The earlier two-core run, on
-the tree before this release's new tests, gave 128 passed.
+formal``, ``.ci/run`` on the release tree, with an empty ``HOME`` and an empty
+cache, gave 147 runs passed, none failed and 12 skipped or listed. It took
+42 minutes on two cores (``taskset -c 0,1``) and 13 minutes on all
+eight cores of a machine otherwise idle but for one layout report at the lowest
+priority.
 
 Known issues
 ~~~~~~~~~~~~
