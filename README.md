@@ -118,15 +118,12 @@ and one comment of `dv/gate/gate.mk` only.
 | Layout of every unit and part of `PNR_UNITS` | all 28 clean, 22 of them laid out from the release tree and printed by one `make pnr-report` | `make pnr-<unit>`, `make pnr-report` |
 | Register header | `sw/bht_regs.h` compiles as C99 and C++11 with `-Wall -Wextra -pedantic` and agrees with the register map of `doc/interface.rst` | none |
 
-`make pnr` was not run as one command over all 28 units. At two or three
-threads each, the larger units take about an hour apiece on this machine, so
+`make pnr` was not run as one command over all 28 units, because at two or
+three threads the larger units take about an hour apiece on this machine, and
 the whole set takes longer than the machine was available for in one
-stretch. Each row of the layout table comes from `make pnr-<unit>`, the step
-that `make pnr` runs for every unit. The six units that were not laid out
-again read the same layout scripts and RTL that differs from the release's
-only in whitespace or in package parameters that the unit does not use (see
-Layout). Every unit laid out again from the release tree gave the same
-figures as its earlier run, to the last digit.
+stretch. Each layout row comes from `make pnr-<unit>`, the step that
+`make pnr` runs for every unit, and Layout says which rows were laid out
+again from the release tree and what the others read.
 
 ## Layout of the repository
 
@@ -170,13 +167,14 @@ Testbench builds go through ccache, with its cache in `build/ccache`, so
 that a mutant recompiles only the module it changes. The C++ of each
 top-level testbench is compiled as 32 concatenated files
 (`TOP_OUTPUT_GROUPS`), because every one of its files loads a precompiled
-header of about 120 MB. A clean run of `.ci/run` on the release tree with an empty `HOME` and an
-empty cache, on two cores of this workplace's 8-core machine
-(`taskset -c 0,1`, so `nproc` gives 2) while the layout and synthesis runs
+header of about 120 MB. A clean run of `.ci/run` on the release tree with an
+empty `HOME` and an empty cache, on two cores of this workplace's 8-core
+machine (`taskset -c 0,1`, so `nproc` gives 2) while the layout and synthesis runs
 were kept on the other six, took 42 minutes and passed 147 runs, failed none
 and skipped or listed 12. The same run on all eight cores, with the machine
-otherwise idle but for one `make pnr-report` at the lowest priority, took 13 minutes with the same results. Both are inside
-CI's two-hour limit, and the two-core run misses the aim of half an hour.
+otherwise idle but for one `make pnr-report` at the lowest priority, took
+13 minutes with the same results. Both are inside CI's two-hour limit, and
+the two-core run misses the aim of half an hour.
 
 ## Builds
 
@@ -318,9 +316,10 @@ were laid out again from the release tree, three at a time with two or three
 threads each, for part of the time beside the two-core `.ci/run`,
 `make synth` and `make gate`, and one `make pnr-report` printed all 22. Every
 one gave the same figures as its earlier run, to the last digit. The other
-six rows (`bht_sector_fifo`, `bht_peak_finder`, `bht_associator`, `bht_estimator_numerator`, `bht_dup_remover` and `bht_merge_output`) come from earlier runs of
-`make pnr-<unit>` with the same layout scripts. The peak finder, the
-numerator part and the merger's output buffer read the release's RTL in
+six rows (`bht_sector_fifo`, `bht_peak_finder`, `bht_associator`,
+`bht_estimator_numerator`, `bht_dup_remover` and `bht_merge_output`) come
+from earlier runs of `make pnr-<unit>` with the same layout scripts. The
+peak finder, the numerator part and the merger's output buffer read the release's RTL in
 those runs, and the other rows' RTL differs from the release's only in
 whitespace (`39e4fc5` reformatted the package, the link aligner, the schedule
 and the top level, keeping every token) or in the nine regression widths that
