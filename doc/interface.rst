@@ -684,8 +684,11 @@ event T0 end with the trailer at cycle T0 + L.
      - Field
    * - 63:60
      - Kind, ``0xC``
-   * - 59:48
+   * - 59:49
      - Reserved, 0
+   * - 48
+     - Table error, set when a stub of the event was dropped for an
+       uncorrectable geometry table entry (see Upset protection)
    * - 47:40
      - Tracks in the event, all links
    * - 39:38
@@ -731,13 +734,15 @@ Access rules
 * An access to a register completes in its first access cycle.
 * A table access waits, with ``PREADY`` low, for a free table cycle (below).
   Let a be its first access cycle and f the first free cycle of its pair
-  after a. A table write completes at f + 1 and a table read at f + 2. The
+  after a. A table write completes at f + 1 and a table read at f + 3. The
   table is busy for at most 32 cycles in a row, so f is at most a + 33. A
   table write therefore takes from three to 35 access cycles and a table read
-  from four to 36.
+  from five to 37.
 * ``PSLVERR`` is set, and the access has no effect, for an unmapped address,
   a write to a read-only register, and a write whose ``PSTRB`` is not
-  ``0b1111``. A failed read returns zero.
+  ``0b1111``. It is also set for a table read of an uncorrectable entry and
+  for a table write whose held data word has an uncorrectable error (see
+  Upset protection). A failed read returns zero.
 * ``PPROT`` is ignored.
 
 Register map
@@ -773,6 +778,16 @@ Register map
      - STATUS
      - RO
      - 0: LOCKED, 1: COMMIT_PENDING, 31:16: EVENT_ID
+     - 0
+   * - 0x0010
+     - SCRUB
+     - RW
+     - 0: ENABLE, the table scrubber runs while it is 1
+     - 0
+   * - 0x0014
+     - TABLE_ERROR
+     - RO
+     - 7:0: INDEX, 11:8: PAIR, 31: VALID. The latest uncorrectable find.
      - 0
    * - 0x0100 to 0x013C
      - staging set
@@ -834,6 +849,31 @@ Register map
      - duplicate removals
      - RO
      - tracks
+     - 0
+   * - 0x085C
+     - table corrections
+     - RO
+     - completed write-backs
+     - 0
+   * - 0x0860
+     - uncorrectable finds
+     - RO
+     - table reads of an uncorrectable entry
+     - 0
+   * - 0x0864
+     - table drops
+     - RO
+     - stubs dropped for an uncorrectable entry
+     - 0
+   * - 0x0868
+     - scrub sweeps
+     - RO
+     - completed sweeps, summed over the nine pairs
+     - 0
+   * - 0x086C
+     - corrected upsets
+     - RO
+     - cycles in which a copy of a protected register differed
      - 0
    * - 0x4000 + 0x800 p + 8 i
      - geometry table, low word
@@ -923,6 +963,106 @@ write would complete (see Access rules).
 A table write whose access completes at cycle c is used by every event with
 ``T0 >= c - D - 8`` and by no earlier event.
 
+Upset protection
+~~~~~~~~~~~~~~~~
+
+Every table entry is stored with 8 check bits of a (72,64) Hsiao code, which
+corrects one wrong bit in the 72 and detects two. Bits 71:64 hold the check
+bits and bits 63:0 the entry. Data bit i has the i-th odd-weight 8-bit column
+in ascending numeric order, the 56 columns of weight 3 first and then the first
+8 of weight 5 (``0x1F``, ``0x2F``, ``0x37``, ``0x3B``, ``0x3D``, ``0x3E``,
+``0x4F``, ``0x57``), and check bit j has the column with only bit j set. Check
+bit j is the XOR of the data bits whose column has bit j set. The syndrome is
+the stored check bits XOR those computed from the stored entry.
+
+Every table read has one of three outcomes. No error is a zero syndrome. A
+single-bit error is a syndrome equal to one column, and the entry with that bit
+inverted is used. Any other syndrome is uncorrectable.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Read
+     - No error
+     - Single-bit error
+     - Uncorrectable
+   * - lookup
+     - entry used
+     - corrected entry used, write-back queued
+     - stub dropped and counted, event flagged, find counted and recorded
+   * - scrub read
+     - nothing
+     - write-back queued
+     - find counted and recorded
+   * - APB table read
+     - entry returned
+     - corrected entry returned, write-back queued
+     - ``PSLVERR``, zero returned, find counted and recorded
+
+A read takes one table cycle f, and its outcome is known at f + 2. A lookup
+dropped for an uncorrectable entry takes no place in the stub order, is counted
+in the table drops and sets the table error bit in every output trailer of its
+event. Frames of an event without such a drop are the same as without upset
+protection. An uncorrectable find sets ``TABLE_ERROR`` to its pair and index
+with ``VALID`` set. Of finds in the same cycle, the lowest pair is recorded.
+``CTRL.CLEAR_COUNTERS`` clears ``TABLE_ERROR`` with the counters, and a clear
+in the cycle of a find wins. An
+uncorrectable entry is never written back, so software must rewrite it, and
+until then every lookup of it is dropped.
+
+Each pair holds at most one write-back, the corrected entry and its index. A
+single-bit error found at f + 2 queues a write-back unless one is already
+pending in cycle f + 2, or an APB table write or a write-back wrote the same
+entry in cycle f + 1 or f + 2. A pending write-back takes the first free cycle
+from f + 3 on that no APB table access takes, writes the corrected entry with
+new check bits and is counted in the table corrections. The held entry is
+checked before it is written, and a held entry with any error is dropped
+without a write or a count. An APB table write to the entry of a pending
+write-back cancels it.
+
+A pair's free cycles are taken in this order: an APB table access, then the
+pending write-back, then a scrub read. While ``SCRUB.ENABLE`` is 1, the
+scrubber of each pair reads one entry in every free cycle that neither of the
+others takes. Its pointer starts at entry 0 after reset and steps to the next
+entry, wrapping from 255 to 0, with every scrub read. A scrub read of entry 255
+completes a sweep, which the sweep counter counts. With no APB table traffic a
+pair's table is swept every 64 event periods while the timer is locked and
+every 256 cycles while it is unlocked. A write of ``SCRUB`` that completes at
+cycle c takes effect for scrub reads from cycle c + 1. Clearing ``ENABLE``
+stops the scrubber and keeps its pointer.
+
+A table write whose held data word has a single-bit error writes the corrected
+entry. One with an uncorrectable error writes nothing and completes with
+``PSLVERR``. It is not counted as a find.
+
+A re-lock drops the lookups in flight, and with them their table drops and
+trailer flags, but not their finds, which are counted, recorded and queue a
+write-back as for any read. The scrubber, a pending write-back and a pending
+table access are not affected by a re-lock. A reset clears the pending
+write-back, the scrub pointer and ``SCRUB``.
+
+The staging and active sets, ``COMMIT_PENDING``, ``SCRUB``, the low-word
+holding register, the pending APB table access (its valid bit, direction, pair
+and index) and each pair's pending write-back (valid bit and index), the event
+timer's lock and phase state, the schedule's phase and live state, the
+pointers of the sector intake FIFOs and the reset synchronizer are held in
+three copies. The value used is their majority, so an upset of one copy has no
+effect, and it is repaired in the next cycle. The data of a pending table
+access or write-back is held as a 72-bit code word. The corrected-upset
+counter counts every cycle in which a copy of at least one protected register
+differs from the other two, so one upset is counted once.
+
+A count of the table corrections, uncorrectable finds, table drops and scrub
+sweeps, and ``TABLE_ERROR``, includes every table read and write-back at cycle
+f when the register read completes at f + 12 or later. The corrected-upset
+counter includes an upset that first shows at cycle u when the read completes
+at u + 4 or later. These counters saturate and clear as the others.
+
+The protection assumes one upset at a time. Two upsets in the copies of one
+bit, or in two bits of one table word, before the first is repaired are not
+covered, because the layout does not place the copies or the bits of a word
+apart.
+
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
@@ -946,6 +1086,24 @@ Requests that meet
    * - Register read in the cycle a commit takes effect
      - the order is free, old or new value of the active set and of
        COMMIT_PENDING
+   * - APB table write to the entry of a pending write-back
+     - the write-back is cancelled and the APB data is kept
+   * - APB table write to an entry whose read is in the decoder
+     - the read's find queues no write-back
+   * - APB table access, write-back and scrub read in one free cycle
+     - the APB access takes the cycle, then the write-back, then the scrub
+       read, each in a later free cycle
+   * - Two finds of one entry
+     - the first queues the write-back and the second queues nothing. A find
+       whose read precedes the write-back by one or two cycles is cancelled
+   * - A find while a write-back of another entry is pending
+     - nothing is queued, and the scrubber finds the entry on a later sweep
+   * - Commit while one copy of the staging set is upset
+     - the majority is committed
+   * - Reset during a scrub sweep or a pending write-back
+     - both are dropped, the pointer returns to 0 and ``SCRUB`` to 0
+   * - Re-lock during a scrub sweep or a pending write-back
+     - neither is affected
    * - Counter read while events are in flight
      - the value is exact only for events whose increments are complete.
        An event's increments are complete L cycles after its period start.

@@ -1,5 +1,8 @@
 rtl/bht_pkg.sv
+rtl/bht_tmr_reg.sv
 rtl/bht_reset_sync.sv
+rtl/bht_ecc_encode.sv
+rtl/bht_ecc_decode.sv
 rtl/bht_ram_1p.sv
 rtl/bht_ram_1r1w.sv
 rtl/bht_link_rx.sv

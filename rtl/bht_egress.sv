@@ -167,6 +167,7 @@ module bht_egress
     assign trailer = '{
             kind: KindTrailer,
             reserved_hi: '0,
+            table_error: 1'b0,
             event_tracks: summary.event_tracks,
             reserved_mid: '0,
             link_tracks: summary.link_tracks[link],

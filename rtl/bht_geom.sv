@@ -69,7 +69,7 @@ module bht_geom
       .req_i  (lut_req),
       .we_i   (lut_we),
       .addr_i (lut_addr),
-      .wdata_i(reg_geom_lut_i.wdata),
+      .wdata_i(reg_geom_lut_i.wcode[WordWidth-1:0]),
       .rdata_o(lut_rdata)
   );
 

@@ -112,6 +112,10 @@ package bht_pkg;
   parameter int unsigned LutPairWidth = $clog2(NumPairs);
   parameter int unsigned LutIndexWidth = ModuleIdWidth + 1;
 
+  // table words with their check bits
+  parameter int unsigned EccWidth = 8;
+  parameter int unsigned CodeWidth = WordWidth + EccWidth;
+
   // output word fields
   parameter int unsigned VertexBinWidth = 8;
   parameter int unsigned VertexWindowWidth = 8;
@@ -132,6 +136,8 @@ package bht_pkg;
   localparam logic [15:0] AddrBuild = 16'h0004;
   localparam logic [15:0] AddrCtrl = 16'h0008;
   localparam logic [15:0] AddrStatus = 16'h000C;
+  localparam logic [15:0] AddrScrub = 16'h0010;
+  localparam logic [15:0] AddrTableError = 16'h0014;
   localparam logic [15:0] AddrStageBase = 16'h0100;
   localparam logic [15:0] AddrActiveBase = 16'h0200;
   localparam logic [15:0] AddrLinkCountBase = 16'h0400;
@@ -144,6 +150,11 @@ package bht_pkg;
   localparam logic [15:0] AddrResyncCount = 16'h0850;
   localparam logic [15:0] AddrLockCount = 16'h0854;
   localparam logic [15:0] AddrDupDropCount = 16'h0858;
+  localparam logic [15:0] AddrCorrectionCount = 16'h085C;
+  localparam logic [15:0] AddrUncorrectableCount = 16'h0860;
+  localparam logic [15:0] AddrTableDropCount = 16'h0864;
+  localparam logic [15:0] AddrSweepCount = 16'h0868;
+  localparam logic [15:0] AddrUpsetCount = 16'h086C;
   localparam logic [15:0] AddrLutBase = 16'h4000;
   localparam logic [15:0] AddrLutPairStride = 16'h0800;
   localparam int unsigned NumStageWords = 16;
@@ -339,7 +350,8 @@ package bht_pkg;
 
   typedef struct packed {
     logic [3:0] kind;
-    logic [11:0] reserved_hi;
+    logic [10:0] reserved_hi;
+    logic table_error;
     logic [TrailerEventTracksWidth-1:0] event_tracks;
     logic [1:0] reserved_mid;
     logic [TrailerLinkTracksWidth-1:0] link_tracks;
@@ -431,14 +443,23 @@ package bht_pkg;
     logic [NumSectors-1:0] overflow;
   } merge_summary_t;
 
-  // configuration access to a geometry table
+  // configuration access to a geometry table, the write data as a code word
   typedef struct packed {
     logic req;
     logic write;
     logic [LutPairWidth-1:0] pair;
     logic [LutIndexWidth-1:0] index;
-    logic [WordWidth-1:0] wdata;
+    logic [CodeWidth-1:0] wcode;
   } lut_req_t;
+
+  // table events of one pair, each a one-cycle pulse; index goes with uncorrectable
+  typedef struct packed {
+    logic corrected;
+    logic uncorrectable;
+    logic [LutIndexWidth-1:0] index;
+    logic drop;
+    logic sweep;
+  } geom_ecc_t;
 
   // schedule, cycles after the period start at the input pins
   localparam int unsigned LatAlignRead = 6;
@@ -551,6 +572,38 @@ package bht_pkg;
   endfunction
 
   localparam logic [NumLayers-1:0][NumLayers-1:0][15:0] LayerPairRecip = layer_pair_recip();
+
+  // (72,64) Hsiao code: data bit i takes the i-th odd-weight column in
+  // ascending order, the 56 of weight 3 first, then the first 8 of weight 5
+  function automatic logic [WordWidth-1:0][EccWidth-1:0] ecc_columns();
+    logic [WordWidth-1:0][EccWidth-1:0] table_r;
+    int unsigned next;
+    int unsigned ones;
+    table_r = '0;
+    next = 0;
+    for (int weight = 3; weight <= 5; weight += 2) begin
+      for (int value = 0; value < 2 ** EccWidth; value++) begin
+        ones = 0;
+        for (int bit_index = 0; bit_index < EccWidth; bit_index++) ones += (value >> bit_index) & 1;
+        if (ones == weight && next < WordWidth) begin
+          table_r[next] = EccWidth'(value);
+          next++;
+        end
+      end
+    end
+    return table_r;
+  endfunction
+
+  localparam logic [WordWidth-1:0][EccWidth-1:0] EccColumn = ecc_columns();
+
+  function automatic logic [EccWidth-1:0] ecc_check(logic [WordWidth-1:0] data);
+    logic [EccWidth-1:0] check;
+    check = '0;
+    for (int i = 0; i < WordWidth; i++) begin
+      if (data[i]) check ^= EccColumn[i];
+    end
+    return check;
+  endfunction
 
   function automatic logic [2:0] popcount7(logic [NumLayers-1:0] mask);
     logic [2:0] sum;

@@ -277,7 +277,7 @@ module bht_regfile
           write: pwrite_i,
           pair: LutPairWidth'(lut_pair),
           index: lut_entry,
-          wdata: {pwdata_i, hold_q}
+          wcode: {ecc_check({pwdata_i, hold_q}), pwdata_i, hold_q}
       };
     end
   end

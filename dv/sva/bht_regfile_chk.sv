@@ -114,7 +114,7 @@ module bht_regfile_chk
       reg_geom_lut_o.req |-> psel_i && penable_i && table_op &&
       reg_geom_lut_o.write == pwrite_i && reg_geom_lut_o.pair == access_pair &&
       reg_geom_lut_o.index == access_entry &&
-      (!pwrite_i || reg_geom_lut_o.wdata[63:32] == pwdata_i))
+      (!pwrite_i || reg_geom_lut_o.wcode[63:32] == pwdata_i))
   else $error("table request does not match the waiting access");
 
   request_once :

@@ -1600,7 +1600,7 @@ module tb_backend;
             automatic int pair = ((a & 'hFFFC) - 'h4000) / 'h800;
             automatic int entry = (((a & 'hFFFC) - 'h4000) % 'h800) / 8;
             if (!lut_req.write || lut_req.pair != 4'(pair) || lut_req.index != 8'(entry) ||
-                lut_req.wdata != {pwdata, model.hold}) begin
+                lut_req.wcode[WordWidth-1:0] != {pwdata, model.hold}) begin
               $fatal(1, "table write request at cycle %0d: %p pair %0d entry %0d hold %h", cycle,
                      lut_req, pair, entry, model.hold);
             end

@@ -87,7 +87,7 @@ module tb_geom;
         served = 1'b1;
         ack_cycle = now + 1;
         read_expected = model.table_entry[request.index];
-        if (request.write) model.table_entry[request.index] = request.wdata;
+        if (request.write) model.table_entry[request.index] = request.wcode[WordWidth-1:0];
       end
     endfunction
 

@@ -1,0 +1,39 @@
+module bht_tmr_reg #(
+    parameter int unsigned             Width      = 1,
+    parameter logic        [Width-1:0] ResetValue = '0
+) (
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic             we_i,
+    input  logic [Width-1:0] d_i,
+    output logic [Width-1:0] q_o,
+    output logic             upset_o
+);
+
+  // The copies have identical inputs, so synthesis would merge them without
+  // the keep attribute.
+  (* keep *) logic [Width-1:0] copy0_q;
+  (* keep *) logic [Width-1:0] copy1_q;
+  (* keep *) logic [Width-1:0] copy2_q;
+  logic [Width-1:0] vote;
+  logic [Width-1:0] next;
+
+  assign vote = (copy0_q & copy1_q) | (copy1_q & copy2_q) | (copy0_q & copy2_q);
+  assign next = we_i ? d_i : vote;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy0_q <= ResetValue;
+      copy1_q <= ResetValue;
+      copy2_q <= ResetValue;
+    end else begin
+      copy0_q <= next;
+      copy1_q <= next;
+      copy2_q <= next;
+    end
+  end
+
+  assign q_o = vote;
+  assign upset_o = (copy0_q != copy1_q) || (copy1_q != copy2_q);
+
+endmodule
