@@ -10,25 +10,40 @@ module bht_tmr_reg #(
     output logic             upset_o
 );
 
-  // The copies have identical inputs, so synthesis would merge them without
-  // the keep attribute.
-  (* keep *) logic [Width-1:0] copy0_q;
-  (* keep *) logic [Width-1:0] copy1_q;
-  (* keep *) logic [Width-1:0] copy2_q;
+  logic [Width-1:0] copy0_q;
+  logic [Width-1:0] copy1_q;
+  logic [Width-1:0] copy2_q;
   logic [Width-1:0] vote;
   logic [Width-1:0] next;
 
   assign vote = (copy0_q & copy1_q) | (copy1_q & copy2_q) | (copy0_q & copy2_q);
   assign next = we_i ? d_i : vote;
 
+  // The copies have identical inputs, so synthesis would merge them into one
+  // flop without the keep attribute on each process.
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       copy0_q <= ResetValue;
-      copy1_q <= ResetValue;
-      copy2_q <= ResetValue;
     end else begin
       copy0_q <= next;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy1_q <= ResetValue;
+    end else begin
       copy1_q <= next;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy2_q <= ResetValue;
+    end else begin
       copy2_q <= next;
     end
   end
