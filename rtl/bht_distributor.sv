@@ -28,7 +28,8 @@ module bht_distributor
     output logic         [WindowCycleWidth-1:0]                      dist_sector_pop_addr_o,
     output sector_stub_t [      NumSectors-1:0][                1:0] dist_sector_pop_stub_o,
     output logic         [      NumSectors-1:0]                      dist_sector_truncated_o,
-    output logic         [      NumSectors-1:0][TruncCountWidth-1:0] dist_reg_trunc_o
+    output logic         [      NumSectors-1:0][TruncCountWidth-1:0] dist_reg_trunc_o,
+    output logic                                                     dist_reg_upset_o
 );
 
   localparam int unsigned NumReads = 2;
@@ -172,5 +173,7 @@ module bht_distributor
       .dist_sector_pop_stub_o (dist_sector_pop_stub_o),
       .dist_sector_truncated_o(dist_sector_truncated_o)
   );
+
+  assign dist_reg_upset_o = 1'b0;
 
 endmodule

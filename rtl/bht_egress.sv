@@ -11,6 +11,9 @@ module bht_egress
 
     input sched_t      sched_egress_i,
     input event_desc_t sched_egress_desc_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input logic        sched_egress_table_error_i,
+    // verilator lint_on UNUSEDSIGNAL
 
     output logic                               egress_merge_rd_parity_o,
     output logic           [$clog2(Slots)-1:0] egress_merge_rd_slot_o,

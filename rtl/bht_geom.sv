@@ -16,9 +16,15 @@ module bht_geom
     // verilator lint_on UNUSEDSIGNAL
     output geom_stub_t                 geom_dist_stub_o,
     output logic                       geom_reg_bend_drop_o,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                       reg_geom_scrub_i,
     input  lut_req_t                   reg_geom_lut_i,
+    // verilator lint_on UNUSEDSIGNAL
     output logic                       geom_reg_lut_ack_o,
-    output logic       [WordWidth-1:0] geom_reg_lut_rdata_o
+    output logic                       geom_reg_lut_error_o,
+    output logic       [WordWidth-1:0] geom_reg_lut_rdata_o,
+    output geom_ecc_t                  geom_reg_ecc_o,
+    output logic                       geom_reg_upset_o
 );
 
   localparam int unsigned LutAddrWidth = $clog2(LutDepth);
@@ -92,6 +98,9 @@ module bht_geom
 
   assign geom_reg_lut_ack_o   = lut_ack_q;
   assign geom_reg_lut_rdata_o = lut_rdata_q;
+  assign geom_reg_lut_error_o = 1'b0;
+  assign geom_reg_ecc_o       = '0;
+  assign geom_reg_upset_o     = 1'b0;
 
   // stage 1: table read
   logic valid_s1;

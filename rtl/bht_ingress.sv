@@ -25,7 +25,8 @@ module bht_ingress
     output logic                       align_sched_desc_valid_o,
     output event_desc_t                align_sched_desc_o,
     output logic                       align_reg_locked_o,
-    output align_count_t               align_reg_count_o
+    output align_count_t               align_reg_count_o,
+    output logic                       align_reg_upset_o
 );
 
   localparam int unsigned IndexWidth = $clog2(Stubs + 2);
@@ -114,5 +115,7 @@ module bht_ingress
   assign align_sched_period_start_o = timer_period_start;
   assign align_sched_flush_o = timer_flush;
   assign align_reg_locked_o = timer_locked;
+
+  assign align_reg_upset_o = 1'b0;
 
 endmodule

@@ -45,8 +45,21 @@ module bht_regfile
     output logic     reg_align_relock_o,
     output lut_req_t reg_geom_lut_o,
 
-    input logic [Pairs-1:0]                geom_reg_lut_ack_i,
-    input logic [Pairs-1:0][WordWidth-1:0] geom_reg_lut_rdata_i
+    input  logic      [Pairs-1:0]                geom_reg_lut_ack_i,
+    input  logic      [Pairs-1:0][WordWidth-1:0] geom_reg_lut_rdata_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic      [Pairs-1:0]                geom_reg_lut_error_i,
+    input  geom_ecc_t [Pairs-1:0]                geom_reg_ecc_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                                 reg_geom_scrub_o,
+
+    // verilator lint_off UNUSEDSIGNAL
+    input logic             reset_reg_upset_i,
+    input logic             align_reg_upset_i,
+    input logic             sched_reg_upset_i,
+    input logic [Pairs-1:0] geom_reg_upset_i,
+    input logic             dist_reg_upset_i
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam int unsigned WordAddrWidth = 14;
@@ -306,7 +319,8 @@ module bht_regfile
     end
   end
 
-  assign reg_geom_lut_o = lut_req_q;
+  assign reg_geom_lut_o   = lut_req_q;
+  assign reg_geom_scrub_o = 1'b0;
 
   // control actions
   logic ctrl_write;

@@ -1,7 +1,8 @@
 module bht_reset_sync (
     input  logic clk_i,
     input  logic rst_ni,
-    output logic rst_no
+    output logic rst_no,
+    output logic reset_reg_upset_o
 );
 
   // two stages kept as separate flops, so only the last one drives resets
@@ -19,5 +20,6 @@ module bht_reset_sync (
   end
 
   assign rst_no = sync_q;
+  assign reset_reg_upset_o = 1'b0;
 
 endmodule

@@ -11,6 +11,9 @@ module bht_schedule
     input logic        align_sched_desc_valid_i,
     input event_desc_t align_sched_desc_i,
     input cfg_t        reg_sched_cfg_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input logic        geom_sched_table_drop_i,
+    // verilator lint_on UNUSEDSIGNAL
 
     output sched_t      sched_geom_o,
     output cfg_t        sched_geom_cfg_o,
@@ -30,7 +33,9 @@ module bht_schedule
     output sched_t      sched_rank_o,
     output cfg_t        sched_rank_cfg_o,
     output sched_t      sched_egress_o,
-    output event_desc_t sched_egress_desc_o
+    output event_desc_t sched_egress_desc_o,
+    output logic        sched_egress_table_error_o,
+    output logic        sched_reg_upset_o
 );
 
   localparam int unsigned OfsMerge = ofs_merge(EstimatorEnable);
@@ -266,5 +271,7 @@ module bht_schedule
   assign sched_rank_cfg_o = unit_cfg_q[UnitRank];
   assign sched_egress_o = unit_q[UnitEgress];
   assign sched_egress_desc_o = unit_egress_desc_q;
+  assign sched_egress_table_error_o = 1'b0;
+  assign sched_reg_upset_o = 1'b0;
 
 endmodule

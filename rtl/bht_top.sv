@@ -28,6 +28,7 @@ module bht_top
 );
 
   logic rst_n;
+  logic reset_reg_upset;
 
   // size parameters the schedule depends on
   if (SkewBudget < 2) begin : g_skew_check
@@ -67,12 +68,17 @@ module bht_top
   event_desc_t align_sched_desc;
   logic align_reg_locked;
   align_count_t align_reg_count;
+  logic align_reg_upset;
 
   // geometry
   geom_stub_t [NumPairs-1:0] geom_dist_stub;
   logic [NumPairs-1:0] geom_reg_bend_drop;
   logic [NumPairs-1:0] geom_reg_lut_ack;
   logic [NumPairs-1:0][WordWidth-1:0] geom_reg_lut_rdata;
+  logic [NumPairs-1:0] geom_reg_lut_error;
+  geom_ecc_t [NumPairs-1:0] geom_reg_ecc;
+  logic [NumPairs-1:0] geom_reg_upset;
+  logic geom_sched_table_drop;
 
   // distributor
   logic dist_sector_pop_valid;
@@ -81,6 +87,7 @@ module bht_top
   sector_stub_t [NumSectors-1:0][1:0] dist_sector_pop_stub;
   logic [NumSectors-1:0] dist_sector_truncated;
   logic [NumSectors-1:0][TruncCountWidth-1:0] dist_reg_trunc;
+  logic dist_reg_upset;
 
   // sectors
   logic [NumSectors-1:0] line_sector_rd_parity;
@@ -112,6 +119,7 @@ module bht_top
   cfg_t reg_cfg;
   logic reg_align_relock;
   lut_req_t reg_geom_lut;
+  logic reg_geom_scrub;
 
   // schedule
   sched_t sched_geom;
@@ -135,11 +143,14 @@ module bht_top
   // verilator lint_on UNUSEDSIGNAL
   sched_t sched_egress;
   event_desc_t sched_egress_desc;
+  logic sched_egress_table_error;
+  logic sched_reg_upset;
 
   bht_reset_sync u_reset_sync (
-      .clk_i (clk),
+      .clk_i(clk),
       .rst_ni(rst_ni),
-      .rst_no(rst_n)
+      .rst_no(rst_n),
+      .reset_reg_upset_o(reset_reg_upset)
   );
 
   bht_ingress u_ingress (
@@ -156,7 +167,8 @@ module bht_top
       .align_sched_desc_valid_o  (align_sched_desc_valid),
       .align_sched_desc_o        (align_sched_desc),
       .align_reg_locked_o        (align_reg_locked),
-      .align_reg_count_o         (align_reg_count)
+      .align_reg_count_o         (align_reg_count),
+      .align_reg_upset_o         (align_reg_upset)
   );
 
   bht_schedule #(
@@ -169,6 +181,7 @@ module bht_top
       .align_sched_desc_valid_i  (align_sched_desc_valid),
       .align_sched_desc_i        (align_sched_desc),
       .reg_sched_cfg_i           (reg_cfg),
+      .geom_sched_table_drop_i   (geom_sched_table_drop),
       .sched_geom_o              (sched_geom),
       .sched_geom_cfg_o          (sched_geom_cfg),
       .sched_dist_in_o           (sched_dist_in),
@@ -187,7 +200,9 @@ module bht_top
       .sched_rank_o              (sched_rank),
       .sched_rank_cfg_o          (sched_rank_cfg),
       .sched_egress_o            (sched_egress),
-      .sched_egress_desc_o       (sched_egress_desc)
+      .sched_egress_desc_o       (sched_egress_desc),
+      .sched_egress_table_error_o(sched_egress_table_error),
+      .sched_reg_upset_o         (sched_reg_upset)
   );
 
   for (genvar pair = 0; pair < NumPairs; pair++) begin : g_geom
@@ -202,10 +217,22 @@ module bht_top
         .align_geom_lane_i   (align_geom_lane[pair]),
         .geom_dist_stub_o    (geom_dist_stub[pair]),
         .geom_reg_bend_drop_o(geom_reg_bend_drop[pair]),
+        .reg_geom_scrub_i    (reg_geom_scrub),
         .reg_geom_lut_i      (reg_geom_lut),
         .geom_reg_lut_ack_o  (geom_reg_lut_ack[pair]),
-        .geom_reg_lut_rdata_o(geom_reg_lut_rdata[pair])
+        .geom_reg_lut_error_o(geom_reg_lut_error[pair]),
+        .geom_reg_lut_rdata_o(geom_reg_lut_rdata[pair]),
+        .geom_reg_ecc_o      (geom_reg_ecc[pair]),
+        .geom_reg_upset_o    (geom_reg_upset[pair])
     );
+  end
+
+  // stubs dropped for an uncorrectable entry flag their event
+  always_comb begin
+    geom_sched_table_drop = 1'b0;
+    for (int pair = 0; pair < NumPairs; pair++) begin
+      geom_sched_table_drop |= geom_reg_ecc[pair].drop;
+    end
   end
 
   bht_distributor u_distributor (
@@ -221,7 +248,8 @@ module bht_top
       .dist_sector_pop_addr_o (dist_sector_pop_addr),
       .dist_sector_pop_stub_o (dist_sector_pop_stub),
       .dist_sector_truncated_o(dist_sector_truncated),
-      .dist_reg_trunc_o       (dist_reg_trunc)
+      .dist_reg_trunc_o       (dist_reg_trunc),
+      .dist_reg_upset_o       (dist_reg_upset)
   );
 
   for (genvar sector = 0; sector < NumSectors; sector++) begin : g_sector
@@ -318,19 +346,20 @@ module bht_top
   bht_egress #(
       .VertexEnable(VertexEnable)
   ) u_egress (
-      .clk_i                   (clk),
-      .rst_ni                  (rst_n),
-      .flush_i                 (align_sched_flush),
-      .sched_egress_i          (sched_egress),
-      .sched_egress_desc_i     (sched_egress_desc),
-      .egress_merge_rd_parity_o(egress_merge_rd_parity),
-      .egress_merge_rd_slot_o  (egress_merge_rd_slot),
-      .merge_egress_track_i    (merge_egress_track),
-      .merge_egress_summary_i  (merge_egress_summary),
-      .vertex_egress_result_i  (vertex_egress_result),
-      .tx_valid_o              (tx_valid_o),
-      .tx_ctrl_o               (tx_ctrl_o),
-      .tx_data_o               (tx_data_o)
+      .clk_i                     (clk),
+      .rst_ni                    (rst_n),
+      .flush_i                   (align_sched_flush),
+      .sched_egress_i            (sched_egress),
+      .sched_egress_desc_i       (sched_egress_desc),
+      .sched_egress_table_error_i(sched_egress_table_error),
+      .egress_merge_rd_parity_o  (egress_merge_rd_parity),
+      .egress_merge_rd_slot_o    (egress_merge_rd_slot),
+      .merge_egress_track_i      (merge_egress_track),
+      .merge_egress_summary_i    (merge_egress_summary),
+      .vertex_egress_result_i    (vertex_egress_result),
+      .tx_valid_o                (tx_valid_o),
+      .tx_ctrl_o                 (tx_ctrl_o),
+      .tx_data_o                 (tx_data_o)
   );
 
   bht_regfile #(
@@ -364,7 +393,15 @@ module bht_top
       .reg_align_relock_o      (reg_align_relock),
       .reg_geom_lut_o          (reg_geom_lut),
       .geom_reg_lut_ack_i      (geom_reg_lut_ack),
-      .geom_reg_lut_rdata_i    (geom_reg_lut_rdata)
+      .geom_reg_lut_rdata_i    (geom_reg_lut_rdata),
+      .geom_reg_lut_error_i    (geom_reg_lut_error),
+      .geom_reg_ecc_i          (geom_reg_ecc),
+      .reg_geom_scrub_o        (reg_geom_scrub),
+      .reset_reg_upset_i       (reset_reg_upset),
+      .align_reg_upset_i       (align_reg_upset),
+      .sched_reg_upset_i       (sched_reg_upset),
+      .geom_reg_upset_i        (geom_reg_upset),
+      .dist_reg_upset_i        (dist_reg_upset)
   );
 
 endmodule

@@ -2,7 +2,7 @@ module bank_top
   import bht_pkg::*;
 #(
     parameter int unsigned Links = 2,
-    parameter int unsigned Cols = 2
+    parameter int unsigned Cols  = 2
 ) (
     input logic                     clk_i,
     input logic                     rst_ni,
@@ -65,7 +65,8 @@ module bank_top
       .dist_sector_pop_addr_o (),
       .dist_sector_pop_stub_o (),
       .dist_sector_truncated_o(),
-      .dist_reg_trunc_o       ()
+      .dist_reg_trunc_o       (),
+      .dist_reg_upset_o       ()
   );
 
   // any stubs in the window, a superset of what the distributor pops

@@ -119,7 +119,8 @@ module dist_top
       .dist_sector_pop_addr_o (),
       .dist_sector_pop_stub_o (),
       .dist_sector_truncated_o(),
-      .dist_reg_trunc_o       ()
+      .dist_reg_trunc_o       (),
+      .dist_reg_upset_o       ()
   );
 
 endmodule

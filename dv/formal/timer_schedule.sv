@@ -66,6 +66,7 @@ module timer_schedule
       .align_sched_desc_valid_i  (align_sched_desc_valid_i),
       .align_sched_desc_i        (align_sched_desc_i),
       .reg_sched_cfg_i           (reg_sched_cfg_i),
+      .geom_sched_table_drop_i   (1'b0),
       .sched_geom_o              (),
       .sched_geom_cfg_o          (),
       .sched_dist_in_o           (sched_dist_in_o),
@@ -84,7 +85,9 @@ module timer_schedule
       .sched_rank_o              (),
       .sched_rank_cfg_o          (),
       .sched_egress_o            (),
-      .sched_egress_desc_o       ()
+      .sched_egress_desc_o       (),
+      .sched_egress_table_error_o(),
+      .sched_reg_upset_o         ()
   );
 
   // lemmas for the induction: the schedule's live slots and the checker's line

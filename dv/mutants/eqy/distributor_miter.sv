@@ -61,7 +61,8 @@ module distributor_miter
       .dist_sector_pop_addr_o (gold.pop_addr),
       .dist_sector_pop_stub_o (gold.pop_stub),
       .dist_sector_truncated_o(gold.truncated),
-      .dist_reg_trunc_o       (gold.trunc_count)
+      .dist_reg_trunc_o       (gold.trunc_count),
+      .dist_reg_upset_o       ()
   );
 
   gate_bht_distributor #(
@@ -84,7 +85,8 @@ module distributor_miter
       .dist_sector_pop_addr_o (gate.pop_addr),
       .dist_sector_pop_stub_o (gate.pop_stub),
       .dist_sector_truncated_o(gate.truncated),
-      .dist_reg_trunc_o       (gate.trunc_count)
+      .dist_reg_trunc_o       (gate.trunc_count),
+      .dist_reg_upset_o       ()
   );
 
   // a popped stub is compared only while it is valid

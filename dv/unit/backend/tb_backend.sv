@@ -57,8 +57,9 @@ class track_item;
     ))
       0: phi0 = $urandom_range(65535) - 32768;
       1: phi0 = phi_boundary + $urandom_range(400) - 200;
-      2: phi0 = phi_boundary + (($urandom_range(1) == 1) ? phi_margin : -phi_margin)
-          + $urandom_range(4) - 2;
+      2:
+      phi0 = phi_boundary + (($urandom_range(1) == 1) ? phi_margin : -phi_margin) +
+          $urandom_range(4) - 2;
       default: phi0 = $urandom_range(16383);
     endcase
     case ($urandom_range(
@@ -67,8 +68,9 @@ class track_item;
       0: tanl = $urandom_range(4095) - 2048;
       1: tanl = t1 + $urandom_range(8) - 4;
       2: tanl = t2 + $urandom_range(8) - 4;
-      3: tanl = (($urandom_range(1) == 1) ? t1 : t3) + (($urandom_range(1) == 1) ? eta_margin :
-          -eta_margin) + $urandom_range(4) - 2;
+      3:
+      tanl = (($urandom_range(1) == 1) ? t1 : t3) +
+          (($urandom_range(1) == 1) ? eta_margin : -eta_margin) + $urandom_range(4) - 2;
       default: tanl = t3 + $urandom_range(8) - 4;
     endcase
     if (tanl > 2047) tanl = 2047;
@@ -218,7 +220,7 @@ class event_item;
     if (!a.valid || !b.valid || (a.sector == b.sector && a.cand == b.cand)) return 0;
     eta_distance = a.sector / 2 - b.sector / 2;
     if (eta_distance > 1 || eta_distance < -1) return 0;
-    shared = 0;
+    shared   = 0;
     layers_a = 0;
     layers_b = 0;
     for (int l = 0; l < 7; l++) begin
@@ -248,11 +250,11 @@ class event_item;
     int weight;
     foreach (owner_by_step[i]) begin
       owner_by_step[i] = 0;
-      dup_by_step[i] = 0;
+      dup_by_step[i]   = 0;
     end
-    kept_count = 0;
+    kept_count  = 0;
     owner_drops = 0;
-    dup_drops = 0;
+    dup_drops   = 0;
 
     // a track is dominant when none of its duplicates beats it
     for (int s = 0; s < 8; s++) begin
@@ -580,19 +582,20 @@ module tb_backend;
   bht_egress #(
       .VertexEnable(1'b1)
   ) u_egress (
-      .clk_i                   (pipe_clk),
-      .rst_ni                  (rst_n),
-      .flush_i                 (flush),
-      .sched_egress_i          (sched_egress),
-      .sched_egress_desc_i     (sched_egress_desc),
-      .egress_merge_rd_parity_o(egress_merge_rd_parity),
-      .egress_merge_rd_slot_o  (egress_merge_rd_slot),
-      .merge_egress_track_i    (merge_egress_track),
-      .merge_egress_summary_i  (merge_egress_summary),
-      .vertex_egress_result_i  (vertex_result),
-      .tx_valid_o              (tx_valid),
-      .tx_ctrl_o               (tx_ctrl),
-      .tx_data_o               (tx_data)
+      .clk_i                     (pipe_clk),
+      .rst_ni                    (rst_n),
+      .flush_i                   (flush),
+      .sched_egress_i            (sched_egress),
+      .sched_egress_desc_i       (sched_egress_desc),
+      .sched_egress_table_error_i(1'b0),
+      .egress_merge_rd_parity_o  (egress_merge_rd_parity),
+      .egress_merge_rd_slot_o    (egress_merge_rd_slot),
+      .merge_egress_track_i      (merge_egress_track),
+      .merge_egress_summary_i    (merge_egress_summary),
+      .vertex_egress_result_i    (vertex_result),
+      .tx_valid_o                (tx_valid),
+      .tx_ctrl_o                 (tx_ctrl),
+      .tx_data_o                 (tx_data)
   );
 
   // register file
@@ -650,7 +653,15 @@ module tb_backend;
       .reg_align_relock_o      (relock),
       .reg_geom_lut_o          (lut_req),
       .geom_reg_lut_ack_i      (lut_ack),
-      .geom_reg_lut_rdata_i    (lut_rdata)
+      .geom_reg_lut_rdata_i    (lut_rdata),
+      .geom_reg_lut_error_i    ('0),
+      .geom_reg_ecc_i          ('0),
+      .reg_geom_scrub_o        (),
+      .reset_reg_upset_i       (1'b0),
+      .align_reg_upset_i       (1'b0),
+      .sched_reg_upset_i       (1'b0),
+      .geom_reg_upset_i        ('0),
+      .dist_reg_upset_i        (1'b0)
   );
 
   // merger and egress stimulus and checks
@@ -739,7 +750,7 @@ module tb_backend;
             line_merge_track[q].track.count = 3'(t.count);
             for (int l = 0; l < 7; l++) line_merge_track[q].stub_id[l] = stub_id_t'(t.stub_id[l]);
             line_merge_track[q].sector = 3'(t.sector);
-            line_merge_track[q].cand = 4'(t.cand);
+            line_merge_track[q].cand   = 4'(t.cand);
           end else begin
             line_merge_track[q].track.qpt = 9'($urandom);
           end
@@ -766,9 +777,10 @@ module tb_backend;
                  events[i].eta[0], events[i].eta[1], events[i].eta[2], events[i].eta_margin);
         for (int n = 0; n < 4; n++) begin
           automatic track_item t = events[i].tracks[(4*step+n)/16][(4*step+n)%16];
-          $display("  s%0d k%0d valid %0d phi0 %0d tanl %0d mask %b ids %p owned %0d guard %0d kept %0d",
-                   t.sector, t.cand, t.valid, t.phi0, t.tanl, 7'(t.mask), t.stub_id,
-                   events[i].owned(t), events[i].in_guard(t), t.kept);
+          $display(
+              "  s%0d k%0d valid %0d phi0 %0d tanl %0d mask %b ids %p owned %0d guard %0d kept %0d",
+              t.sector, t.cand, t.valid, t.phi0, t.tanl, 7'(t.mask), t.stub_id, events[i].owned(t),
+              events[i].in_guard(t), t.kept);
         end
       end
     end
@@ -801,7 +813,8 @@ module tb_backend;
         if (merge_vertex_track[lane].valid !== t.kept || (t.kept && (
             merge_vertex_track[lane].qpt !== 9'(t.qpt) || merge_vertex_track[lane].z0 !== 11'(t.z0)))) begin
           show_step(at);
-          $fatal(1, "vertex lane %0d at cycle %0d: valid %b qpt %0d z0 %0d, want s%0d k%0d kept %0d",
+          $fatal(1,
+                 "vertex lane %0d at cycle %0d: valid %b qpt %0d z0 %0d, want s%0d k%0d kept %0d",
                  lane, at, merge_vertex_track[lane].valid, merge_vertex_track[lane].qpt,
                  merge_vertex_track[lane].z0, t.sector, t.cand, t.kept);
         end
@@ -825,7 +838,7 @@ module tb_backend;
       at = rank_start(ev) + step + 1;
       if (issued(ev, at - 1) && before_reset(ev, at)) begin
         expected_drop[at] = ev.owner_by_step[step];
-        expected_dup[at] = ev.dup_by_step[step];
+        expected_dup[at]  = ev.dup_by_step[step];
         for (int lane = 0; lane < 4; lane++) begin
           expected_vertex[at][lane] = ev.tracks[(4*step+lane)/16][(4*step+lane)%16];
         end
@@ -883,11 +896,14 @@ module tb_backend;
     else if (e == 3) t.tanl = ev.eta[2] + $urandom_range(50);
     else t.tanl = ev.eta[e-1] + (ev.eta[e] - ev.eta[e-1]) / 2;
     case (position)
-      Owned: t.phi0 = (p == 0) ? ev.phi_boundary - 1 - $urandom_range(200) :
+      Owned:
+      t.phi0 = (p == 0) ? ev.phi_boundary - 1 - $urandom_range(200) :
           ev.phi_boundary + $urandom_range(200);
-      GuardOnly: t.phi0 = (p == 0) ? ev.phi_boundary + $urandom_range(ev.phi_margin - 1) :
+      GuardOnly:
+      t.phi0 = (p == 0) ? ev.phi_boundary + $urandom_range(ev.phi_margin - 1) :
           ev.phi_boundary - 1 - $urandom_range(ev.phi_margin - 1);
-      default: t.phi0 = (p == 0) ? ev.phi_boundary + ev.phi_margin + $urandom_range(200) :
+      default:
+      t.phi0 = (p == 0) ? ev.phi_boundary + ev.phi_margin + $urandom_range(200) :
           ev.phi_boundary - ev.phi_margin - 1 - $urandom_range(200);
     endcase
     return t;
@@ -921,7 +937,7 @@ module tb_backend;
     shared[0] = fresh_stub();
     shared[1] = fresh_stub();
     ids_of(ids, 'b0001111, shared);
-    chain[0] = place(ev, sectors[0], ids, GuardOnly);
+    chain[0]  = place(ev, sectors[0], ids, GuardOnly);
     shared[4] = fresh_stub();
     shared[5] = fresh_stub();
     ids_of(ids, 'b0110011, shared);
@@ -1439,7 +1455,7 @@ module tb_backend;
 
   always @(posedge clk) begin
     #1;
-    lut_ack   = '0;
+    lut_ack = '0;
     lut_rdata = {NumPairs{64'hDEAD_BEEF_0BAD_F00D}};
     lut_data_valid = lut_data_due;
     if (lut_data_due) begin
@@ -1980,8 +1996,8 @@ module tb_backend;
     foreach (addresses[i]) begin
       apb(0, addresses[i], 0);
       if (model.read(int'(addresses[i]), locked) !== 32'(want)) begin
-        $fatal(1, "counter %h %s reads %0d, want %0d", addresses[i], when,
-               model.read(int'(addresses[i]), locked), want);
+        $fatal(1, "counter %h %s reads %0d, want %0d", addresses[i], when, model.read(
+               int'(addresses[i]), locked), want);
       end
     end
   endtask
@@ -1990,7 +2006,7 @@ module tb_backend;
   task automatic step_counters(int cycles, bit largest);
     @(posedge clk);
     step_largest = largest;
-    step_cycles = cycles;
+    step_cycles  = cycles;
     wait (step_cycles == 0);
     @(posedge clk);
   endtask
@@ -2004,7 +2020,7 @@ module tb_backend;
     increments_on = 0;
     @(negedge clk);
     pipe_stopped = 1'b1;
-    first_cycle = cycle;
+    first_cycle  = cycle;
     apb(1, 16'h0008, 32'h4);
     check_counters(0, "after the clear");
     step_counters(65534, 0);
@@ -2027,14 +2043,17 @@ module tb_backend;
     // egress start and mid-frame
     foreach (FlushOffsets[i]) flush_at(FlushOffsets[i]);
     count_to_saturation();
-    $display("backend: %0d events, %0d kept, %0d ownership drops, %0d duplicate removals, %0d kept tracks on the vertex lanes",
-             planned_events, planned_kept, planned_owner, planned_dup, vertex_tracks);
-    $display("  directed duplicate cases: %0d tracks, %0d kept, %0d ownership drops, %0d duplicate removals",
-             constellations, directed_tracks[Kept], directed_tracks[OwnerDrop],
-             directed_tracks[DupDrop]);
+    $display(
+        "backend: %0d events, %0d kept, %0d ownership drops, %0d duplicate removals, %0d kept tracks on the vertex lanes",
+        planned_events, planned_kept, planned_owner, planned_dup, vertex_tracks);
+    $display(
+        "  directed duplicate cases: %0d tracks, %0d kept, %0d ownership drops, %0d duplicate removals",
+        constellations, directed_tracks[Kept], directed_tracks[OwnerDrop],
+        directed_tracks[DupDrop]);
     $display("  flushes at %0d steps of an event, each followed by new events", flushes_checked);
-    $display("  every counter stepped to 65535, held there and counted again after a clear in %0d cycles",
-             count_cycles);
+    $display(
+        "  every counter stepped to 65535, held there and counted again after a clear in %0d cycles",
+        count_cycles);
     $display("TEST PASSED");
     $finish;
   end

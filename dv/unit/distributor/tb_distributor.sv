@@ -7,7 +7,12 @@ module tb_distributor;
   localparam int HeadCycles = SectorCap / NumPairs;
   localparam int WorstFill = 2 * SectorCap - 2 * (Period + HeadCycles - 1 + LatDistPop - FillDelay);
   localparam int FlushSteps[7] = '{
-      0, StubCycles - 1, FillDelay - 1, FillDelay, Period + LatDistPop - 2, FillDelay + Period - 2,
+      0,
+      StubCycles - 1,
+      FillDelay - 1,
+      FillDelay,
+      Period + LatDistPop - 2,
+      FillDelay + Period - 2,
       FillDelay + Period - 1
   };
 
@@ -38,7 +43,8 @@ module tb_distributor;
       .dist_sector_pop_addr_o (pop_addr),
       .dist_sector_pop_stub_o (pop_stub),
       .dist_sector_truncated_o(truncated),
-      .dist_reg_trunc_o       (trunc_count)
+      .dist_reg_trunc_o       (trunc_count),
+      .dist_reg_upset_o       ()
   );
 
   initial begin
@@ -316,7 +322,7 @@ module tb_distributor;
     ev = new_event(1);
     foreach (TrickleCopies[i]) begin
       for (int lane = 0; lane < TrickleCopies[i]; lane++) begin
-        ev.stubs[FillDelay - LatDistPop + i][lane] = dist_stub_source::stub_for(ev.cfg, target);
+        ev.stubs[FillDelay-LatDistPop+i][lane] = dist_stub_source::stub_for(ev.cfg, target);
       end
     end
     scoreboard.schedule(ev);
@@ -349,7 +355,7 @@ module tb_distributor;
       ev = new_event();
       ev.stubs[0][4] = dist_stub_source::stub_for(ev.cfg, target);
       if (written != 0) begin
-        ev.stubs[FillDelay - LatDistPop][2] = dist_stub_source::stub_for(ev.cfg, target);
+        ev.stubs[FillDelay-LatDistPop][2] = dist_stub_source::stub_for(ev.cfg, target);
       end
       scoreboard.schedule(ev);
     end

@@ -28,9 +28,13 @@ module tb_geom;
       .align_geom_lane_i   (lane),
       .geom_dist_stub_o    (stub_out),
       .geom_reg_bend_drop_o(bend_drop),
+      .reg_geom_scrub_i    (1'b0),
       .reg_geom_lut_i      (lut_req),
       .geom_reg_lut_ack_o  (lut_ack),
-      .geom_reg_lut_rdata_o(lut_rdata)
+      .geom_reg_lut_error_o(),
+      .geom_reg_lut_rdata_o(lut_rdata),
+      .geom_reg_ecc_o      (),
+      .geom_reg_upset_o    ()
   );
 
   initial begin
@@ -62,9 +66,15 @@ module tb_geom;
     endfunction
 
     function void post(bit write, int index, logic [WordWidth-1:0] data);
-      request = '{req: 1'b1, write: write, pair: 4'(Pair), index: 8'(index), wdata: data};
+      request = '{
+          req: 1'b1,
+          write: write,
+          pair: 4'(Pair),
+          index: 8'(index),
+          wcode: {ecc_check(data), data}
+      };
       pending = 1'b1;
-      served  = 1'b0;
+      served = 1'b0;
     endfunction
 
     // a request for another pair, withdrawn after a while
@@ -76,7 +86,7 @@ module tb_geom;
           write: 1'($urandom),
           pair: 4'(pair),
           index: 8'($urandom),
-          wdata: {$urandom, $urandom}
+          wcode: {8'($urandom), $urandom, $urandom}
       };
       foreign_cycles = int'($urandom_range(1, 40));
     endfunction

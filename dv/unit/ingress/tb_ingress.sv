@@ -33,7 +33,8 @@ module tb_ingress;
       .align_sched_desc_valid_o  (desc_valid),
       .align_sched_desc_o        (desc),
       .align_reg_locked_o        (locked),
-      .align_reg_count_o         (count)
+      .align_reg_count_o         (count),
+      .align_reg_upset_o         ()
   );
 
   initial begin
@@ -628,14 +629,15 @@ module tb_ingress;
         if (count.lock) begin
           locks_seen++;
           if (now > flush_at && now != relocked_at) begin
-            fail($sformatf("relock count %0d: lock after the re-lock, expected at %0d", offset,
-                           relocked_at), now);
+            fail($sformatf(
+                 "relock count %0d: lock after the re-lock, expected at %0d", offset, relocked_at),
+                 now);
           end
         end
         if (!count.event_done) continue;
         if (now <= flush_at) done_before++;
-        else if (now < relocked_at) fail($sformatf("relock count %0d: event counted after the flush",
-                                                 offset), now);
+        else if (now < relocked_at)
+          fail($sformatf("relock count %0d: event counted after the flush", offset), now);
         else done_after++;
       end
 
@@ -655,7 +657,9 @@ module tb_ingress;
       if (at_desc.event_done !== counted || at_desc.resync !== counted ||
           at_desc.link_error[11][int'(LinkMissing)-1] !== counted ||
           at_desc.link_error[2][int'(LinkCrcError)-1] !== counted ||
-          $countones(at_desc.link_error) != (counted ? 2 : 0)) begin
+          $countones(
+              at_desc.link_error
+          ) != (counted ? 2 : 0)) begin
         fail($sformatf(
              "relock count %0d: increments done %b resync %b missing %b crc %b, all %0d, expected %b",
              offset,
@@ -663,7 +667,9 @@ module tb_ingress;
              at_desc.resync,
              at_desc.link_error[11][int'(LinkMissing)-1],
              at_desc.link_error[2][int'(LinkCrcError)-1],
-             $countones(at_desc.link_error),
+             $countones(
+                 at_desc.link_error
+             ),
              counted
              ), desc_at);
       end

@@ -71,38 +71,40 @@ module tb_vertex_hist;
   bht_egress #(
       .VertexEnable(1'b1)
   ) u_egress (
-      .clk_i                   (clk),
-      .rst_ni                  (rst_ni),
-      .flush_i                 (flush_i),
-      .sched_egress_i          (sched_egress),
-      .sched_egress_desc_i     (sched_egress_desc),
-      .egress_merge_rd_parity_o(egress_rd_parity[0]),
-      .egress_merge_rd_slot_o  (egress_rd_slot[0]),
-      .merge_egress_track_i    (merge_egress_track[0]),
-      .merge_egress_summary_i  (merge_egress_summary),
-      .vertex_egress_result_i  (vertex_result[Short]),
-      .tx_valid_o              (tx_valid[0]),
-      .tx_ctrl_o               (tx_ctrl[0]),
-      .tx_data_o               (tx_data[0])
+      .clk_i                     (clk),
+      .rst_ni                    (rst_ni),
+      .flush_i                   (flush_i),
+      .sched_egress_i            (sched_egress),
+      .sched_egress_desc_i       (sched_egress_desc),
+      .sched_egress_table_error_i(1'b0),
+      .egress_merge_rd_parity_o  (egress_rd_parity[0]),
+      .egress_merge_rd_slot_o    (egress_rd_slot[0]),
+      .merge_egress_track_i      (merge_egress_track[0]),
+      .merge_egress_summary_i    (merge_egress_summary),
+      .vertex_egress_result_i    (vertex_result[Short]),
+      .tx_valid_o                (tx_valid[0]),
+      .tx_ctrl_o                 (tx_ctrl[0]),
+      .tx_data_o                 (tx_data[0])
   );
 
   // fed with the same results, which it must ignore
   bht_egress #(
       .VertexEnable(1'b0)
   ) u_egress_off (
-      .clk_i                   (clk),
-      .rst_ni                  (rst_ni),
-      .flush_i                 (flush_i),
-      .sched_egress_i          (sched_egress),
-      .sched_egress_desc_i     (sched_egress_desc),
-      .egress_merge_rd_parity_o(egress_rd_parity[1]),
-      .egress_merge_rd_slot_o  (egress_rd_slot[1]),
-      .merge_egress_track_i    (merge_egress_track[1]),
-      .merge_egress_summary_i  (merge_egress_summary),
-      .vertex_egress_result_i  (vertex_result[Short]),
-      .tx_valid_o              (tx_valid[1]),
-      .tx_ctrl_o               (tx_ctrl[1]),
-      .tx_data_o               (tx_data[1])
+      .clk_i                     (clk),
+      .rst_ni                    (rst_ni),
+      .flush_i                   (flush_i),
+      .sched_egress_i            (sched_egress),
+      .sched_egress_desc_i       (sched_egress_desc),
+      .sched_egress_table_error_i(1'b0),
+      .egress_merge_rd_parity_o  (egress_rd_parity[1]),
+      .egress_merge_rd_slot_o    (egress_rd_slot[1]),
+      .merge_egress_track_i      (merge_egress_track[1]),
+      .merge_egress_summary_i    (merge_egress_summary),
+      .vertex_egress_result_i    (vertex_result[Short]),
+      .tx_valid_o                (tx_valid[1]),
+      .tx_ctrl_o                 (tx_ctrl[1]),
+      .tx_data_o                 (tx_data[1])
   );
 
   always #5 clk = ~clk;
@@ -224,7 +226,7 @@ module tb_vertex_hist;
       int offset = cycle - ev.start;
       if (offset < HeaderAt || offset > TrailerAt || (ev.cut >= 0 && cycle > ev.cut)) continue;
       source = ev;
-      valid = '1;
+      valid  = '1;
       if (offset == HeaderAt) begin
         ctrl = '1;
         for (int link = 0; link < NumOutLinks; link++) data[link] = ev.header(egress == 0);
@@ -352,7 +354,7 @@ module tb_vertex_hist;
 
     check_outputs();
 
-    rst_ni = !(cycle >= reset_from && cycle < reset_to);
+    rst_ni  = !(cycle >= reset_from && cycle < reset_to);
     flush_i = cycle == flush_at;
     if (cycle == reset_from) apply_reset();
     if (flush_i) apply_flush();
@@ -383,7 +385,8 @@ module tb_vertex_hist;
       foreach (running[dut][n]) begin
         vertex_event ev = running[dut][n];
         int fill_cycle = cycle - ev.start - 1;
-        if (fill_cycle < 0 || fill_cycle >= FillOf[dut] || (ev.cut >= 0 && cycle > ev.cut)) continue;
+        if (fill_cycle < 0 || fill_cycle >= FillOf[dut] || (ev.cut >= 0 && cycle > ev.cut))
+          continue;
         for (int lane = 0; lane < NumOutLinks; lane++) begin
           track_t track = ev.entries[NumOutLinks*fill_cycle+lane].track;
           merge_vertex_track[dut][lane] = '{valid: track.valid, qpt: track.qpt, z0: track.z0};
@@ -472,7 +475,11 @@ module tb_vertex_hist;
         do pick_indices(2, indices); while (indices[0] == index || indices[1] == index);
         other = indices[0];
         zero_index = indices[1];
-        do reference_bin = $urandom_range(1, Bins - 2); while (distance(reference_bin, probe_bin) < 4);
+        do
+        reference_bin = $urandom_range(1, Bins - 2);
+        while (distance(
+            reference_bin, probe_bin
+        ) < 4);
         cfg.vertex_weight[index] = 8'(weight);
         cfg.vertex_weight[other] = 8'(weight + variant - 1);
         cfg.vertex_weight[zero_index] = '0;
@@ -517,8 +524,12 @@ module tb_vertex_hist;
       ev.stack($urandom_range(1, 3), indices[0], vertex);
       ev.stack(1, indices[1], vertex + 1);
       for (int bound = -1; bound <= 0; bound++) begin
-        int targets[4] = '{vertex - window + bound, vertex + window - bound, vertex + bound,
-                        vertex + 1 - bound};
+        int targets[4] = '{
+            vertex - window + bound,
+            vertex + window - bound,
+            vertex + bound,
+            vertex + 1 - bound
+        };
         foreach (targets[k]) begin
           if (targets[k] < 0 || targets[k] >= Bins) continue;
           ev.put_any(qpt_of_index(indices[2]), 8 * targets[k] + Z0Min);
@@ -558,7 +569,9 @@ module tb_vertex_hist;
     for (int n = 0; n < 40; n++) begin
       cfg_t cfg = window_cfg(small_window());
       vertex_event ev = new_event(Short, cfg, "range ends");
-      repeat ($urandom_range(1, 12)) begin
+      repeat ($urandom_range(
+          1, 12
+      )) begin
         ev.put_any($urandom_range(QptMax - QptMin) + QptMin, z0_of_bin(ends[$urandom_range(7)]));
       end
       if (n % 3 == 0) ev.put_any($urandom_range(QptMax - QptMin) + QptMin, z0_of_bin(Bins / 2));
@@ -596,8 +609,11 @@ module tb_vertex_hist;
           for (int bin = first; bin < first + length; bin++) ev.stack(1, indices[0], bin);
         end
         2: begin
-          repeat ($urandom_range(1, 40)) begin
-            ev.put_any($urandom_range(QptMax - QptMin) + QptMin, $urandom_range(Z0Max - Z0Min) + Z0Min);
+          repeat ($urandom_range(
+              1, 40
+          )) begin
+            ev.put_any($urandom_range(QptMax - QptMin) + QptMin, $urandom_range(Z0Max - Z0Min
+                       ) + Z0Min);
           end
         end
         default: begin
@@ -625,8 +641,11 @@ module tb_vertex_hist;
         if (n == 5) cfg.vertex_weight = '0;
         ev = new_event(Short, cfg, n == 5 ? "zero weights" : "untagged");
         if (n == 0 || n == 2 || n == 5) begin
-          repeat ($urandom_range(1, 30)) begin
-            ev.put_any($urandom_range(QptMax - QptMin) + QptMin, $urandom_range(Z0Max - Z0Min) + Z0Min);
+          repeat ($urandom_range(
+              1, 30
+          )) begin
+            ev.put_any($urandom_range(QptMax - QptMin) + QptMin, $urandom_range(Z0Max - Z0Min
+                       ) + Z0Min);
           end
         end
         schedule(Short, ev, next_start(Short) + (round % 2) * $urandom_range(Period));
@@ -852,9 +871,13 @@ module tb_vertex_hist;
     int centre = $urandom_range(Z0Max - Z0Min) + Z0Min;
     int spread = $urandom_range(1, 64);
     int share = $urandom_range(100);
-    case ($urandom_range(3))
+    case ($urandom_range(
+        3
+    ))
       0: cfg.vertex_weight = CfgReset.vertex_weight;
-      1: for (int index = 0; index < NumWeights; index++) cfg.vertex_weight[index] = 8'($urandom_range(3));
+      1:
+      for (int index = 0; index < NumWeights; index++)
+      cfg.vertex_weight[index] = 8'($urandom_range(3));
       default: ;
     endcase
     ev = new_event(dut, cfg, "random");
@@ -918,7 +941,7 @@ module tb_vertex_hist;
         if (n == 0) first = ev.start;
       end
       reset_from = first + $urandom_range(20, 3 * Period);
-      reset_to = reset_from + $urandom_range(1, 6);
+      reset_to   = reset_from + $urandom_range(1, 6);
       while (cycle < reset_to - 2) step();
       plan[Short].delete();
       last_start[Short] = reset_to - Period;
@@ -929,15 +952,16 @@ module tb_vertex_hist;
 
   function automatic void summary();
     string line = "  directed";
-    $display("vertex: %0d events (parity 0/1 %0d/%0d, long fill %0d), %0d track words, %0d primary, %0d pile-up",
-             next_id, hits("events of parity 0"), hits("events of parity 1"), hits("long fill"),
-             track_words, primary_flags, pileup_flags);
+    $display(
+        "vertex: %0d events (parity 0/1 %0d/%0d, long fill %0d), %0d track words, %0d primary, %0d pile-up",
+        next_id, hits("events of parity 0"), hits("events of parity 1"), hits("long fill"),
+        track_words, primary_flags, pileup_flags);
     $display("  untagged %0d, all weights zero %0d, ties at a separate bin %0d, saturated bins %0d",
-             hits("untagged event"), hits("tagged with all weights zero"),
-             hits("tie at a separate bin"), hits("saturated bin"));
-    $display("  vertex bin 0/254 %0d/%0d, window 0 %0d, window of 128 or more %0d",
-             hits("vertex bin 0"), hits("vertex bin 254"), hits("window 0"),
-             hits("window of 128 or more"));
+             hits("untagged event"), hits("tagged with all weights zero"), hits(
+             "tie at a separate bin"), hits("saturated bin"));
+    $display("  vertex bin 0/254 %0d/%0d, window 0 %0d, window of 128 or more %0d", hits(
+             "vertex bin 0"), hits("vertex bin 254"), hits("window 0"), hits(
+             "window of 128 or more"));
     foreach (cases[name]) begin
       if (name.substr(0, 5) == "label ") begin
         line = {line, $sformatf(" %s %0d,", name.substr(6, name.len() - 1), cases[name])};
@@ -961,10 +985,10 @@ module tb_vertex_hist;
       result_model[dut][1] = '0;
     end
     reset_from = 0;
-    reset_to = 3;
+    reset_to   = 3;
     repeat (5) step();
     last_start[Short] = cycle;
-    last_start[Long] = cycle;
+    last_start[Long]  = cycle;
 
     test_lane_duplicates();
     test_weights();
@@ -981,8 +1005,13 @@ module tb_vertex_hist;
     test_reset();
 
     summary();
-    if (hits("saturated bin") == 0 || hits("tie at a separate bin") == 0 || primary_flags == 0 ||
-        pileup_flags == 0 || hits("untagged event") == 0) begin
+    if (hits(
+            "saturated bin"
+        ) == 0 || hits(
+            "tie at a separate bin"
+        ) == 0 || primary_flags == 0 || pileup_flags == 0 || hits(
+            "untagged event"
+        ) == 0) begin
       $fatal(1, "a directed case was not reached");
     end
     $display("TEST PASSED");
