@@ -23,6 +23,13 @@ yosys read_slang -D BHT_SRAM_MACROS -f rtl/bht.f --keep-hierarchy --ignore-asser
 yosys hierarchy -check -top $unit
 yosys tee -q -o $out_dir/hierarchy.txt ls
 
+# bits held in three copies, counted on a flat copy of the design
+yosys design -save elaborated
+yosys flatten
+yosys splitnets
+yosys tee -q -o $out_dir/tmr_bits.txt select -count w:*copy0_q*
+yosys design -load elaborated
+
 # The modules that the unit instantiates keep their hierarchy, so that the
 # report shows them, and everything below them is flattened into them. A
 # helper's output that its parent leaves unused then loses its logic.
@@ -51,3 +58,9 @@ yosys tee -q -o $out_dir/check.txt check -mapped -assert
 yosys tee -q -o $out_dir/stat.txt stat -top $unit -liberty $stdcell_lib
 yosys tee -q -o $out_dir/stat.json stat -json -top $unit -liberty $stdcell_lib
 yosys write_verilog -noattr -noexpr -nohex -nodec $out_dir/netlist.v
+
+# flops left of the copies, which carry the keep attribute
+yosys design -save mapped
+yosys flatten
+yosys tee -q -o $out_dir/tmr_flops.txt select -count a:keep t:sg13g2_*df* %i
+yosys design -load mapped
