@@ -1063,6 +1063,123 @@ bit, or in two bits of one table word, before the first is repaired are not
 covered, because the layout does not place the copies or the bits of a word
 apart.
 
+State that outlives an event
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The table lists every group of state that keeps a value from one event into a
+later one. An upset of one bit at cycle u in a group with a bound of n events
+is gone within n events: every event with T0 > u + 36 n leaves the block
+exactly as it would without the upset, whatever its traffic and link faults.
+From then on every register other than the
+counters and ``TABLE_ERROR`` reads as without the upset. Events with an earlier
+T0 can differ only in the way the last column says. An upset of one copy of a
+group held in three copies changes no output and no register, and the
+corrected-upset counter counts it once. Counters and ``TABLE_ERROR`` are
+statistics, so an upset there changes the value read until software clears it
+(or, for ``TABLE_ERROR``, until the next find). State that is rewritten in
+every cycle, such as pipeline registers and one-cycle pulses, is not listed.
+An upset there affects the events in flight, and a pulse that starts an action
+(a re-lock, a period start, a unit start) has the effect of that action.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Protection
+     - Bound
+     - Events that can differ, and how
+   * - geometry table entries
+     - code, scrubber and write-back
+     - no effect
+     - One wrong bit changes no output and is counted once in the table
+       corrections when written back. Two wrong bits in one entry are not
+       covered (see above).
+   * - pending write-back of each pair: valid bit and index
+     - three copies, entry held as a code word and checked before the write
+     - no effect
+     -
+   * - scrub pointer of each pair
+     - none
+     - 0
+     - No event. Entries are skipped or checked twice in one sweep, so the
+       sweep counter can count one sweep early or late.
+   * - staging and active sets, ``COMMIT_PENDING``, ``SCRUB``, low-word
+       holding register, pending APB table access (valid bit, direction, pair,
+       index)
+     - three copies, table access data held as a code word
+     - no effect
+     -
+   * - reset synchronizer
+     - three chains, the internal reset is their majority
+     - no effect
+     -
+   * - event timer: lock state, period phase, live read state
+     - three copies
+     - no effect
+     -
+   * - event timer: lock-rule history (cycles since release, header rows and
+       windows)
+     - none
+     - 0
+     - No event while the timer is locked, because the history is used only
+       while it is unlocked
+   * - schedule: phase, live slots and event index
+     - three copies
+     - no effect
+     -
+   * - sector intake FIFOs: pointers, fill counts and head valid bits
+     - three copies
+     - no effect
+     -
+   * - link receiver: elastic buffer pointers and fill count, frame state
+       (in frame, word index, header taken). Aligner: per-link read state
+       (active, status, misaligned)
+     - none
+     - 2
+     - That link's status and stubs. The link is back in step from its next
+       header, including when it later times out or misses a frame.
+   * - link receiver: elastic buffer words and CRC register
+     - none
+     - 0
+     - The status or stubs of that link in the event whose frame the word
+       belongs to
+   * - aligner: expected event ID and first-event flag
+     - none
+     - 1 event with a majority ID
+     - The next event's ID and resynchronized flag, and the resynchronization
+       counter. An event without a majority ID takes the expected one, so the
+       wrong ID carries on until an event has a majority.
+   * - sector intake FIFO entries (stub copies with their event parity) and
+       head registers
+     - none
+     - 1
+     - The stubs, votes and truncation of the event that the copy belongs to
+       and of the next event
+   * - configuration and descriptor copies carried with each event (schedule
+       slots and unit copies), link enable of the aligner
+     - rewritten every period
+     - 0
+     - The event that carries the copy
+   * - stub stores, accumulator banks, peak lists, candidate-stub buffers,
+       merger and vertex buffers, output frame CRC
+     - rewritten or cleared for every event
+     - 0
+     - The event whose data the state holds
+   * - per-event control: unit sequencers, distributor accepted counts and
+       truncation flags, scan row, associator and estimator context copies,
+       egress frame step and parity
+     - reloaded at every event start
+     - 1
+     - The events in flight and the next event
+   * - ``STATUS.EVENT_ID``
+     - none
+     - 1
+     - No output. The field reads wrong until the next event's descriptor.
+   * - counters and ``TABLE_ERROR``
+     - none, statistics
+     - until cleared
+     - No output. The value read changes until it is cleared.
+
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
