@@ -20,7 +20,9 @@ table read data and configuration outputs, and the ingress counts taken from
 flops) added X1 to X5. It worked each change cycle by cycle against the
 schedule offsets and the access rules of the interface specification. A
 re-lock case of the ingress unit testbench, written from the specification,
-added X6. Each row
+added X6. A review of the upset protection, which read the requirements, the
+architecture with its section on the protection and the released interface
+specification, added U1 to U6. Each row
 gives the failing case, its severity, the fix now in the
 specification or the reason for none, and the test or run that covers it.
 Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
@@ -548,3 +550,72 @@ that relies on the model's words alone, the row says so.
        ``assert_drop_clears`` (a drop leaves the link idle with an empty
        buffer unless a header is accepted in the same cycle). At the top
        level, ``relock``.
+   * - U1
+     - One upset in a flop of the reset synchronizer asserts the internal
+       reset for a cycle. All three copies of every protected register return
+       to their reset values together, so the block silently goes back to the
+       default configuration with scrubbing off, and locks again.
+     - data corruption
+     - The synchronizer has three chains and the internal reset is their
+       majority. A disagreement of the chains is counted as a corrected upset.
+     - ``upset_reset_chain`` (one chain upset under traffic, no effect on any
+       output or register) and a gate-level upset of one chain. Neither has
+       run yet.
+   * - U2
+     - The pending write-back's valid bit is set by an upset after its
+       write-back has completed or been cancelled, or its index changes in the
+       up to 33 cycles it waits. Old or misplaced data is written with correct
+       check bits, and no later read can find it. A held APB table request
+       has the same weakness.
+     - data corruption
+     - The write-back's valid bit and index, and the valid bit, direction,
+       pair and index of the held APB request, are held in three copies. The
+       data of both is a 72-bit code word, corrected before an APB write and
+       checked before a write-back, which is dropped on any error.
+     - ``table_hold_upset`` (upsets of the pending write-back's valid bit,
+       index and data and of a held APB request, the table read back and
+       compared with the model). Not yet run.
+   * - U3
+     - The output header has no spare bit, so a flag for a stub dropped on an
+       uncorrectable entry would change a release 1.0 field, for example
+       turning the header's kind into one that a receiver does not take.
+     - missed requirement
+     - The flag is bit 48 of the output trailer, which was reserved. Frames of
+       an event without such a drop are the same as in release 1.0.
+     - ``table_upset_double`` (two wrong bits in an entry that a stub uses,
+       the trailer flag and the counters compared with the model) and every
+       release 1.0 test unchanged. Not yet run.
+   * - U4
+     - In a sparse fill window, an upset of an intake FIFO head pointer
+       exposes entries of the previous event with the other parity. Nothing
+       pops until they leave in the next window, and from then on every
+       window votes the stubs of the event two periods earlier, until two
+       events in a row are empty.
+     - data corruption
+     - The intake FIFO pointers are held in three copies. Every other group of
+       state that outlives an event is listed in the specification with its
+       protection or the number of events within which an upset in it is
+       gone.
+     - ``upset_fifo_pointers`` (each pointer upset under full traffic, every
+       output unchanged) and one recovery test for each unprotected group of
+       that list. Not yet run.
+   * - U5
+     - A module has stubs in stub cycles 29 and 31 and one wrong bit in its
+       entry. The first find is written back in the first free cycle, and the
+       second find, still in the read pipeline, queues another write-back and
+       counts the correction twice.
+     - lesser
+     - A write-back cancels the finds of its entry that are still in the read
+       pipeline, as an APB table write does.
+     - ``table_double_find`` (two lookups of one upset entry at the end of an
+       event, a correction count of 1) and the cases of the ``geom`` unit
+       testbench for finds that meet a write. Not yet run.
+   * - U6
+     - An APB table read has no spare pipeline stage for the decoder unless
+       the register file gives up its registered outputs.
+     - lesser
+     - The decoder has a stage of its own on the APB read path, and a table
+       read completes at f + 3, one cycle later than in release 1.0.
+     - ``table_read_timing`` (table reads at every phase of a period, their
+       completion checked by the APB master against the access rules). Not
+       yet run.
