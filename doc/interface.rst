@@ -1017,8 +1017,9 @@ entry in cycle f + 1 or f + 2. A pending write-back takes the first free cycle
 from f + 3 on that no APB table access takes, writes the corrected entry with
 new check bits and is counted in the table corrections. The held entry is
 checked before it is written, and a held entry with any error is dropped
-without a write or a count. An APB table write to the entry of a pending
-write-back cancels it.
+without a write or a count, still taking its free cycle. An APB table write to
+the entry of a pending write-back cancels it, unless the write itself is
+dropped for an uncorrectable held word.
 
 A pair's free cycles are taken in this order: an APB table access, then the
 pending write-back, then a scrub read. While ``SCRUB.ENABLE`` is 1, the
