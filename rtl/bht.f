@@ -43,5 +43,6 @@ rtl/bht_merge_output.sv
 rtl/bht_merger.sv
 rtl/bht_vertex.sv
 rtl/bht_egress.sv
+rtl/bht_regfile_counters.sv
 rtl/bht_regfile.sv
 rtl/bht_top.sv

@@ -47,30 +47,24 @@ module bht_regfile
 
     input  logic      [Pairs-1:0]                geom_reg_lut_ack_i,
     input  logic      [Pairs-1:0][WordWidth-1:0] geom_reg_lut_rdata_i,
-    // verilator lint_off UNUSEDSIGNAL
     input  logic      [Pairs-1:0]                geom_reg_lut_error_i,
     input  geom_ecc_t [Pairs-1:0]                geom_reg_ecc_i,
-    // verilator lint_on UNUSEDSIGNAL
     output logic                                 reg_geom_scrub_o,
 
-    // verilator lint_off UNUSEDSIGNAL
     input logic             reset_reg_upset_i,
     input logic             align_reg_upset_i,
     input logic             sched_reg_upset_i,
     input logic [Pairs-1:0] geom_reg_upset_i,
     input logic             dist_reg_upset_i
-    // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam int unsigned WordAddrWidth = 14;
   localparam int unsigned PairWidth = 5;
-  localparam int unsigned PairIndexWidth = $clog2(Pairs);
   localparam int unsigned EntryWidth = LutIndexWidth;
   localparam int unsigned LinkIndexWidth = 5;
   localparam int unsigned KindIndexWidth = 3;
-  localparam int unsigned SectorIndexWidth = 3;
   localparam int unsigned StageIndexWidth = 4;
-  localparam int unsigned IncWidth = 4;
+  localparam int unsigned CountAddrWidth = 10;
   localparam logic [31:0] BuildValue = {
     16'(latency(EstimatorEnable)), 8'(SkewBudget), 6'b0, VertexEnable, EstimatorEnable
   };
@@ -175,13 +169,6 @@ module bht_regfile
     return next;
   endfunction
 
-  function automatic logic [CounterWidth-1:0] saturate(logic [CounterWidth-1:0] count,
-                                                       logic [IncWidth-1:0] inc);
-    logic [CounterWidth:0] sum;
-    sum = {1'b0, count} + (CounterWidth + 1)'(inc);
-    return sum[CounterWidth] ? '1 : sum[CounterWidth-1:0];
-  endfunction
-
   // address decode
   logic [WordAddrWidth-1:0] word_addr;
   logic [WordAddrWidth-1:0] lut_offset;
@@ -190,7 +177,6 @@ module bht_regfile
   logic lut_high;
   logic [LinkIndexWidth-1:0] link_index;
   logic [KindIndexWidth-1:0] kind_index;
-  logic [SectorIndexWidth-1:0] sector_index;
   logic [StageIndexWidth-1:0] stage_index;
 
   assign word_addr = paddr_i[15:2];
@@ -200,25 +186,21 @@ module bht_regfile
   assign lut_high = lut_offset[0];
   assign link_index = paddr_i[9:5];
   assign kind_index = paddr_i[4:2];
-  assign sector_index = paddr_i[4:2];
   assign stage_index = paddr_i[5:2];
 
   logic hit_id;
   logic hit_build;
   logic hit_ctrl;
   logic hit_status;
+  logic hit_scrub;
+  logic hit_table_error;
   logic hit_stage;
   logic hit_active;
   logic hit_link_count;
   logic hit_trunc_count;
   logic hit_overflow_count;
-  logic hit_bend_count;
-  logic hit_reject_count;
-  logic hit_owner_count;
-  logic hit_dup_count;
-  logic hit_event_count;
-  logic hit_resync_count;
-  logic hit_lock_count;
+  logic hit_total_count;
+  logic hit_count;
   logic hit_lut;
   logic mapped;
   logic writable;
@@ -227,26 +209,23 @@ module bht_regfile
   assign hit_build = word_addr == AddrBuild[15:2];
   assign hit_ctrl = word_addr == AddrCtrl[15:2];
   assign hit_status = word_addr == AddrStatus[15:2];
+  assign hit_scrub = word_addr == AddrScrub[15:2];
+  assign hit_table_error = word_addr == AddrTableError[15:2];
   assign hit_stage = paddr_i[15:6] == AddrStageBase[15:6];
   assign hit_active = paddr_i[15:6] == AddrActiveBase[15:6];
   assign hit_link_count = paddr_i[15:10] == AddrLinkCountBase[15:10] &&
       int'(link_index) < Links && int'(kind_index) < NumErrorKinds;
   assign hit_trunc_count = paddr_i[15:5] == AddrTruncCountBase[15:5];
   assign hit_overflow_count = paddr_i[15:5] == AddrOverflowCountBase[15:5];
-  assign hit_bend_count = word_addr == AddrBendDropCount[15:2];
-  assign hit_reject_count = word_addr == AddrFitRejectCount[15:2];
-  assign hit_owner_count = word_addr == AddrOwnerDropCount[15:2];
-  assign hit_dup_count = word_addr == AddrDupDropCount[15:2];
-  assign hit_event_count = word_addr == AddrEventCount[15:2];
-  assign hit_resync_count = word_addr == AddrResyncCount[15:2];
-  assign hit_lock_count = word_addr == AddrLockCount[15:2];
+  // the single counters fill one block of words
+  assign hit_total_count = word_addr >= AddrBendDropCount[15:2] &&
+      word_addr <= AddrUpsetCount[15:2];
+  assign hit_count = hit_link_count | hit_trunc_count | hit_overflow_count | hit_total_count;
   assign hit_lut = paddr_i >= AddrLutBase && int'(lut_pair) < Pairs;
 
-  assign mapped = hit_id | hit_build | hit_ctrl | hit_status | hit_stage | hit_active |
-      hit_link_count | hit_trunc_count | hit_overflow_count | hit_bend_count |
-      hit_reject_count | hit_owner_count | hit_dup_count | hit_event_count | hit_resync_count |
-      hit_lock_count | hit_lut;
-  assign writable = hit_ctrl | hit_stage | hit_lut;
+  assign mapped = hit_id | hit_build | hit_ctrl | hit_status | hit_scrub | hit_table_error |
+      hit_stage | hit_active | hit_count | hit_lut;
+  assign writable = hit_ctrl | hit_scrub | hit_stage | hit_lut;
 
   // access phase
   logic access;
@@ -254,73 +233,122 @@ module bht_regfile
   logic table_op;
   logic table_start;
   logic table_done;
+  logic write_fail;
+  logic read_fail;
   logic done;
   logic write_done;
 
-  lut_req_t lut_req_q;
-  logic [PairIndexWidth-1:0] req_pair_q;
-  logic req_high_q;
+  typedef struct packed {
+    logic valid;
+    logic write;
+    logic [LutPairWidth-1:0] pair;
+    logic [LutIndexWidth-1:0] index;
+  } table_request_t;
+
+  table_request_t request_q;
+  table_request_t request_next;
+  logic request_upset;
+  logic [CodeWidth-1:0] code;
+  logic [CodeWidth-1:0] wcode_q;
+  logic read_decode_q;
   logic read_ready_q;
+  logic [LutPairWidth-1:0] read_pair_q;
   logic [31:0] hold_q;
+  logic hold_upset;
 
   assign access = psel_i & penable_i;
   assign error = ~mapped | (pwrite_i & (~writable | pstrb_i != 4'b1111));
 
   // a low-word table write only fills the holding register
   assign table_op = hit_lut & ~error & ~(pwrite_i & ~lut_high);
-  assign table_start = access & table_op & ~lut_req_q.req & ~read_ready_q;
-  assign table_done = lut_req_q.req & geom_reg_lut_ack_i[req_pair_q];
+  assign table_start = access & table_op & ~request_q.valid & ~read_decode_q & ~read_ready_q;
+  assign table_done = request_q.valid & geom_reg_lut_ack_i[request_q.pair];
+
+  // a table access fails on an uncorrectable held word or entry
+  assign write_fail = table_done & request_q.write & geom_reg_lut_error_i[request_q.pair];
+  assign read_fail = read_ready_q & geom_reg_lut_error_i[read_pair_q];
 
   // the synchronized reset gates the response, so the first cycle out of reset completes
-  assign done = rst_ni & access & (~table_op | (table_done & lut_req_q.write) | read_ready_q);
+  assign done = rst_ni & access & (~table_op | (table_done & request_q.write) | read_ready_q);
   assign write_done = done & pwrite_i & ~error;
 
   assign pready_o = done;
-  assign pslverr_o = done & error;
+  assign pslverr_o = done & (error | write_fail | read_fail);
 
-  // table requests, held until the pair acknowledges
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lut_req_q <= '0;
-    end else if (table_done) begin
-      lut_req_q <= '0;
-    end else if (table_start) begin
-      lut_req_q <= '{
-          req: 1'b1,
+  // table request, held until the pair acknowledges
+  always_comb begin
+    request_next = '0;
+    if (table_start) begin
+      request_next = '{
+          valid: 1'b1,
           write: pwrite_i,
           pair: LutPairWidth'(lut_pair),
-          index: lut_entry,
-          wcode: {ecc_check({pwdata_i, hold_q}), pwdata_i, hold_q}
+          index: lut_entry
       };
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (table_start) begin
-      req_pair_q <= PairIndexWidth'(lut_pair);
-      req_high_q <= lut_high;
+  bht_tmr_reg #(
+      .Width($bits(table_request_t))
+  ) u_tmr_request (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (table_start | table_done),
+      .d_i    (request_next),
+      .q_o    (request_q),
+      .upset_o(request_upset)
+  );
+
+  bht_ecc_encode u_encode (
+      .data_i({pwdata_i, hold_q}),
+      .code_o(code)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wcode_q <= '0;
+    end else if (table_done) begin
+      wcode_q <= '0;
+    end else if (table_start) begin
+      wcode_q <= code;
     end
   end
 
-  // read data arrive one cycle after the acknowledge
+  assign reg_geom_lut_o = '{
+          req: request_q.valid,
+          write: request_q.write,
+          pair: request_q.pair,
+          index: request_q.index,
+          wcode: wcode_q
+      };
+
+  // read data leave the decoder two cycles after the acknowledge
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_ready_q <= 1'b0;
+      read_decode_q <= 1'b0;
+      read_ready_q  <= 1'b0;
     end else begin
-      read_ready_q <= table_done & ~lut_req_q.write;
+      read_decode_q <= table_done & ~request_q.write;
+      read_ready_q  <= read_decode_q;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_q <= '0;
-    end else if (write_done && hit_lut && !lut_high) begin
-      hold_q <= pwdata_i;
+  always_ff @(posedge clk_i) begin
+    if (table_done) begin
+      read_pair_q <= request_q.pair;
     end
   end
 
-  assign reg_geom_lut_o   = lut_req_q;
-  assign reg_geom_scrub_o = 1'b0;
+  bht_tmr_reg #(
+      .Width(32)
+  ) u_tmr_hold (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (write_done & hit_lut & ~lut_high),
+      .d_i    (pwdata_i),
+      .q_o    (hold_q),
+      .upset_o(hold_upset)
+  );
 
   // control actions
   logic ctrl_write;
@@ -339,11 +367,31 @@ module bht_regfile
     end
   end
 
+  // scrub enable
+  logic scrub_q;
+  logic scrub_upset;
+
+  bht_tmr_reg #(
+      .Width(1)
+  ) u_tmr_scrub (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (write_done & hit_scrub),
+      .d_i    (pwdata_i[0]),
+      .q_o    (scrub_q),
+      .upset_o(scrub_upset)
+  );
+
+  assign reg_geom_scrub_o = scrub_q;
+
   // staging and active sets
   cfg_t staging_q;
   cfg_t active_q;
   cfg_t cfg_q;
   logic pending_q;
+  logic staging_upset;
+  logic active_upset;
+  logic pending_upset;
   logic relock_sent_q;
   logic staging_update;
   cfg_t staging_updated;
@@ -361,29 +409,40 @@ module bht_regfile
   assign apply = align_reg_locked_i ? (pending_q & align_reg_period_start_i) : commit;
   assign pending_held = commit | (pending_q & ~align_reg_period_start_i);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      staging_q <= CfgReset;
-    end else if (staging_update) begin
-      staging_q <= staging_updated;
-    end
-  end
+  bht_tmr_reg #(
+      .Width     ($bits(cfg_t)),
+      .ResetValue(CfgReset)
+  ) u_tmr_staging (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (staging_update),
+      .d_i    (staging_updated),
+      .q_o    (staging_q),
+      .upset_o(staging_upset)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= CfgReset;
-    end else if (apply) begin
-      active_q <= staging_q;
-    end
-  end
+  bht_tmr_reg #(
+      .Width     ($bits(cfg_t)),
+      .ResetValue(CfgReset)
+  ) u_tmr_active (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (apply),
+      .d_i    (staging_q),
+      .q_o    (active_q),
+      .upset_o(active_upset)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pending_q <= 1'b0;
-    end else if (align_reg_locked_i) begin
-      pending_q <= pending_held;
-    end
-  end
+  bht_tmr_reg #(
+      .Width(1)
+  ) u_tmr_pending (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (align_reg_locked_i),
+      .d_i    (pending_held),
+      .q_o    (pending_q),
+      .upset_o(pending_upset)
+  );
 
   // set given to the units
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -413,6 +472,18 @@ module bht_regfile
 
   assign reg_cfg_o = cfg_q;
 
+  // disagreement of any copies, registered once like every other unit's
+  logic upset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upset_q <= 1'b0;
+    end else begin
+      upset_q <= request_upset | hold_upset | scrub_upset | staging_upset | active_upset |
+          pending_upset;
+    end
+  end
+
   // status
   logic [EventIdWidth-1:0] event_id_q;
 
@@ -424,82 +495,13 @@ module bht_regfile
     end
   end
 
-  // counters
-  logic [Links-1:0][NumErrorKinds-1:0][CounterWidth-1:0] link_count_q;
-  logic [Sectors-1:0][CounterWidth-1:0] trunc_count_q;
-  logic [Sectors-1:0][CounterWidth-1:0] overflow_count_q;
-  logic [CounterWidth-1:0] bend_count_q;
-  logic [CounterWidth-1:0] reject_count_q;
-  logic [CounterWidth-1:0] owner_count_q;
-  logic [CounterWidth-1:0] dup_count_q;
-  logic [CounterWidth-1:0] event_count_q;
-  logic [CounterWidth-1:0] resync_count_q;
-  logic [CounterWidth-1:0] lock_count_q;
-  logic [IncWidth-1:0] bend_inc;
-  logic [IncWidth-1:0] reject_inc;
-
-  always_comb begin
-    bend_inc = '0;
-    for (int pair = 0; pair < Pairs; pair++) begin
-      bend_inc = bend_inc + IncWidth'(geom_reg_bend_drop_i[pair]);
-    end
-    reject_inc = '0;
-    for (int pipe = 0; pipe < Pipes; pipe++) begin
-      reject_inc = reject_inc + IncWidth'(line_reg_reject_i[pipe]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      link_count_q <= '0;
-      trunc_count_q <= '0;
-      overflow_count_q <= '0;
-      bend_count_q <= '0;
-      reject_count_q <= '0;
-      owner_count_q <= '0;
-      dup_count_q <= '0;
-      event_count_q <= '0;
-      resync_count_q <= '0;
-      lock_count_q <= '0;
-    end else if (clear) begin
-      link_count_q <= '0;
-      trunc_count_q <= '0;
-      overflow_count_q <= '0;
-      bend_count_q <= '0;
-      reject_count_q <= '0;
-      owner_count_q <= '0;
-      dup_count_q <= '0;
-      event_count_q <= '0;
-      resync_count_q <= '0;
-      lock_count_q <= '0;
-    end else begin
-      for (int link = 0; link < Links; link++) begin
-        for (int kind = 0; kind < NumErrorKinds; kind++) begin
-          link_count_q[link][kind] <= saturate(link_count_q[link][kind],
-                                               IncWidth'(align_reg_count_i.link_error[link][kind]));
-        end
-      end
-      for (int sector = 0; sector < Sectors; sector++) begin
-        trunc_count_q[sector] <= saturate(trunc_count_q[sector], dist_reg_trunc_i[sector]);
-        overflow_count_q[sector] <= saturate(
-            overflow_count_q[sector], IncWidth'(sector_reg_overflow_i[sector])
-        );
-      end
-      bend_count_q   <= saturate(bend_count_q, bend_inc);
-      reject_count_q <= saturate(reject_count_q, reject_inc);
-      owner_count_q  <= saturate(owner_count_q, IncWidth'(merge_reg_owner_drop_i));
-      dup_count_q    <= saturate(dup_count_q, IncWidth'(merge_reg_dup_drop_i));
-      event_count_q  <= saturate(event_count_q, IncWidth'(align_reg_count_i.event_done));
-      resync_count_q <= saturate(resync_count_q, IncWidth'(align_reg_count_i.resync));
-      lock_count_q   <= saturate(lock_count_q, IncWidth'(align_reg_count_i.lock));
-    end
-  end
-
   // read data
   logic [31:0] read_word;
   logic [WordWidth-1:0] lut_rdata;
+  logic [CounterWidth-1:0] count;
+  logic [31:0] table_error;
 
-  assign lut_rdata = geom_reg_lut_rdata_i[req_pair_q];
+  assign lut_rdata = geom_reg_lut_rdata_i[read_pair_q];
 
   // The read select is taken from the setup phase, where PADDR already holds
   // the address of the access phase. This takes the address decode off the
@@ -508,23 +510,15 @@ module bht_regfile
     logic id;
     logic build;
     logic status;
+    logic scrub;
+    logic table_error;
     logic stage;
     logic active;
-    logic link_count;
-    logic trunc_count;
-    logic overflow_count;
-    logic bend_count;
-    logic reject_count;
-    logic owner_count;
-    logic dup_count;
-    logic event_count;
-    logic resync_count;
-    logic lock_count;
+    logic count;
     logic lut;
-    logic [LinkIndexWidth-1:0] link;
-    logic [KindIndexWidth-1:0] kind;
-    logic [SectorIndexWidth-1:0] sector;
+    logic high;
     logic [StageIndexWidth-1:0] stage_index;
+    logic [CountAddrWidth-1:0] count_addr;
   } read_select_t;
 
   read_select_t read_select_q;
@@ -535,26 +529,46 @@ module bht_regfile
           id: hit_id,
           build: hit_build,
           status: hit_status,
+          scrub: hit_scrub,
+          table_error: hit_table_error,
           stage: hit_stage,
           active: hit_active,
-          link_count: hit_link_count,
-          trunc_count: hit_trunc_count,
-          overflow_count: hit_overflow_count,
-          bend_count: hit_bend_count,
-          reject_count: hit_reject_count,
-          owner_count: hit_owner_count,
-          dup_count: hit_dup_count,
-          event_count: hit_event_count,
-          resync_count: hit_resync_count,
-          lock_count: hit_lock_count,
+          count: hit_count,
           lut: hit_lut,
-          link: link_index,
-          kind: kind_index,
-          sector: sector_index,
-          stage_index: stage_index
+          high: lut_high,
+          stage_index: stage_index,
+          count_addr: paddr_i[11:2]
       };
     end
   end
+
+  bht_regfile_counters #(
+      .Links  (Links),
+      .Pairs  (Pairs),
+      .Sectors(Sectors),
+      .Pipes  (Pipes)
+  ) u_counters (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .clear_i               (clear),
+      .align_reg_count_i     (align_reg_count_i),
+      .geom_reg_bend_drop_i  (geom_reg_bend_drop_i),
+      .dist_reg_trunc_i      (dist_reg_trunc_i),
+      .sector_reg_overflow_i (sector_reg_overflow_i),
+      .line_reg_reject_i     (line_reg_reject_i),
+      .merge_reg_owner_drop_i(merge_reg_owner_drop_i),
+      .merge_reg_dup_drop_i  (merge_reg_dup_drop_i),
+      .geom_reg_ecc_i        (geom_reg_ecc_i),
+      .reset_reg_upset_i     (reset_reg_upset_i),
+      .align_reg_upset_i     (align_reg_upset_i),
+      .sched_reg_upset_i     (sched_reg_upset_i),
+      .geom_reg_upset_i      (geom_reg_upset_i),
+      .dist_reg_upset_i      (dist_reg_upset_i),
+      .regfile_upset_i       (upset_q),
+      .read_addr_i           (read_select_q.count_addr),
+      .count_o               (count),
+      .table_error_o         (table_error)
+  );
 
   always_comb begin
     read_word = '0;
@@ -564,38 +578,24 @@ module bht_regfile
       read_word = BuildValue;
     end else if (read_select_q.status) begin
       read_word = {event_id_q, 14'b0, pending_q, align_reg_locked_i};
+    end else if (read_select_q.scrub) begin
+      read_word = 32'(scrub_q);
+    end else if (read_select_q.table_error) begin
+      read_word = table_error;
     end else if (read_select_q.stage) begin
       read_word = stage_read(staging_q, read_select_q.stage_index);
     end else if (read_select_q.active) begin
       read_word = stage_read(active_q, read_select_q.stage_index);
-    end else if (read_select_q.link_count) begin
-      read_word = 32'(link_count_q[read_select_q.link][read_select_q.kind]);
-    end else if (read_select_q.trunc_count) begin
-      read_word = 32'(trunc_count_q[read_select_q.sector]);
-    end else if (read_select_q.overflow_count) begin
-      read_word = 32'(overflow_count_q[read_select_q.sector]);
-    end else if (read_select_q.bend_count) begin
-      read_word = 32'(bend_count_q);
-    end else if (read_select_q.reject_count) begin
-      read_word = 32'(reject_count_q);
-    end else if (read_select_q.owner_count) begin
-      read_word = 32'(owner_count_q);
-    end else if (read_select_q.dup_count) begin
-      read_word = 32'(dup_count_q);
-    end else if (read_select_q.event_count) begin
-      read_word = 32'(event_count_q);
-    end else if (read_select_q.resync_count) begin
-      read_word = 32'(resync_count_q);
-    end else if (read_select_q.lock_count) begin
-      read_word = 32'(lock_count_q);
+    end else if (read_select_q.count) begin
+      read_word = 32'(count);
     end else if (read_select_q.lut) begin
-      read_word = req_high_q ? lut_rdata[63:32] : lut_rdata[31:0];
+      read_word = read_select_q.high ? lut_rdata[63:32] : lut_rdata[31:0];
     end
   end
 
   // Every mapped read returns its window and an unmapped one selects none, so
-  // only the table wait gates the data.
-  assign prdata_o = (rst_ni && access && !pwrite_i && (!read_select_q.lut || read_ready_q)) ?
-      read_word : '0;
+  // only the table wait and a failed table read gate the data.
+  assign prdata_o = (rst_ni && access && !pwrite_i && (!read_select_q.lut || read_ready_q) &&
+      !read_fail) ? read_word : '0;
 
 endmodule
