@@ -22,15 +22,25 @@ module bht_regfile_chk
     input lut_req_t reg_geom_lut_o,
     input logic [Pairs-1:0] geom_reg_lut_ack_i,
     input logic [Pairs-1:0][WordWidth-1:0] geom_reg_lut_rdata_i,
+    input logic [Pairs-1:0] geom_reg_lut_error_i,
+    input logic reg_geom_scrub_o,
 
     input cfg_t staging_q,
     input cfg_t active_q,
     input logic pending_q,
-    input logic table_op
+    input logic table_op,
+    input logic [31:0] hold_q,
+    input logic upset_q,
+    input logic request_upset,
+    input logic hold_upset,
+    input logic scrub_upset,
+    input logic staging_upset,
+    input logic active_upset,
+    input logic pending_upset
 );
 
   localparam int unsigned WaitWidth = $clog2(2 * Period);
-  localparam int unsigned TableWaitMax = StubCycles + 3;
+  localparam int unsigned TableWaitMax = StubCycles + 4;
   localparam logic [4:0] LutPairFirst = AddrLutBase[15:11];
 
   // access cycles without a response
@@ -60,7 +70,7 @@ module bht_regfile_chk
   else $error("read data outside a successful read");
 
   // a table access waits for at most the stub cycles of one event, the
-  // request, the acknowledge and the registered read data
+  // request, the acknowledge and the two cycles of the read decoder
   response_within_period :
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(wait_q) <= TableWaitMax)
   else $error("access waited longer than the table bound");
@@ -81,11 +91,17 @@ module bht_regfile_chk
   ))
   else $error("APB access changed while waiting");
 
+  // The code word is left out where a request must stay unchanged, because an
+  // upset of the held code word is corrected or reported by the pair.
+  logic [LutPairWidth+LutIndexWidth:0] request_fields;
+
+  assign request_fields = {reg_geom_lut_o.write, reg_geom_lut_o.pair, reg_geom_lut_o.index};
+
   request_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       reg_geom_lut_o.req && !geom_reg_lut_ack_i[reg_geom_lut_o.pair] |=>
       reg_geom_lut_o.req && $stable(
-      reg_geom_lut_o
+      request_fields
   ))
   else $error("table request dropped or changed before its acknowledge");
 
@@ -93,12 +109,17 @@ module bht_regfile_chk
   logic [LutPairWidth-1:0] access_pair;
   logic [LutIndexWidth-1:0] access_entry;
   logic [WordWidth-1:0] access_rdata;
+  logic [31:0] access_half;
+  logic access_error;
   logic request_acked;
   logic waiting_q;
+  logic [1:0] read_acked_q;
 
   assign access_pair   = LutPairWidth'(paddr_i[15:11] - LutPairFirst);
   assign access_entry  = paddr_i[10:3];
   assign access_rdata  = geom_reg_lut_rdata_i[access_pair];
+  assign access_half   = paddr_i[2] ? access_rdata[63:32] : access_rdata[31:0];
+  assign access_error  = geom_reg_lut_error_i[access_pair];
   assign request_acked = reg_geom_lut_o.req && geom_reg_lut_ack_i[reg_geom_lut_o.pair];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -109,13 +130,29 @@ module bht_regfile_chk
     end
   end
 
+  // reads one and two cycles after their acknowledge
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_acked_q <= '0;
+    end else begin
+      read_acked_q <= {read_acked_q[0], request_acked && !reg_geom_lut_o.write};
+    end
+  end
+
   request_of_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       reg_geom_lut_o.req |-> psel_i && penable_i && table_op &&
       reg_geom_lut_o.write == pwrite_i && reg_geom_lut_o.pair == access_pair &&
-      reg_geom_lut_o.index == access_entry &&
-      (!pwrite_i || reg_geom_lut_o.wcode[63:32] == pwdata_i))
+      reg_geom_lut_o.index == access_entry)
   else $error("table request does not match the waiting access");
+
+  request_code :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      reg_geom_lut_o.req
+  ) && pwrite_i |-> reg_geom_lut_o.wcode == {ecc_check(
+      {pwdata_i, hold_q}
+  ), pwdata_i, hold_q})
+  else $error("table write request does not carry the code word of its data and the held low word");
 
   request_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
@@ -129,7 +166,7 @@ module bht_regfile_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       psel_i && penable_i && !pready_o && reg_geom_lut_o.req |=>
       $stable(
-      reg_geom_lut_o
+      request_fields
   ) || $past(
       request_acked
   ))
@@ -137,24 +174,35 @@ module bht_regfile_chk
 
   request_idle_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !reg_geom_lut_o.req |-> reg_geom_lut_o == '0)
+      !reg_geom_lut_o.req |-> request_fields == '0)
   else $error("idle table request carries fields");
 
   write_done_at_ack :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      request_acked && reg_geom_lut_o.write |-> pready_o)
-  else $error("table write not completed in its acknowledge cycle");
+      request_acked && reg_geom_lut_o.write |->
+      pready_o && pslverr_o == geom_reg_lut_error_i[reg_geom_lut_o.pair])
+  else $error("table write not completed with the pair's error in its acknowledge cycle");
 
   read_waits_for_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      request_acked && !reg_geom_lut_o.write |-> !pready_o)
-  else $error("table read completed before its data were registered");
+      (request_acked && !reg_geom_lut_o.write) || read_acked_q[0] |-> !pready_o)
+  else $error("table read completed before its data left the decoder");
 
-  read_done_after_ack :
+  read_done_two_after_ack :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      request_acked && !reg_geom_lut_o.write |=>
-      pready_o && prdata_o == (paddr_i[2] ? access_rdata[63:32] : access_rdata[31:0]))
-  else $error("table read not completed with the registered data one cycle after its acknowledge");
+      read_acked_q[1] |->
+      pready_o && pslverr_o == access_error && prdata_o == (access_error ? '0 : access_half))
+  else $error("table read not completed with the decoded data two cycles after its acknowledge");
+
+  read_done_only_after_ack :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pready_o && table_op && !pwrite_i |-> read_acked_q[1])
+  else $error("table read completed other than two cycles after its acknowledge");
+
+  no_request_while_decoding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_acked_q != '0 |-> !reg_geom_lut_o.req)
+  else $error("table request raised while a read was in the decoder");
 
   // first cycle out of reset
   logic out_of_reset_q;
@@ -176,6 +224,38 @@ module bht_regfile_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !out_of_reset_q && psel_i && penable_i && table_op |=> reg_geom_lut_o.req)
   else $error("table access in the first cycle out of reset not requested");
+
+  // scrub enable and holding register
+  logic scrub_write;
+  logic low_write;
+
+  assign scrub_write = pready_o && pwrite_i && !pslverr_o && paddr_i[15:2] == AddrScrub[15:2];
+  assign low_write   = pready_o && pwrite_i && !pslverr_o && paddr_i >= AddrLutBase && !paddr_i[2];
+
+  scrub_from_next_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_write |=> reg_geom_scrub_o == $past(
+      pwdata_i[0]
+  ))
+  else $error("SCRUB write not in effect from the next cycle");
+
+  scrub_only_by_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+      scrub_write
+  ) |-> $stable(
+      reg_geom_scrub_o
+  ))
+  else $error("scrub enable changed without a SCRUB write");
+
+  hold_only_by_low_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(low_write) |-> $stable(hold_q))
+  else $error("holding register changed without a low-word table write");
+
+  // every disagreement is registered once before it is counted
+  upset_registered_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) upset_q == $past(
+      request_upset || hold_upset || scrub_upset || staging_upset || active_upset || pending_upset
+  ))
+  else $error("register file upset bit not the registered disagreement of its copies");
 
   relock_single_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) reg_align_relock_o |=> !reg_align_relock_o)

@@ -27,6 +27,53 @@ class crc_model;
   endfunction
 endclass
 
+// table code of the specification, built from its column rule
+class hsiao_model;
+  static logic [7:0] columns[64];
+  static bit built = 0;
+
+  static function void build();
+    logic [7:0] weight5[8] = '{8'h1F, 8'h2F, 8'h37, 8'h3B, 8'h3D, 8'h3E, 8'h4F, 8'h57};
+    int n;
+    n = 0;
+    for (int value = 0; value < 256; value++) begin
+      if ($countones(8'(value)) == 3) begin
+        columns[n] = 8'(value);
+        n++;
+      end
+    end
+    foreach (weight5[i]) columns[56+i] = weight5[i];
+    built = 1;
+  endfunction
+
+  static function logic [7:0] check(logic [63:0] data);
+    logic [7:0] bits;
+    if (!built) build();
+    bits = '0;
+    for (int i = 0; i < 64; i++) if (data[i]) bits ^= columns[i];
+    return bits;
+  endfunction
+
+  static function logic [71:0] encode(logic [63:0] data);
+    return {check(data), data};
+  endfunction
+
+  // 0 no error, 1 corrected, 2 uncorrectable
+  static function int decode(logic [71:0] code, output logic [63:0] data);
+    logic [7:0] syndrome;
+    syndrome = code[71:64] ^ check(code[63:0]);
+    data = code[63:0];
+    if (syndrome == '0) return 0;
+    for (int i = 0; i < 64; i++) begin
+      if (syndrome == columns[i]) begin
+        data[i] = ~data[i];
+        return 1;
+      end
+    end
+    return ($countones(syndrome) == 1) ? 1 : 2;
+  endfunction
+endclass
+
 // one fitted track as the merger sees it
 class track_item;
   bit valid;
@@ -400,6 +447,13 @@ class regfile_model;
   int lock_count;
   int last_event_id;
   logic [31:0] hold;
+  bit scrub;
+  logic [31:0] table_error;
+  int correction_count;
+  int uncorrectable_count;
+  int table_drop_count;
+  int sweep_count;
+  int upset_count;
 
   function void reset();
     staging[0] = 32'h0003_FFFF;
@@ -421,6 +475,7 @@ class regfile_model;
     lock_count = 0;
     last_event_id = 0;
     hold = '0;
+    scrub = 0;
   endfunction
 
   function void clear_counters();
@@ -436,6 +491,12 @@ class regfile_model;
     event_count  = 0;
     resync_count = 0;
     lock_count   = 0;
+    correction_count = 0;
+    uncorrectable_count = 0;
+    table_drop_count = 0;
+    sweep_count = 0;
+    upset_count = 0;
+    table_error = '0;
   endfunction
 
   static function int saturate(int value);
@@ -446,12 +507,12 @@ class regfile_model;
   static function int kind(int addr);
     int a;
     a = addr & 'hFFFC;
-    if (a == 'h0 || a == 'h4 || a == 'hC) return 1;
-    if (a == 'h8) return 2;
+    if (a == 'h0 || a == 'h4 || a == 'hC || a == 'h14) return 1;
+    if (a == 'h8 || a == 'h10) return 2;
     if (a >= 'h100 && a < 'h140) return 2;
     if (a >= 'h200 && a < 'h240) return 1;
     if (a >= 'h400 && a < 'h400 + 32 * 18 && ((a - 'h400) % 32) < 20) return 1;
-    if (a >= 'h800 && a < 'h85C) return 1;
+    if (a >= 'h800 && a < 'h870) return 1;
     if (a >= 'h4000 && a < 'h4000 + 9 * 'h800) return ((a % 8) == 0) ? 3 : 4;
     return 0;
   endfunction
@@ -465,6 +526,13 @@ class regfile_model;
       'h4: return {16'd298, 8'd8, 8'd0};
       'h8: return '0;
       'hC: return {16'(last_event_id), 14'b0, pending, locked};
+      'h10: return 32'(scrub);
+      'h14: return table_error;
+      'h85C: return 32'(correction_count);
+      'h860: return 32'(uncorrectable_count);
+      'h864: return 32'(table_drop_count);
+      'h868: return 32'(sweep_count);
+      'h86C: return 32'(upset_count);
       'h840: return 32'(bend_count);
       'h844: return 32'(reject_count);
       'h848: return 32'(owner_count);
@@ -624,6 +692,14 @@ module tb_backend;
   lut_req_t lut_req;
   logic [NumPairs-1:0] lut_ack;
   logic [NumPairs-1:0][WordWidth-1:0] lut_rdata;
+  logic [NumPairs-1:0] lut_error;
+  geom_ecc_t [NumPairs-1:0] geom_ecc;
+  logic scrub;
+  logic reset_upset;
+  logic align_upset;
+  logic sched_upset;
+  logic [NumPairs-1:0] geom_upset;
+  logic dist_upset;
 
   bht_regfile u_regfile (
       .clk_i                   (clk),
@@ -654,14 +730,14 @@ module tb_backend;
       .reg_geom_lut_o          (lut_req),
       .geom_reg_lut_ack_i      (lut_ack),
       .geom_reg_lut_rdata_i    (lut_rdata),
-      .geom_reg_lut_error_i    ('0),
-      .geom_reg_ecc_i          ('0),
-      .reg_geom_scrub_o        (),
-      .reset_reg_upset_i       (1'b0),
-      .align_reg_upset_i       (1'b0),
-      .sched_reg_upset_i       (1'b0),
-      .geom_reg_upset_i        ('0),
-      .dist_reg_upset_i        (1'b0)
+      .geom_reg_lut_error_i    (lut_error),
+      .geom_reg_ecc_i          (geom_ecc),
+      .reg_geom_scrub_o        (scrub),
+      .reset_reg_upset_i       (reset_upset),
+      .align_reg_upset_i       (align_upset),
+      .sched_reg_upset_i       (sched_upset),
+      .geom_reg_upset_i        (geom_upset),
+      .dist_reg_upset_i        (dist_upset)
   );
 
   // merger and egress stimulus and checks
@@ -1443,31 +1519,55 @@ module tb_backend;
   int lut_delay;
   bit increments_on;
   bit saturate_run;
+  bit find_until_clear;
   int step_cycles;
   bit step_largest;
 
-  // geometry table stand-in: acknowledges in the first free cycle while locked and
-  // after a random wait while unlocked, and gives the read data one cycle later
-  bit lut_data_due;
+  // Geometry table stand-in. It takes the request in a free cycle, at once while
+  // locked and after a random wait while unlocked, and acknowledges one cycle later.
+  // A write fails when its code word is uncorrectable. A read gives its entry two
+  // cycles after the acknowledge and fails at random. The error lines carry noise
+  // in every other cycle.
+  bit lut_taken;
+  int lut_data_wait;
   bit lut_data_valid;
+  bit lut_read_bad;
   int lut_data_pair;
-  int lut_data_entry;
+  logic [63:0] lut_data;
 
   always @(posedge clk) begin
     #1;
     lut_ack = '0;
     lut_rdata = {NumPairs{64'hDEAD_BEEF_0BAD_F00D}};
-    lut_data_valid = lut_data_due;
-    if (lut_data_due) begin
-      lut_rdata[lut_data_pair] = lut_table[lut_data_pair][lut_data_entry];
-      lut_data_due = 1'b0;
+    lut_error = NumPairs'($urandom);
+    lut_data_valid = 1'b0;
+    if (rst_n !== 1'b1) begin
+      lut_taken = 0;
+      lut_data_wait = 0;
     end
-    if (lut_req.req && !lut_busy) begin
-      if (lut_delay == 0 || locked) begin
-        lut_ack[lut_req.pair] = 1'b1;
-        lut_data_due = !lut_req.write;
+    if (lut_data_wait > 0) begin
+      lut_data_wait--;
+      if (lut_data_wait == 0) begin
+        lut_data_valid = 1'b1;
+        lut_rdata[lut_data_pair] = lut_data;
+        lut_error[lut_data_pair] = lut_read_bad;
+      end
+    end
+    if (lut_taken) begin
+      lut_ack[lut_req.pair] = 1'b1;
+      if (lut_req.write) begin
+        logic [63:0] corrected;
+        lut_error[lut_req.pair] = hsiao_model::decode(lut_req.wcode, corrected) == 2;
+      end else begin
+        lut_data_wait = 2;
         lut_data_pair = int'(lut_req.pair);
-        lut_data_entry = int'(lut_req.index);
+        lut_read_bad = $urandom_range(5) == 0;
+        lut_data = lut_read_bad ? {$urandom, $urandom} : lut_table[lut_req.pair][lut_req.index];
+      end
+      lut_taken = 0;
+    end else if (lut_req.req && !lut_busy) begin
+      if (lut_delay == 0 || locked) begin
+        lut_taken = 1;
         lut_delay = $urandom_range(3);
       end else begin
         lut_delay--;
@@ -1495,6 +1595,12 @@ module tb_backend;
     reject = '0;
     owner_drop = '0;
     dup_drop = '0;
+    geom_ecc = '0;
+    reset_upset = 1'b0;
+    align_upset = 1'b0;
+    sched_upset = 1'b0;
+    geom_upset = '0;
+    dist_upset = 1'b0;
     if (locked) begin
       period_phase = (period_phase + 1) % 36;
       period_start = (period_phase == 0);
@@ -1520,6 +1626,18 @@ module tb_backend;
       reject = 4'($urandom);
       owner_drop = 3'($urandom_range(4));
       dup_drop = 3'($urandom_range(4));
+      for (int p = 0; p < 9; p++) begin
+        geom_ecc[p].corrected = $urandom_range(7) == 0;
+        geom_ecc[p].uncorrectable = $urandom_range(15) == 0;
+        geom_ecc[p].index = 8'($urandom);
+        geom_ecc[p].drop = $urandom_range(7) == 0;
+        geom_ecc[p].sweep = $urandom_range(31) == 0;
+      end
+      reset_upset = $urandom_range(63) == 0;
+      align_upset = $urandom_range(63) == 0;
+      sched_upset = $urandom_range(63) == 0;
+      geom_upset  = 9'($urandom) & 9'($urandom) & 9'($urandom) & 9'($urandom) & 9'($urandom);
+      dist_upset  = $urandom_range(63) == 0;
     end
     if (saturate_run) begin
       bend_drop = '1;
@@ -1527,6 +1645,22 @@ module tb_backend;
       reject = '1;
       owner_drop = 3'd4;
       dup_drop = 3'd4;
+      for (int p = 0; p < 9; p++) begin
+        geom_ecc[p] = '{
+            corrected: 1'b1,
+            uncorrectable: 1'b1,
+            index: 8'($urandom),
+            drop: 1'b1,
+            sweep: 1'b1
+        };
+      end
+      sched_upset = 1'b1;
+    end
+
+    // one find in every cycle until a clear
+    if (find_until_clear) begin
+      geom_ecc[3].uncorrectable = 1'b1;
+      geom_ecc[3].index = 8'hA5;
     end
 
     // every counter input at once, by one or by its largest increment
@@ -1541,9 +1675,48 @@ module tb_backend;
       reject = step_largest ? '1 : 4'd1;
       owner_drop = step_largest ? 3'd4 : 3'd1;
       dup_drop = step_largest ? 3'd4 : 3'd1;
+      for (int p = 0; p < 9; p++) begin
+        if (step_largest || p == step_cycles % 9) begin
+          geom_ecc[p] = '{
+              corrected: 1'b1,
+              uncorrectable: 1'b1,
+              index: 8'(step_cycles),
+              drop: 1'b1,
+              sweep: 1'b1
+          };
+        end
+      end
+      case (step_largest ? 5 : step_cycles % 5)
+        0: reset_upset = 1'b1;
+        1: align_upset = 1'b1;
+        2: sched_upset = 1'b1;
+        3: geom_upset[step_cycles%9] = 1'b1;
+        4: dist_upset = 1'b1;
+        default: begin
+          reset_upset = 1'b1;
+          align_upset = 1'b1;
+          sched_upset = 1'b1;
+          geom_upset  = '1;
+          dist_upset  = 1'b1;
+        end
+      endcase
       step_cycles--;
     end
   end
+
+  // upsets injected into the held code word and into the copies
+  bit upsets_on;
+  bit own_upset;
+  bit code_seen;
+  int code_plan;
+  int code_flips;
+  logic [71:0] code_upsets;
+  int copy_upsets;
+  int code_upset_total;
+  int table_writes;
+  int table_reads;
+  int failed_writes;
+  int failed_reads;
 
   // model update and response check, mid-cycle
   always @(negedge clk) begin
@@ -1553,6 +1726,7 @@ module tb_backend;
     bit error;
     bit table_op;
     bit expect_ready;
+    bit table_fail;
     logic [31:0] expect_data;
     bit clear;
     if (rst_n === 1'b1) begin
@@ -1563,11 +1737,23 @@ module tb_backend;
       table_op = !error && (kind == 4 || (kind == 3 && !pwrite));
       expect_ready = access && (!table_op || (pwrite ? lut_ack[(((a&'hFFFC)-'h4000)/'h800)%16] :
           lut_data_valid));
+      table_fail = table_op && (pwrite ? code_flips >= 2 : lut_read_bad);
       clear = 0;
 
       if (pready !== expect_ready)
         $fatal(1, "pready %b at cycle %0d, want %b", pready, cycle, expect_ready);
-      if (pslverr !== (expect_ready && error)) $fatal(1, "pslverr at cycle %0d", cycle);
+      if (pslverr !== (expect_ready && (error || table_fail))) begin
+        $fatal(1, "pslverr %b at cycle %0d", pslverr, cycle);
+      end
+
+      // scrub enable from the cycle after its write
+      if (scrub !== model.scrub) $fatal(1, "scrub enable %b at cycle %0d", scrub, cycle);
+
+      // the register file's own disagreement, one cycle after the upset
+      if (u_regfile.upset_q !== own_upset) begin
+        $fatal(1, "register file upset bit %b at cycle %0d, want %b", u_regfile.upset_q, cycle,
+               own_upset);
+      end
 
       // configuration for an event starting now
       // the timer stand-in can still raise a period start in the cycle the lock drops, and an
@@ -1587,9 +1773,16 @@ module tb_backend;
         $fatal(1, "unlocked configuration at cycle %0d", cycle);
       end
 
+      if (expect_ready && table_op) begin
+        if (pwrite) table_writes++;
+        else table_reads++;
+        if (table_fail && pwrite) failed_writes++;
+        if (table_fail && !pwrite) failed_reads++;
+      end
+
       if (expect_ready) begin
         if (!pwrite || error) begin
-          if (error) expect_data = '0;
+          if (error || table_fail) expect_data = '0;
           else if (kind >= 3) begin
             automatic int pair = ((a & 'hFFFC) - 'h4000) / 'h800;
             automatic int entry = (((a & 'hFFFC) - 'h4000) % 'h800) / 8;
@@ -1616,12 +1809,15 @@ module tb_backend;
             automatic int pair = ((a & 'hFFFC) - 'h4000) / 'h800;
             automatic int entry = (((a & 'hFFFC) - 'h4000) % 'h800) / 8;
             if (!lut_req.write || lut_req.pair != 4'(pair) || lut_req.index != 8'(entry) ||
-                lut_req.wcode[WordWidth-1:0] != {pwdata, model.hold}) begin
+                lut_req.wcode != (hsiao_model::encode(
+                    {pwdata, model.hold}
+                ) ^ code_upsets)) begin
               $fatal(1, "table write request at cycle %0d: %p pair %0d entry %0d hold %h", cycle,
                      lut_req, pair, entry, model.hold);
             end
-            lut_table[pair][entry] = {pwdata, model.hold};
+            if (code_flips < 2) lut_table[pair][entry] = {pwdata, model.hold};
           end
+          if ((a & 'hFFFC) == 'h10) model.scrub = pwdata[0];
           if (a >= 'h100 && a < 'h140) begin
             model.staging[(a-'h100)/4] = pwdata & regfile_model::StageMask[(a-'h100)/4];
           end
@@ -1640,6 +1836,7 @@ module tb_backend;
       // counters, the clear wins
       if (clear) begin
         model.clear_counters();
+        find_until_clear = 0;
       end else begin
         for (int l = 0; l < 18; l++) begin
           for (int k = 0; k < 5; k++) begin
@@ -1659,10 +1856,87 @@ module tb_backend;
         model.event_count  = regfile_model::saturate(model.event_count + align_count.event_done);
         model.resync_count = regfile_model::saturate(model.resync_count + align_count.resync);
         model.lock_count   = regfile_model::saturate(model.lock_count + align_count.lock);
+        for (int p = 8; p >= 0; p--) begin
+          model.correction_count =
+              regfile_model::saturate(model.correction_count + geom_ecc[p].corrected);
+          model.uncorrectable_count =
+              regfile_model::saturate(model.uncorrectable_count + geom_ecc[p].uncorrectable);
+          model.table_drop_count =
+              regfile_model::saturate(model.table_drop_count + geom_ecc[p].drop);
+          model.sweep_count = regfile_model::saturate(model.sweep_count + geom_ecc[p].sweep);
+          if (geom_ecc[p].uncorrectable) begin
+            model.table_error = {1'b1, 19'b0, 4'(p), geom_ecc[p].index};
+          end
+        end
+        if (reset_upset || align_upset || sched_upset || geom_upset != '0 || dist_upset ||
+            own_upset) begin
+          model.upset_count = regfile_model::saturate(model.upset_count + 1);
+        end
       end
       if (desc_valid) model.last_event_id = desc.event_id;
+
+      // upsets, injected after the model has taken this cycle
+      if (expect_ready) begin
+        code_upsets = '0;
+        code_flips  = 0;
+      end
+      if (lut_req.req && !code_seen) code_plan = upsets_on ? ($urandom_range(3) + 1) / 2 : 0;
+      if (lut_req.req && lut_req.write && code_seen && !lut_ack[lut_req.pair] &&
+          code_flips < code_plan) begin
+        flip_code();
+      end
+      code_seen = lut_req.req;
+      own_upset = 0;
+      if (upsets_on && $urandom_range(15) == 0) begin
+        flip_copy();
+        own_upset = 1;
+      end
+    end else begin
+      own_upset   = 0;
+      code_seen   = 0;
+      code_upsets = '0;
+      code_flips  = 0;
     end
   end
+
+  // one bit of the held code word, never in the request's first cycle, where the
+  // checker compares it, nor in its acknowledge, after the table has decoded it
+  function automatic void flip_code();
+    int b;
+    do b = $urandom_range(71); while (code_upsets[b]);
+    code_upsets[b] = 1'b1;
+    code_flips++;
+    code_upset_total++;
+    u_regfile.wcode_q[b] = ~u_regfile.wcode_q[b];
+  endfunction
+
+  // one bit of one copy of a protected register
+  `define BHT_FLIP_COPY(wrapper) \
+  case (copy) \
+    0: wrapper.copy0_q[bit_index%$bits(wrapper.copy0_q)] ^= 1'b1; \
+    1: wrapper.copy1_q[bit_index%$bits(wrapper.copy1_q)] ^= 1'b1; \
+    default: wrapper.copy2_q[bit_index%$bits(wrapper.copy2_q)] ^= 1'b1; \
+  endcase
+
+  function automatic void flip_copy();
+    int copy;
+    int bit_index;
+    copy = $urandom_range(2);
+    bit_index = $urandom_range(1 << 20);
+    case ($urandom_range(
+        5
+    ))
+      0: `BHT_FLIP_COPY(u_regfile.u_tmr_staging)
+      1: `BHT_FLIP_COPY(u_regfile.u_tmr_active)
+      2: `BHT_FLIP_COPY(u_regfile.u_tmr_pending)
+      3: `BHT_FLIP_COPY(u_regfile.u_tmr_scrub)
+      4: `BHT_FLIP_COPY(u_regfile.u_tmr_hold)
+      default: `BHT_FLIP_COPY(u_regfile.u_tmr_request)
+    endcase
+    copy_upsets++;
+  endfunction
+
+  `undef BHT_FLIP_COPY
 
 
 
@@ -1714,9 +1988,9 @@ module tb_backend;
       0: return 16'h0100 + 16'(4 * $urandom_range(15));
       1: return 16'h0200 + 16'(4 * $urandom_range(15));
       2: return 16'h0400 + 16'(32 * $urandom_range(18) + 4 * $urandom_range(7));
-      3: return 16'h0800 + 16'(4 * $urandom_range(23));
+      3: return 16'h0800 + 16'(4 * $urandom_range(28));
       4: return 16'h4000 + 16'('h800 * $urandom_range(9) + 4 * $urandom_range(511));
-      5: return 16'(4 * $urandom_range(4));
+      5: return 16'(4 * $urandom_range(6));
       6: return 16'($urandom) & 'hFFFC;
       7: return 16'h0008;
       default: return 16'h0100 + 16'(4 * $urandom_range(15));
@@ -1736,12 +2010,27 @@ module tb_backend;
     locked = 0;
     increments_on = 0;
     saturate_run = 0;
+    find_until_clear = 0;
     step_cycles = 0;
     step_largest = 0;
     period_phase = 16;
     unlock_in = 0;
-    lut_data_due = 0;
+    lut_taken = 0;
+    lut_data_wait = 0;
+    lut_read_bad = 0;
     lut_delay = 0;
+    upsets_on = 0;
+    own_upset = 0;
+    code_seen = 0;
+    code_plan = 0;
+    code_flips = 0;
+    code_upsets = '0;
+    copy_upsets = 0;
+    code_upset_total = 0;
+    table_writes = 0;
+    table_reads = 0;
+    failed_writes = 0;
+    failed_reads = 0;
     desc = '0;
     foreach (lut_table[p, i]) lut_table[p][i] = {$urandom, $urandom};
 
@@ -1777,8 +2066,19 @@ module tb_backend;
     apb(1, 16'h0000, 32'h0);
     apb(0, 16'h0004, 0);
 
-    // table writes and reads, unlocked
-    for (int n = 0; n < 20; n++) begin
+    // scrub enable, and no table error before a find
+    apb(0, 16'h0010, 0);
+    apb(1, 16'h0010, 32'hFFFF_FFFF);
+    apb(0, 16'h0010, 0);
+    apb(1, 16'h0010, 32'h2);
+    apb(1, 16'h0010, 32'h1, 4'h1);
+    apb(0, 16'h0010, 0);
+    apb(1, 16'h0014, 32'h1);
+    apb(0, 16'h0014, 0);
+
+    // table writes and reads, unlocked, with upsets
+    upsets_on = 1;
+    for (int n = 0; n < 40; n++) begin
       automatic
       logic [15:0]
       addr = 16'h4000 + 16'('h800 * $urandom_range(
@@ -1811,6 +2111,7 @@ module tb_backend;
       end
     end
 
+    upsets_on = 0;
     apb(1, 16'h0008, 32'h2);
     repeat (30) @(posedge clk);
     #1;
@@ -1838,12 +2139,23 @@ module tb_backend;
     for (int s = 0; s < 8; s++) apb(0, 16'h0800 + 16'(4 * s), 0);
     apb(0, 16'h0840, 0);
     apb(0, 16'h0848, 0);
-    apb(0, 16'h0858, 0);
+    for (int a = 'h858; a <= 'h86C; a += 4) apb(0, 16'(a), 0);
+    apb(0, 16'h0014, 0);
     apb(1, 16'h0008, 32'h4);
+    apb(0, 16'h0014, 0);
     saturate_run = 0;
     apb(0, 16'h0840, 0);
     apb(0, 16'h0800, 0);
     apb(0, 16'h0858, 0);
+    apb(0, 16'h0868, 0);
+    apb(0, 16'h0014, 0);
+
+    // a clear in the cycle of a find wins
+    find_until_clear = 1;
+    apb(0, 16'h0014, 0);
+    apb(1, 16'h0008, 32'h4);
+    apb(0, 16'h0014, 0);
+    apb(0, 16'h0860, 0);
 
     // the commit left pending applies at the first period start after the next lock
     apb(0, 16'h000C, 0);
@@ -1992,7 +2304,7 @@ module tb_backend;
     for (int l = 0; l < 18; l++) begin
       for (int k = 0; k < 5; k++) addresses.push_back(16'h0400 + 16'(32 * l + 4 * k));
     end
-    for (int a = 'h800; a <= 'h858; a += 4) addresses.push_back(16'(a));
+    for (int a = 'h800; a <= 'h86C; a += 4) addresses.push_back(16'(a));
     foreach (addresses[i]) begin
       apb(0, addresses[i], 0);
       if (model.read(int'(addresses[i]), locked) !== 32'(want)) begin
@@ -2054,6 +2366,9 @@ module tb_backend;
     $display(
         "  every counter stepped to 65535, held there and counted again after a clear in %0d cycles",
         count_cycles);
+    $display(
+        "  table accesses: %0d writes (%0d failed), %0d reads (%0d failed), %0d upsets of held code words, %0d of register copies",
+        table_writes, failed_writes, table_reads, failed_reads, code_upset_total, copy_upsets);
     $display("TEST PASSED");
     $finish;
   end
