@@ -8,6 +8,8 @@
 #define BHT_BUILD                     0x0004u
 #define BHT_CTRL                      0x0008u
 #define BHT_STATUS                    0x000Cu
+#define BHT_SCRUB                     0x0010u
+#define BHT_TABLE_ERROR               0x0014u
 
 #define BHT_ID_VALUE                  0x42485401u
 
@@ -28,6 +30,15 @@
 #define BHT_STATUS_COMMIT_PENDING     0x00000002u
 #define BHT_STATUS_EVENT_ID_SHIFT     16u
 #define BHT_STATUS_EVENT_ID_MASK      0xFFFF0000u
+
+#define BHT_SCRUB_ENABLE              0x00000001u
+
+/* latest uncorrectable table find, read-only, cleared with the counters */
+#define BHT_TABLE_ERROR_INDEX_SHIFT   0u
+#define BHT_TABLE_ERROR_INDEX_MASK    0x000000FFu
+#define BHT_TABLE_ERROR_PAIR_SHIFT    8u
+#define BHT_TABLE_ERROR_PAIR_MASK     0x00000F00u
+#define BHT_TABLE_ERROR_VALID         0x80000000u
 
 /* configuration, the staging set read-write and the active set read-only,
    with the same layout */
@@ -130,6 +141,11 @@
 #define BHT_RESYNC_COUNT              0x0850u
 #define BHT_LOCK_COUNT                0x0854u
 #define BHT_DUP_DROP_COUNT            0x0858u
+#define BHT_CORRECTION_COUNT          0x085Cu
+#define BHT_UNCORRECTABLE_COUNT       0x0860u
+#define BHT_TABLE_DROP_COUNT          0x0864u
+#define BHT_SWEEP_COUNT               0x0868u
+#define BHT_UPSET_COUNT               0x086Cu
 
 /* geometry tables, write the low word first; reset leaves them unchanged */
 #define BHT_LUT_ENTRIES               256u
