@@ -299,6 +299,7 @@ module bht_regfile
       .upset_o(request_upset)
   );
 
+  // write data held as a code word
   bht_ecc_encode u_encode (
       .data_i({pwdata_i, hold_q}),
       .code_o(code)
@@ -339,6 +340,7 @@ module bht_regfile
     end
   end
 
+  // low word of the next table write
   bht_tmr_reg #(
       .Width(32)
   ) u_tmr_hold (
