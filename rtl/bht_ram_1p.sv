@@ -23,15 +23,20 @@ module bht_ram_1p #(
 
   if (UseMacros) begin : g_macro
 `ifdef BHT_SRAM_MACROS
-    // one macro size, tiled in depth and width
+    // the 64-bit macro tiled in depth and width, with a narrow macro beside
+    // the last whole column when up to 8 bits remain (a code word's check bits)
     localparam int unsigned TileDepth = 256;
     localparam int unsigned TileWidth = 64;
+    localparam int unsigned NarrowWidth = 8;
     localparam int unsigned TileAddrWidth = $clog2(TileDepth);
     localparam int unsigned NumRows = (Depth + TileDepth - 1) / TileDepth;
-    localparam int unsigned NumCols = (Width + TileWidth - 1) / TileWidth;
+    localparam int unsigned Remainder = Width % TileWidth;
+    localparam bit UseNarrow = Width > TileWidth && Remainder != 0 && Remainder <= NarrowWidth;
+    localparam int unsigned NumCols = UseNarrow ? Width / TileWidth :
+        (Width + TileWidth - 1) / TileWidth;
     localparam int unsigned RowWidth = (NumRows > 1) ? $clog2(NumRows) : 1;
     localparam int unsigned ExtAddrWidth = TileAddrWidth + RowWidth;
-    localparam int unsigned ExtWidth = NumCols * TileWidth;
+    localparam int unsigned ExtWidth = NumCols * TileWidth + (UseNarrow ? NarrowWidth : 0);
 
     logic [ExtAddrWidth-1:0] addr_ext;
     logic [TileAddrWidth-1:0] tile_addr;
@@ -72,6 +77,33 @@ module bht_ram_1p #(
             .A_DLY      (1'b1),
             .A_DOUT     (tile_rdata),
             .A_BM       ({TileWidth{1'b1}}),
+            .A_BIST_CLK (1'b0),
+            .A_BIST_EN  (1'b0),
+            .A_BIST_MEN (1'b0),
+            .A_BIST_WEN (1'b0),
+            .A_BIST_REN (1'b0),
+            .A_BIST_ADDR('0),
+            .A_BIST_DIN ('0),
+            .A_BIST_BM  ('0)
+        );
+      end
+
+      if (UseNarrow) begin : g_narrow
+        logic [NarrowWidth-1:0] narrow_wdata;
+        logic [NarrowWidth-1:0] narrow_rdata;
+        assign narrow_wdata = wdata_ext[NumCols*TileWidth+:NarrowWidth];
+        assign rdata_ext[r][NumCols*TileWidth+:NarrowWidth] = narrow_rdata;
+
+        RM_IHPSG13_1P_256x8_c3_bm_bist u_sram (
+            .A_CLK      (clk_i),
+            .A_MEN      (tile_req),
+            .A_WEN      (we_i),
+            .A_REN      (!we_i),
+            .A_ADDR     (tile_addr),
+            .A_DIN      (narrow_wdata),
+            .A_DLY      (1'b1),
+            .A_DOUT     (narrow_rdata),
+            .A_BM       ({NarrowWidth{1'b1}}),
             .A_BIST_CLK (1'b0),
             .A_BIST_EN  (1'b0),
             .A_BIST_MEN (1'b0),

@@ -3,6 +3,7 @@ SRAM_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 
 SRAM_MACROS := \
   RM_IHPSG13_1P_256x64_c2_bm_bist \
+  RM_IHPSG13_1P_256x8_c3_bm_bist \
   RM_IHPSG13_2P_256x32_c2_bm_bist
 
 SRAM_VERILOG := $(SRAM_MACROS:%=$(SRAM_DIR)/verilog/%.v)
