@@ -185,10 +185,18 @@ module bht_geom
     end
   end
 
+  // the index leaves the unit with the uncorrectable pulse, so it is reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_index_s1 <= '0;
+    end else if (read_s0) begin
+      read_index_s1 <= read_index_s0;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (read_s0) begin
-      code_s1       <= read_code;
-      read_index_s1 <= read_index_s0;
+      code_s1 <= read_code;
     end
   end
 
