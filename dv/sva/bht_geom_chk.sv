@@ -11,7 +11,7 @@ module bht_geom_chk
     input logic                          clk_i,
     input logic                          rst_ni,
     input logic                          flush_i,
-    // only the slot and valid bits and the request's routing are checked
+    // only a few fields of these are checked
     // verilator lint_off UNUSEDSIGNAL
     input lane_slot_t                    align_geom_lane_i,
     input geom_stub_t                    geom_dist_stub_o,
