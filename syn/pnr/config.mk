@@ -28,7 +28,7 @@ export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
 # SRAM macros
 include $(pnr_config_dir)../sram.mk
 
-PNR_MACROS_bht_geom = RM_IHPSG13_1P_256x64_c2_bm_bist
+PNR_MACROS_bht_geom = RM_IHPSG13_1P_256x64_c2_bm_bist RM_IHPSG13_1P_256x8_c3_bm_bist
 PNR_MACROS_bht_stub_store = RM_IHPSG13_2P_256x32_c2_bm_bist
 PNR_MACROS = $(PNR_MACROS_$(UNIT))
 
@@ -57,11 +57,12 @@ endif
 PNR_PARAMS_bht_schedule = EstimatorEnable 1
 PNR_PARAMS_bht_sector_fifo = Width 64
 
-# the macros set the floorplan, a 784 um wide table in a geometry unit and
-# four 703 x 137 um tiles in a stub store
+# the macros set the floorplan, a 784 um wide table with its 237 um wide
+# check-bit macro in a geometry unit and four 703 x 137 um tiles in a stub
+# store
 ifeq ($(UNIT),bht_geom)
-export DIE_AREA = 0 0 920 330
-export CORE_AREA = 20 20 900 310
+export DIE_AREA = 0 0 920 420
+export CORE_AREA = 20 20 900 400
 else ifeq ($(UNIT),bht_stub_store)
 export DIE_AREA = 0 0 800 800
 export CORE_AREA = 20 20 780 780
