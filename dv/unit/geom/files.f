@@ -2,9 +2,6 @@ rtl/bht_pkg.sv
 rtl/bht_tmr_reg.sv
 rtl/bht_ecc_decode.sv
 rtl/bht_ram_1p.sv
-rtl/bht_tmr_reg.sv
-rtl/bht_ecc_encode.sv
-rtl/bht_ecc_decode.sv
 rtl/bht_geom.sv
 dv/sva/bht_geom_chk.sv
 dv/unit/geom/geom_tb_pkg.sv
