@@ -62,6 +62,7 @@ module tb_geom;
     entry_t hold_data;
     entry_t last_rdata;
     logic last_error;
+    logic last_write_error;
     entry_t golden[LutDepth];
     entry_t posted_data;
     int posted_flips;
@@ -146,6 +147,7 @@ module tb_geom;
           $fatal(1, "cycle %0d: write of entry %0d ends with error %b, expected %b", now,
                  request.index, error, write_error_expected);
         end
+        if (request.write) last_write_error = error;
         if (request.write && write_error_expected) errors++;
         pending = 1'b0;
         acks++;
@@ -889,6 +891,21 @@ module tb_geom;
     idle(PulseWindow);
     expect_clean(130, "write to pending entry, unlocked");
     expect_count("corrected", seen_corrected - corrected, 0);
+
+    // a write refused for two wrong bits in its data cancels nothing
+    for (int offset = 0; offset < Period; offset++) begin
+      event_cycle(offset);
+      if (offset == 0) upset_entry(13, bit_mask(31));
+      if (offset == 8) next_lane = lane_for(13);
+      if (offset == 12) agent.post(1'b1, 13, random_entry(), bit_mask(2) | bit_mask(40));
+      step();
+      if (offset == StubCycles + 1) expect_error(13, "refused write");
+    end
+    wait_for_agent();
+    idle(PulseWindow);
+    expect_clean(13, "refused write to pending entry");
+    expect_count("corrected", seen_corrected - corrected, 1);
+    if (agent.last_write_error !== 1'b1) $fatal(1, "refused write: no error");
   endtask
 
   // an APB write one or two cycles after a read of its entry
@@ -1159,6 +1176,14 @@ module tb_geom;
         next_reset = reset_offset >= 0 && offset >= reset_offset && offset < reset_offset + 2;
         if (agent.idle() && reset_offset < 0 && $urandom_range(0, 11) == 0) begin
           random_access(127, 1'b1);
+        end
+
+        // accesses aimed at the entry of a pending write-back
+        if (agent.idle() && reset_offset < 0 && model.writeback_valid && $urandom_range(
+                0, 3
+            ) == 0) begin
+          agent.post(1'($urandom_range(0, 2) != 0), model.writeback_index, random_entry(),
+                     ($urandom_range(0, 3) == 0) ? two_bit_mask() : '0);
         end
         // one upset at a time per entry, as the protection assumes
         if ($urandom_range(0, 49) == 0) begin
