@@ -1001,7 +1001,7 @@ inverted is used. Any other syndrome is uncorrectable.
 
 A read takes one table cycle f, and its outcome is known at f + 2. A lookup
 dropped for an uncorrectable entry takes no place in the stub order, is counted
-in the table drops and sets the table error bit in every output trailer of its
+in the table drops (not in the bend-filter drops) and sets the table error bit in every output trailer of its
 event. Frames of an event without such a drop are the same as without upset
 protection. An uncorrectable find sets ``TABLE_ERROR`` to its pair and index
 with ``VALID`` set. Of finds in the same cycle, the lowest pair is recorded.
@@ -1012,7 +1012,7 @@ until then every lookup of it is dropped.
 
 Each pair holds at most one write-back, the corrected entry and its index. A
 single-bit error found at f + 2 queues a write-back unless one is already
-pending in cycle f + 2, or an APB table write or a write-back wrote the same
+pending in cycle f + 2 (including one that writes in that cycle), or an APB table write or a write-back wrote the same
 entry in cycle f + 1 or f + 2. A pending write-back takes the first free cycle
 from f + 3 on that no APB table access takes, writes the corrected entry with
 new check bits and is counted in the table corrections. The held entry is
@@ -1022,7 +1022,8 @@ the entry of a pending write-back cancels it, unless the write itself is
 dropped for an uncorrectable held word.
 
 A pair's free cycles are taken in this order: an APB table access, then the
-pending write-back, then a scrub read. While ``SCRUB.ENABLE`` is 1, the
+pending write-back, then a scrub read. An APB table access takes only its table
+cycle f, so the cycle after it is free for a write-back or a scrub read. While ``SCRUB.ENABLE`` is 1, the
 scrubber of each pair reads one entry in every free cycle that neither of the
 others takes. Its pointer starts at entry 0 after reset and steps to the next
 entry, wrapping from 255 to 0, with every scrub read. A scrub read of entry 255
