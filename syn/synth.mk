@@ -87,15 +87,16 @@ synth-report:
 	  { printf "%-20s %6s %9d %8d %11d\n", (/^ / ? "  " : "") $$1, $$2, $$3, $$4, $$5 } \
 	  !/^ / { cells += $$2 * $$3; flops += $$2 * $$4; area += $$2 * $$5 } \
 	  END { printf "%-20s %6s %9d %8d %11d\n", "all units", "", cells, flops, area }' $(SYNTH_OUT)/area.txt; \
-	printf '\n%-20s %14s %14s\n' unit "protected bits" "their flops"; \
+	printf '\n%-20s %14s %12s %12s\n' unit "protected bits" "kept flops" "left flops"; \
 	for unit in $(SYNTH_UNITS); do \
 	  dir=$(SYNTH_OUT)/$$unit; \
 	  awk -v unit=$$unit 'FILENAME ~ /tmr_bits.txt$$/ && $$2 == "objects." { bits = $$1 } \
+	    FILENAME ~ /tmr_kept.txt$$/ && $$2 == "objects." { kept = $$1 } \
 	    FILENAME ~ /tmr_flops.txt$$/ && $$2 == "objects." { flops = $$1 } \
-	    END { if (bits == "" || flops == "") { print "error: synth " unit ": no count of protected flops"; exit 1 } \
-	      printf "%-20s %14d %14d\n", unit, bits, flops; \
-	      if (flops != 3 * bits) { print "error: synth " unit ": not three flops for every protected bit"; exit 1 } }' \
-	    $$dir/tmr_bits.txt $$dir/tmr_flops.txt || status=1; \
+	    END { if (bits == "" || kept == "" || flops == "") { print "error: synth " unit ": no count of protected flops"; exit 1 } \
+	      printf "%-20s %14d %12d %12d\n", unit, bits, kept, flops; \
+	      if (kept < 3 * bits || flops != kept) { print "error: synth " unit ": not three flops for every protected bit"; exit 1 } }' \
+	    $$dir/tmr_bits.txt $$dir/tmr_kept.txt $$dir/tmr_flops.txt || status=1; \
 	done; \
 	printf '\n%-20s %7s %7s %7s %7s %7s %10s %12s %12s\n' unit setup hold reg2reg in2reg reg2out \
 	  "registered" "yosys s GB" "openroad s GB"; \

@@ -23,11 +23,14 @@ yosys read_slang -D BHT_SRAM_MACROS -f rtl/bht.f --keep-hierarchy --ignore-asser
 yosys hierarchy -check -top $unit
 yosys tee -q -o $out_dir/hierarchy.txt ls
 
-# bits held in three copies, counted on a flat copy of the design
+# bits held in three copies and flops kept apart for that, counted on a flat
+# copy of the design; the reset synchronizer's chains are kept flops too
 yosys design -save elaborated
 yosys flatten
 yosys splitnets
 yosys tee -q -o $out_dir/tmr_bits.txt select -count w:*copy0_q*
+yosys simplemap t:*dff*
+yosys tee -q -o $out_dir/tmr_kept.txt select -count a:keep t:\$_*DFF* %i
 yosys design -load elaborated
 
 # The modules that the unit instantiates keep their hierarchy, so that the
