@@ -18,7 +18,8 @@ module bht_event_timer
     output logic [$clog2(Stubs+2)-1:0] timer_read_index_o,
     output logic                       timer_flush_o,
     output logic                       timer_locked_o,
-    output logic                       timer_lock_o
+    output logic                       timer_lock_o,
+    output logic                       timer_upset_o
 );
 
   localparam int unsigned FramePeriod = 2 * (Stubs + 2);
@@ -43,13 +44,17 @@ module bht_event_timer
 
   logic                     flush_q;
   logic                     locked_q;
+  logic                     locked_d;
   logic                     lock_q;
   logic    [PhaseWidth-1:0] phase_q;
+  logic    [PhaseWidth-1:0] phase_d;
   logic    [PhaseWidth-1:0] phase_next;
   logic                     period_start_q;
   logic    [PhaseWidth-1:0] read_phase;
   logic                     read_live_q;
+  logic                     read_live_d;
   logic    [ReadyWidth-1:0] ready_q;
+  logic    [ReadyWidth-1:0] ready_d;
 
   row_t                     row_now;
   row_t    [      Skew-1:0] row_q;
@@ -70,24 +75,49 @@ module bht_event_timer
     return sum;
   endfunction
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      flush_q <= 1'b0;
-    end else begin
-      flush_q <= reg_timer_relock_i;
+  // lock and phase state, in three copies
+  typedef enum int unsigned {
+    UpsetFlush,
+    UpsetReady,
+    UpsetLocked,
+    UpsetLock,
+    UpsetPhase,
+    UpsetReadLive,
+    UpsetPeriodStart,
+    NumUpsets
+  } upset_e;
+
+  logic [NumUpsets-1:0] upset;
+
+  bht_tmr_reg u_tmr_flush (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (1'b1),
+      .d_i    (reg_timer_relock_i),
+      .q_o    (flush_q),
+      .upset_o(upset[UpsetFlush])
+  );
+
+  // cycles since the timer was released
+  always_comb begin
+    ready_d = ready_q;
+    if (flush_q) begin
+      ready_d = '0;
+    end else if (ready_q != ReadyWidth'(Skew)) begin
+      ready_d = ready_q + 1'b1;
     end
   end
 
-  // cycles since the timer was released
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q <= '0;
-    end else if (flush_q) begin
-      ready_q <= '0;
-    end else if (ready_q != ReadyWidth'(Skew)) begin
-      ready_q <= ready_q + 1'b1;
-    end
-  end
+  bht_tmr_reg #(
+      .Width(ReadyWidth)
+  ) u_tmr_ready (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (1'b1),
+      .d_i    (ready_d),
+      .q_o    (ready_q),
+      .upset_o(upset[UpsetReady])
+  );
 
   assign row_now.header = rx_timer_header_i & reg_timer_enable_i & {Links{~locked_q}};
   assign row_now.ready  = (ready_q == ReadyWidth'(Skew));
@@ -137,41 +167,75 @@ module bht_event_timer
   // period phase, 0 at the period start
   assign phase_next = (phase_q == LastPhase) ? '0 : phase_q + 1'b1;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      locked_q <= 1'b0;
-      lock_q <= 1'b0;
-      phase_q <= '0;
-      read_live_q <= 1'b0;
+  always_comb begin
+    locked_d = locked_q;
+    phase_d = phase_q;
+    read_live_d = read_live_q;
+    if (flush_q) begin
+      locked_d = 1'b0;
+      read_live_d = 1'b0;
+    end else if (lock_now) begin
+      locked_d = 1'b1;
+      phase_d = LockPhase;
+      read_live_d = 1'b0;
     end else begin
-      lock_q <= lock_now & ~flush_q;
-      if (flush_q) begin
-        locked_q <= 1'b0;
-        read_live_q <= 1'b0;
-      end else if (lock_now) begin
-        locked_q <= 1'b1;
-        phase_q <= LockPhase;
-        read_live_q <= 1'b0;
-      end else begin
-        if (locked_q) begin
-          phase_q <= phase_next;
-        end
-        // a period has started by then, so the next header read is live
-        if (locked_q && phase_q == SkewPhase - 1'b1) begin
-          read_live_q <= 1'b1;
-        end
+      if (locked_q) begin
+        phase_d = phase_next;
+      end
+      // a period has started by then, so the next header read is live
+      if (locked_q && phase_q == SkewPhase - 1'b1) begin
+        read_live_d = 1'b1;
       end
     end
   end
 
+  bht_tmr_reg u_tmr_locked (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (1'b1),
+      .d_i    (locked_d),
+      .q_o    (locked_q),
+      .upset_o(upset[UpsetLocked])
+  );
+
+  bht_tmr_reg u_tmr_lock (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (1'b1),
+      .d_i    (lock_now & ~flush_q),
+      .q_o    (lock_q),
+      .upset_o(upset[UpsetLock])
+  );
+
+  bht_tmr_reg #(
+      .Width(PhaseWidth)
+  ) u_tmr_phase (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (1'b1),
+      .d_i    (phase_d),
+      .q_o    (phase_q),
+      .upset_o(upset[UpsetPhase])
+  );
+
+  bht_tmr_reg u_tmr_read_live (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (1'b1),
+      .d_i    (read_live_d),
+      .q_o    (read_live_q),
+      .upset_o(upset[UpsetReadLive])
+  );
+
   // period start flop, set from the phase that the counter takes next
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      period_start_q <= 1'b0;
-    end else begin
-      period_start_q <= locked_q && !flush_q && phase_next == '0;
-    end
-  end
+  bht_tmr_reg u_tmr_period_start (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (1'b1),
+      .d_i    (locked_q && !flush_q && phase_next == '0),
+      .q_o    (period_start_q),
+      .upset_o(upset[UpsetPeriodStart])
+  );
 
   assign read_phase = (phase_q >= SkewPhase) ? phase_q - SkewPhase :
       PhaseWidth'(phase_q + PhaseWidth'(FramePeriod) - SkewPhase);
@@ -183,5 +247,6 @@ module bht_event_timer
   assign timer_flush_o = flush_q;
   assign timer_locked_o = locked_q;
   assign timer_lock_o = lock_q;
+  assign timer_upset_o = |upset;
 
 endmodule

@@ -46,6 +46,8 @@ module bht_ingress
   logic                      timer_flush;
   logic                      timer_locked;
   logic                      timer_lock;
+  logic                      timer_upset;
+  logic                      align_upset;
 
   assign link_enable = reg_align_cfg_i.link_enable[Links-1:0];
 
@@ -84,7 +86,8 @@ module bht_ingress
       .timer_read_index_o  (timer_read_index),
       .timer_flush_o       (timer_flush),
       .timer_locked_o      (timer_locked),
-      .timer_lock_o        (timer_lock)
+      .timer_lock_o        (timer_lock),
+      .timer_upset_o       (timer_upset)
   );
 
   bht_link_align #(
@@ -109,13 +112,25 @@ module bht_ingress
       .align_geom_lane_o         (align_geom_lane_o),
       .align_sched_desc_valid_o  (align_sched_desc_valid_o),
       .align_sched_desc_o        (align_sched_desc_o),
-      .align_reg_count_o         (align_reg_count_o)
+      .align_reg_count_o         (align_reg_count_o),
+      .align_upset_o             (align_upset)
   );
 
   assign align_sched_period_start_o = timer_period_start;
   assign align_sched_flush_o = timer_flush;
   assign align_reg_locked_o = timer_locked;
 
-  assign align_reg_upset_o = 1'b0;
+  // copies that disagree, one flop as in every unit
+  logic upset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upset_q <= 1'b0;
+    end else begin
+      upset_q <= timer_upset | align_upset;
+    end
+  end
+
+  assign align_reg_upset_o = upset_q;
 
 endmodule

@@ -28,7 +28,8 @@ module bht_link_align
     output lane_slot_t   [Links/2-1:0] align_geom_lane_o,
     output logic                       align_sched_desc_valid_o,
     output event_desc_t                align_sched_desc_o,
-    output align_count_t               align_reg_count_o
+    output align_count_t               align_reg_count_o,
+    output logic                       align_upset_o
 );
 
   localparam int unsigned Pairs = Links / 2;
@@ -90,6 +91,7 @@ module bht_link_align
   logic         [EventIdWidth-1:0]                   event_id_q;
   logic                                              resync_q;
   logic                                              first_q;
+  logic         [       Links-1:0]                   missing_drop;
 
   hold_t        [       Links-1:0]                   hold_s3;
   hold_t        [       Links-1:0]                   hold_s5;
@@ -97,6 +99,12 @@ module bht_link_align
 
   event_desc_t                                       desc_q;
   align_count_t                                      count_q;
+
+  function automatic logic [Links-1:0] is_header_word(rx_word_t [Links-1:0] words);
+    logic [Links-1:0] header;
+    for (int link = 0; link < Links; link++) header[link] = words[link].is_header;
+    return header;
+  endfunction
 
   function automatic logic [VoteWidth-1:0] count_ones(logic [Links-1:0] bits);
     logic [VoteWidth-1:0] sum;
@@ -217,17 +225,39 @@ module bht_link_align
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      event_id_q <= '0;
       resync_q <= 1'b0;
-      first_q <= 1'b1;
-    end else if (timer_align_lock_i) begin
-      first_q <= 1'b1;
-    end else if (select_stage) begin
-      event_id_q <= event_id_d;
+    end else if (!timer_align_lock_i && select_stage) begin
       resync_q <= resync_d;
-      first_q <= 1'b0;
     end
   end
+
+  // the expected event ID and the first-event flag outlive the event, so they
+  // are held in three copies
+  logic [1:0] upset;
+
+  bht_tmr_reg #(
+      .Width(EventIdWidth)
+  ) u_tmr_event_id (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (!timer_align_lock_i && select_stage),
+      .d_i    (event_id_d),
+      .q_o    (event_id_q),
+      .upset_o(upset[0])
+  );
+
+  bht_tmr_reg #(
+      .ResetValue(1'b1)
+  ) u_tmr_first (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (timer_align_lock_i || select_stage),
+      .d_i    (timer_align_lock_i),
+      .q_o    (first_q),
+      .upset_o(upset[1])
+  );
+
+  assign align_upset_o = |upset;
 
   // link status in read order. A misaligned header overrides a fault in slots 1 and 2,
   // which are read before the event id is known.
@@ -300,8 +330,15 @@ module bht_link_align
     end
   end
 
-  assign align_rx_pop_o  = pop;
-  assign align_rx_drop_o = timeout | misaligned_set | {Links{timer_align_flush_i}};
+  // An enabled link without a header at the head of its buffer at the header
+  // read is flushed, so that a buffer thrown out of step by an upset realigns
+  // at the next header. Without an upset such a buffer is empty.
+  assign missing_drop = {Links{header_read}} & enable_q & ~(rx_align_present_i & is_header_word(
+      rx_align_word_i
+  ));
+
+  assign align_rx_pop_o = pop;
+  assign align_rx_drop_o = timeout | misaligned_set | missing_drop | {Links{timer_align_flush_i}};
 
   // lanes, each read word held twice for two cycles, then links 2p and 2p + 1 in turn
   always_ff @(posedge clk_i) begin

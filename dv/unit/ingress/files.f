@@ -1,4 +1,5 @@
 rtl/bht_pkg.sv
+rtl/bht_tmr_reg.sv
 rtl/bht_link_rx.sv
 rtl/bht_event_timer.sv
 rtl/bht_link_align.sv
