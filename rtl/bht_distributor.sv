@@ -110,6 +110,7 @@ module bht_distributor
   logic [NumSectors-1:0][PopWidth-1:0] sector_pop_count;
   dist_entry_t [NumSectors-1:0][NumReads-1:0] sector_head;
   logic [NumSectors-1:0][NumReads-1:0] sector_head_valid;
+  logic [NumSectors-1:0] sector_upset;
   // verilator lint_off UNUSEDSIGNAL
   logic [NumSectors-1:0][FillWidth-1:0] sector_fill;
   logic [NumSectors-1:0][NumReads-1:0] head_parity;
@@ -136,7 +137,8 @@ module bht_distributor
         .pop_count_i (sector_pop_count[sector]),
         .head_data_o (head_data),
         .head_valid_o(sector_head_valid[sector]),
-        .fill_o      (sector_fill[sector])
+        .fill_o      (sector_fill[sector]),
+        .upset_o     (sector_upset[sector])
     );
 
     for (genvar read = 0; read < NumReads; read++) begin : g_head
@@ -174,6 +176,17 @@ module bht_distributor
       .dist_sector_truncated_o(dist_sector_truncated_o)
   );
 
-  assign dist_reg_upset_o = 1'b0;
+  // copies that disagree, one flop as in every unit
+  logic upset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upset_q <= 1'b0;
+    end else begin
+      upset_q <= |sector_upset;
+    end
+  end
+
+  assign dist_reg_upset_o = upset_q;
 
 endmodule

@@ -18,7 +18,8 @@ module bht_sector_fifo
     input  logic [ PopWidth-1:0]                  pop_count_i,
     output logic [  NumRead-1:0][      Width-1:0] head_data_o,
     output logic [  NumRead-1:0]                  head_valid_o,
-    output logic [FillWidth-1:0]                  fill_o
+    output logic [FillWidth-1:0]                  fill_o,
+    output logic                                  upset_o
 );
 
   // Positions are interleaved over the banks, at least one bank per port, so
@@ -68,6 +69,12 @@ module bht_sector_fifo
   logic [NumRead-1:0][Width-1:0] head_q;
   logic [NumRead-1:0] head_valid_q;
 
+  position_t read_d;
+  position_t tail_d;
+  logic [FillWidth-1:0] fill_d;
+  logic [FillWidth-1:0] stored_d;
+  logic [NumRead-1:0] head_valid_d;
+
   logic [OffsetWidth-1:0] write_count;
   logic [PopWidth-1:0] head_count;
   logic [PopWidth-1:0] remain;
@@ -94,24 +101,88 @@ module bht_sector_fifo
     bypassed = (32'(write_count) < 32'(need - taken)) ? PopWidth'(write_count) : need - taken;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_q   <= '0;
-      tail_q   <= '0;
-      fill_q   <= '0;
-      stored_q <= '0;
-    end else if (flush_i) begin
-      read_q   <= '0;
-      tail_q   <= '0;
-      fill_q   <= '0;
-      stored_q <= '0;
+  // pointers and counts, in three copies
+  always_comb begin
+    if (flush_i) begin
+      read_d   = '0;
+      tail_d   = '0;
+      fill_d   = '0;
+      stored_d = '0;
     end else begin
-      read_q   <= advance(read_q, StepWidth'(taken) + StepWidth'(bypassed));
-      tail_q   <= advance(tail_q, StepWidth'(write_count));
-      fill_q   <= fill_q - FillWidth'(pop_count_i) + FillWidth'(write_count);
-      stored_q <= stored_q + FillWidth'(write_count) - FillWidth'(taken) - FillWidth'(bypassed);
+      read_d   = advance(read_q, StepWidth'(taken) + StepWidth'(bypassed));
+      tail_d   = advance(tail_q, StepWidth'(write_count));
+      fill_d   = fill_q - FillWidth'(pop_count_i) + FillWidth'(write_count);
+      stored_d = stored_q + FillWidth'(write_count) - FillWidth'(taken) - FillWidth'(bypassed);
     end
   end
+
+  typedef enum int unsigned {
+    UpsetRead,
+    UpsetTail,
+    UpsetFill,
+    UpsetStored,
+    UpsetHeadValid,
+    NumUpsets
+  } upset_e;
+
+  logic [NumUpsets-1:0] upset;
+
+  bht_tmr_reg #(
+      .Width($bits(position_t))
+  ) u_tmr_read (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (1'b1),
+      .d_i    (read_d),
+      .q_o    (read_q),
+      .upset_o(upset[UpsetRead])
+  );
+
+  bht_tmr_reg #(
+      .Width($bits(position_t))
+  ) u_tmr_tail (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (1'b1),
+      .d_i    (tail_d),
+      .q_o    (tail_q),
+      .upset_o(upset[UpsetTail])
+  );
+
+  bht_tmr_reg #(
+      .Width(FillWidth)
+  ) u_tmr_fill (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (1'b1),
+      .d_i    (fill_d),
+      .q_o    (fill_q),
+      .upset_o(upset[UpsetFill])
+  );
+
+  bht_tmr_reg #(
+      .Width(FillWidth)
+  ) u_tmr_stored (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (1'b1),
+      .d_i    (stored_d),
+      .q_o    (stored_q),
+      .upset_o(upset[UpsetStored])
+  );
+
+  bht_tmr_reg #(
+      .Width(NumRead)
+  ) u_tmr_head_valid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (1'b1),
+      .d_i    (head_valid_d),
+      .q_o    (head_valid_q),
+      .upset_o(upset[UpsetHeadValid])
+  );
+
+  assign upset_o = |upset;
 
   // banks
   logic [NumBanks-1:0][Width-1:0] read_bank_data;
@@ -198,15 +269,7 @@ module bht_sector_fifo
 
     assign head_load = pop_count_i != '0 || !head_valid_q[read];
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        head_valid_q[read] <= 1'b0;
-      end else if (flush_i) begin
-        head_valid_q[read] <= 1'b0;
-      end else begin
-        head_valid_q[read] <= read < 32'(remain) + 32'(taken) + 32'(bypassed);
-      end
-    end
+    assign head_valid_d[read] = !flush_i && read < 32'(remain) + 32'(taken) + 32'(bypassed);
 
     always_ff @(posedge clk_i) begin
       if (head_load) begin

@@ -6,7 +6,7 @@ depth 16
 abc bmc3
 
 [script]
-read_slang -D FORMAL -D FORMAL_DIST_WATCH bht_pkg.sv bht_event_seq.sv bht_sector_fifo.sv bht_dist_intake.sv bht_dist_lane.sv bht_dist_accept.sv bht_dist_pop.sv bht_distributor.sv bht_distributor_chk.sv dist_top.sv --top dist_top
+read_slang -D FORMAL -D FORMAL_DIST_WATCH bht_pkg.sv bht_tmr_reg.sv bht_event_seq.sv bht_sector_fifo.sv bht_dist_intake.sv bht_dist_lane.sv bht_dist_accept.sv bht_dist_pop.sv bht_distributor.sv bht_distributor_chk.sv dist_top.sv --top dist_top
 prep -top dist_top
 flatten
 chformal -remove c:*membership_rule* c:*g_watch?[234567]?.* c:*g_sector?[234567]?.*
@@ -17,6 +17,7 @@ setundef -zero -init
 
 [files]
 ../../rtl/bht_pkg.sv
+../../rtl/bht_tmr_reg.sv
 ../../rtl/bht_event_seq.sv
 ../../rtl/bht_sector_fifo.sv
 ../../rtl/bht_dist_intake.sv

@@ -1,4 +1,5 @@
 rtl/bht_pkg.sv
+rtl/bht_tmr_reg.sv
 rtl/bht_event_seq.sv
 rtl/bht_sector_fifo.sv
 rtl/bht_dist_intake.sv
