@@ -11,9 +11,7 @@ module bht_egress
 
     input sched_t      sched_egress_i,
     input event_desc_t sched_egress_desc_i,
-    // verilator lint_off UNUSEDSIGNAL
     input logic        sched_egress_table_error_i,
-    // verilator lint_on UNUSEDSIGNAL
 
     output logic                               egress_merge_rd_parity_o,
     output logic           [$clog2(Slots)-1:0] egress_merge_rd_slot_o,
@@ -170,7 +168,7 @@ module bht_egress
     assign trailer = '{
             kind: KindTrailer,
             reserved_hi: '0,
-            table_error: 1'b0,
+            table_error: sched_egress_table_error_i,
             event_tracks: summary.event_tracks,
             reserved_mid: '0,
             link_tracks: summary.link_tracks[link],

@@ -11,9 +11,7 @@ module bht_schedule
     input logic        align_sched_desc_valid_i,
     input event_desc_t align_sched_desc_i,
     input cfg_t        reg_sched_cfg_i,
-    // verilator lint_off UNUSEDSIGNAL
     input logic        geom_sched_table_drop_i,
-    // verilator lint_on UNUSEDSIGNAL
 
     output sched_t      sched_geom_o,
     output cfg_t        sched_geom_cfg_o,
@@ -145,10 +143,25 @@ module bht_schedule
     $error("bht_schedule: the descriptor must arrive before association starts");
   end
 
+  // Table drops of an event arrive in the Period cycles from its intake
+  // start, which span its slot DropFirst from phase DropPhase on and the
+  // start of the next slot.
+  localparam int unsigned DropFirst = slot_of(OfsDistIn);
+  localparam int unsigned DropPhase = phase_of(OfsDistIn);
+
+  if (DropFirst + 1 > DescLast) begin : g_drop_check
+    $error("bht_schedule: the table drops must end before egress");
+  end
+
   logic advance;
   logic [SchedIndexWidth-1:0] event_count_q;
   logic [PhaseWidth-1:0] phase_q;
+  logic [PhaseWidth-1:0] phase_d;
   logic [Slots-1:0] live_q;
+  logic [Slots-1:0] live_d;
+  logic [DescLast:DropFirst] slot_table_error_q;
+  logic [DescLast:DropFirst] slot_table_error_d;
+  logic unit_egress_table_error_q;
   cfg_t [CfgSlots-1:0] slot_cfg_q;
   event_desc_t [DescLast:DescFirst] slot_desc_q;
   logic desc_write;
@@ -159,29 +172,82 @@ module bht_schedule
 
   assign advance = align_sched_period_start_i & ~align_sched_flush_i;
 
-  // event numbering
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      event_count_q <= '0;
-    end else if (align_sched_period_start_i) begin
-      event_count_q <= event_count_q + 1'b1;
-    end
-  end
+  // numbering, phase and live slots, in three copies
+  logic [2:0] upset;
+
+  bht_tmr_reg #(
+      .Width(SchedIndexWidth)
+  ) u_tmr_event_count (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (align_sched_period_start_i),
+      .d_i    (event_count_q + 1'b1),
+      .q_o    (event_count_q),
+      .upset_o(upset[0])
+  );
 
   // phase of the newest event and the live slots; without a next start the
   // phase stops one past the period, where no unit is due
+  always_comb begin
+    phase_d = phase_q;
+    live_d  = live_q;
+    if (align_sched_flush_i) begin
+      phase_d = PhaseIdle;
+      live_d  = '0;
+    end else if (advance) begin
+      phase_d = PhaseWidth'(1);
+      live_d  = {live_q[Slots-2:0], 1'b1};
+    end else if (phase_q != PhaseIdle) begin
+      phase_d = phase_q + 1'b1;
+    end
+  end
+
+  bht_tmr_reg #(
+      .Width     (PhaseWidth),
+      .ResetValue(PhaseIdle)
+  ) u_tmr_phase (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (1'b1),
+      .d_i    (phase_d),
+      .q_o    (phase_q),
+      .upset_o(upset[1])
+  );
+
+  bht_tmr_reg #(
+      .Width(Slots)
+  ) u_tmr_live (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (1'b1),
+      .d_i    (live_d),
+      .q_o    (live_q),
+      .upset_o(upset[2])
+  );
+
+  // table error flag by slot, set by a drop in the event's intake window
+  always_comb begin
+    slot_table_error_d = slot_table_error_q;
+    if (geom_sched_table_drop_i && phase_q != PhaseIdle) begin
+      if (32'(phase_q) >= DropPhase) begin
+        slot_table_error_d[DropFirst] = slot_table_error_q[DropFirst] | live_q[DropFirst];
+      end else begin
+        slot_table_error_d[DropFirst+1] = slot_table_error_q[DropFirst+1] | live_q[DropFirst+1];
+      end
+    end
+    if (advance) begin
+      for (int unsigned slot = DescLast; slot > DropFirst; slot--) begin
+        slot_table_error_d[slot] = slot_table_error_d[slot-1];
+      end
+      slot_table_error_d[DropFirst] = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_q <= PhaseIdle;
-      live_q  <= '0;
-    end else if (align_sched_flush_i) begin
-      phase_q <= PhaseIdle;
-      live_q  <= '0;
-    end else if (advance) begin
-      phase_q <= PhaseWidth'(1);
-      live_q  <= {live_q[Slots-2:0], 1'b1};
-    end else if (phase_q != PhaseIdle) begin
-      phase_q <= phase_q + 1'b1;
+      slot_table_error_q <= '0;
+    end else begin
+      slot_table_error_q <= slot_table_error_d;
     end
   end
 
@@ -252,6 +318,25 @@ module bht_schedule
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unit_egress_table_error_q <= 1'b0;
+    end else if (g_unit[UnitEgress].due) begin
+      unit_egress_table_error_q <= slot_table_error_q[DescLast];
+    end
+  end
+
+  // copies that disagree, one flop as in every unit
+  logic upset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upset_q <= 1'b0;
+    end else begin
+      upset_q <= |upset;
+    end
+  end
+
   assign sched_geom_o = unit_q[UnitGeom];
   assign sched_geom_cfg_o = unit_cfg_q[UnitGeom];
   assign sched_dist_in_o = unit_q[UnitDistIn];
@@ -271,7 +356,7 @@ module bht_schedule
   assign sched_rank_cfg_o = unit_cfg_q[UnitRank];
   assign sched_egress_o = unit_q[UnitEgress];
   assign sched_egress_desc_o = unit_egress_desc_q;
-  assign sched_egress_table_error_o = 1'b0;
-  assign sched_reg_upset_o = 1'b0;
+  assign sched_egress_table_error_o = unit_egress_table_error_q;
+  assign sched_reg_upset_o = upset_q;
 
 endmodule

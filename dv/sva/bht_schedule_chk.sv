@@ -24,7 +24,9 @@ module bht_schedule_chk
     input sched_t sched_track_o,
     input sched_t sched_merge_o,
     input sched_t sched_rank_o,
-    input sched_t sched_egress_o
+    input sched_t sched_egress_o,
+    input logic geom_sched_table_drop_i,
+    input logic sched_egress_table_error_o
 );
 
   localparam int unsigned NumUnits = 9;
@@ -156,6 +158,35 @@ module bht_schedule_chk
   no_live_slot_past_period :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(|live_q && 32'(phase_q) > Period));
 
+  // Table drops by event age, set in the Period cycles from the intake start.
+  // The latency proof ties the drops low and leaves this model out, because its
+  // line would need its own lemmas there.
+`ifndef FORMAL
+  localparam int unsigned DropFirst = OfsDistIn;
+  localparam int unsigned DropLast = OfsDistIn + Period - 1;
+  localparam int unsigned EgressOffset = ofs_egress(EstimatorEnable);
+
+  logic [MaxOfs:1] drop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_q <= '0;
+    end else if (align_sched_flush_i) begin
+      drop_q <= '0;
+    end else begin
+      for (int ofs = 2; ofs <= MaxOfs; ofs++) begin
+        drop_q[ofs] <= drop_q[ofs-1] ||
+            (geom_sched_table_drop_i && due_q[ofs-1] && ofs - 1 >= DropFirst && ofs - 1 <= DropLast);
+      end
+      drop_q[1] <= 1'b0;
+    end
+  end
+
+  table_error_of_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !sched_egress_o.start || sched_egress_table_error_o == drop_q[EgressOffset]);
+`endif
+
 endmodule
 // verilator lint_on SYNCASYNCNET
 
@@ -173,6 +204,8 @@ bind bht_schedule bht_schedule_chk #(
     .sched_dist_in_o           (sched_dist_in_o),
     .sched_fill_o              (sched_fill_o),
     .sched_scan_o              (sched_scan_o),
+    .geom_sched_table_drop_i   (geom_sched_table_drop_i),
+    .sched_egress_table_error_o(sched_egress_table_error_o),
     .sched_assoc_o             (sched_assoc_o),
     .sched_track_o             (sched_track_o),
     .sched_merge_o             (sched_merge_o),
