@@ -13,6 +13,7 @@ module bht_egress_chk
     // verilator lint_off UNUSEDSIGNAL
     input sched_t sched_egress_i,
     // verilator lint_on UNUSEDSIGNAL
+    input logic   sched_egress_table_error_i,
 
     input logic parity_q,
     input logic [$clog2(Slots)-1:0] egress_merge_rd_slot_o,
@@ -91,6 +92,17 @@ module bht_egress_chk
       word_trailer |-> summary == header_summary_q)
   else $error("the trailer reads a summary rewritten since the header");
 
+  // table error flag of the event, valid with the start
+  logic table_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_error_q <= 1'b0;
+    end else if (sched_egress_i.start) begin
+      table_error_q <= sched_egress_table_error_i;
+    end
+  end
+
   // vertex fields expected from the event's result, untagged without the histogrammer
   logic expected_tagged;
   logic [VertexBinWidth-1:0] expected_bin;
@@ -132,6 +144,13 @@ module bht_egress_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         framing && since_q == SinceWidth'(LastWord) |-> tx_data_o[link][63:60] == KindTrailer)
     else $error("trailer kind");
+
+    trailer_table_error :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        framing && since_q == SinceWidth'(LastWord) |->
+        tx_data_o[link][63:32] == {KindTrailer, 11'b0, table_error_q, tx_data_o[link][47:40], 2'b0,
+                                   tx_data_o[link][37:32]})
+    else $error("%m: trailer table error or reserved bits");
 
     empty_slot_is_zero :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
