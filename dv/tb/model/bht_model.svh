@@ -49,7 +49,9 @@ endclass
 `include "model/bht_model_crc.svh"
 `include "model/bht_model_cfg.svh"
 `include "model/bht_model_lut.svh"
+`include "model/bht_model_ecc.svh"
 `include "model/bht_model_event.svh"
+`include "model/bht_model_table.svh"
 `include "model/bht_model_engine.svh"
 
 typedef struct {
@@ -69,12 +71,34 @@ typedef struct {
   bit [15:0] id;
 } bht_model_status_id_t;
 
+// increment of a table counter or of the corrected upsets, settled delay cycles after cycle
+typedef struct {
+  longint cycle;
+  int index;
+  int delay;
+  bit certain;
+} bht_model_item_t;
+
+typedef struct {
+  longint cycle;
+  int pair;
+  int index;
+  bit certain;
+} bht_model_find_t;
+
+typedef struct {
+  longint first;
+  longint last;
+} bht_model_window_t;
+
 typedef enum int {
   BhtModelRegNone,
   BhtModelRegId,
   BhtModelRegBuild,
   BhtModelRegCtrl,
   BhtModelRegStatus,
+  BhtModelRegScrub,
+  BhtModelRegTableError,
   BhtModelRegStage,
   BhtModelRegActive,
   BhtModelRegCounter,
@@ -89,6 +113,20 @@ class bht_model;
   localparam int OutWords = int'(bht_pkg::OutFrameWords);
   localparam int NumCounters = BhtModelCounters;
   localparam int CounterMax = 65535;
+
+  // table counters and the corrected upsets
+  localparam int CountCorrections = 113;
+  localparam int CountUncorrectable = 114;
+  localparam int CountTableDrops = 115;
+  localparam int CountSweeps = 116;
+  localparam int CountUpsets = 117;
+
+  // first lookup after the period start, the busy cycles of an event and the delays after
+  // which a table event or an upset is in a counter read
+  localparam int LookupOffset = Skew + 8;
+  localparam int LookupCycles = 2 * StubSlots;
+  localparam int TableCountDelay = 12;
+  localparam int UpsetCountDelay = 4;
 
   bit estimator_en;
   bit vertex_en;
@@ -108,6 +146,7 @@ class bht_model;
   longint lock_change;
   longint last_clear;
   longint last_end;
+  longint table_last;
   longint unlock_at[$];
   bht_model_header_t headers[$];
 
@@ -128,11 +167,32 @@ class bht_model;
   bit read_alternative_valid;
   bit [31:0] read_alternative;
 
-  // geometry tables
-  bht_model_lut lut_now;
+  // geometry tables, as stored and as the events see them
+  bht_model_table table_state;
   bht_model_lut lut_event;
-  bit lut_written[9][256];
   bht_model_lut_write_t lut_queue[$];
+  bht_model_event table_events[$];
+  bit scrub_reg;
+  bit scrub_effective;
+  bht_model_item_t items[$];
+  bht_model_find_t finds[$];
+  bit [31:0] table_error;
+  longint table_error_cycle;
+  bit table_error_exact;
+  bit table_unsure;
+  int unknown_lookups;
+  bit upset_noted[longint];
+  bht_model_note_t table_log[$];
+  bit keep_table_log;
+
+  // the last table access, for the completion check
+  bit table_access;
+  longint table_cycle;
+  longint table_done;
+  bit slverr_known;
+
+  // events whose output frames are not compared
+  bht_model_window_t tolerated[$];
 
   // counters, low and high bound
   int count_low[NumCounters];
@@ -160,7 +220,7 @@ class bht_model;
     estimator_en = estimator;
     vertex_en = vertex;
     engine = new(estimator_en, vertex_en);
-    lut_now = new();
+    table_state = new();
     lut_event = new();
     started = 1'b0;
     now = 0;
@@ -232,6 +292,17 @@ class bht_model;
     end
     open_events.delete();
     sent_events.delete();
+    table_events.delete();
+    table_state.reset();
+    scrub_reg = 1'b0;
+    scrub_effective = 1'b0;
+    items.delete();
+    finds.delete();
+    table_error = '0;
+    table_error_cycle = -1;
+    table_error_exact = 1'b1;
+    table_unsure = 1'b0;
+    upset_noted.delete();
   endfunction
 
   // cycle bookkeeping
@@ -255,6 +326,8 @@ class bht_model;
     while (status_queue.size() > 0 && status_queue[0].cycle <= cycle)
     status_id = status_queue.pop_front().id;
     if (in_reset) return;
+    settle(cycle);
+    scrub_effective = scrub_reg;
     foreach (open_events[i]) begin
       if (!open_events[i].id_decided && open_events[i].t0 + Skew < cycle) decide_id(open_events[i]);
     end
@@ -273,7 +346,9 @@ class bht_model;
     cfg = new(active);
     event_new = new(cycle, cfg, first_after_lock);
     first_after_lock = 1'b0;
+    if (is_tolerated(cycle)) event_new.certain = 1'b0;
     open_events.push_back(event_new);
+    table_events.push_back(event_new);
     next_t0 = cycle + Period;
   endfunction
 
@@ -287,8 +362,14 @@ class bht_model;
     foreach (sent_events[i]) add_counts(sent_events[i], 1'b0);
     open_events.delete();
     sent_events.delete();
-    locked = 1'b0;
+    locked  = 1'b0;
     t_ready = cycle + Skew;
+
+    // lookups stop, and those near the re-lock may have their drops flushed
+    table_events.delete();
+    foreach (items[i])
+    if (items[i].index == CountTableDrops && items[i].cycle >= cycle - TableCountDelay)
+      items[i].certain = 1'b0;
 
     // dropped events whose ID has not reached STATUS never do
     while (status_queue.size() > 0 && status_queue[$].cycle > cycle) void'(status_queue.pop_back());
@@ -423,7 +504,8 @@ class bht_model;
   endfunction
 
   function bht_model_event event_of(bit [15:0] event_id);
-    for (int i = history.size() - 1; i >= 0; i--) if (history[i].event_id == event_id) return history[i];
+    for (int i = history.size() - 1; i >= 0; i--)
+    if (history[i].event_id == event_id) return history[i];
     return null;
   endfunction
 
@@ -470,6 +552,13 @@ class bht_model;
     end
     foreach (open_events[i]) open_events[i].certain = 1'b0;
     foreach (sent_events[i]) sent_events[i].certain = 1'b0;
+
+    // table increments and finds on their way to the registers may come before the clear
+    foreach (items[i]) if (items[i].cycle < now) items[i].certain = 1'b0;
+    foreach (finds[i]) if (finds[i].cycle < now) finds[i].certain = 1'b0;
+    table_error = '0;
+    table_error_cycle = -1;
+    table_error_exact = 1'b1;
   endfunction
 
   // output frames cut from this cycle on
@@ -510,12 +599,191 @@ class bht_model;
     lock_change = cycle;
   endfunction
 
+  // table cycles
+
+  function void table_step(longint t);
+    bht_model_event ev = null;
+    while (table_events.size() > 0 && table_events[0].t0 + LookupOffset + LookupCycles <= t)
+    void'(table_events.pop_front());
+    if (table_events.size() > 0 && table_events[0].t0 + LookupOffset <= t) ev = table_events[0];
+    if (ev != null) begin
+      for (int pair = 0; pair < 9; pair++) lookup(ev, pair, int'(t - ev.t0 - LookupOffset), t);
+    end else begin
+      table_state.free_cycle(t, scrub_effective);
+    end
+    table_state.resolve(t);
+    take_notes();
+  endfunction
+
+  // a lookup reads the table for a valid stub of a slot that its link's status lets through
+  function bit stub_read(bht_model_event ev, int link, int k, longint t);
+    if (!ev.cfg.link_enable[link] || !ev.hdr_seen[link]) return 1'b0;
+    if (in_frame[link] && frame_event[link] == ev) catch_up(link, t);
+    if (!ev.header_matches(link)) return 1'b0;
+    if (ev.fault[link] != BhtModelNoFault && ev.fault_k[link] <= k) return 1'b0;
+    return ev.slot[link][k-1][63];
+  endfunction
+
+  function void lookup(bht_model_event ev, int pair, int u, longint t);
+    int member = u % 2;
+    int k = u / 2 + 1;
+    int link = 2 * pair + member;
+    bht_model_read_t r;
+    if (!stub_read(ev, link, k, t)) return;
+    r = table_state.read(t, pair, 128 * member + int'(ev.slot[link][k-1][62:56]),
+                         BhtModelReaderLookup);
+    if (r.outcome == BhtModelEccUnknown) begin
+      if (unknown_lookups == 0)
+        $display(
+            "model: lookup of pair %0d entry %0d, never written, at cycle %0d", pair, r.index, t
+        );
+      unknown_lookups++;
+      return;
+    end
+    ev.lookup_done[link][k-1] = 1'b1;
+    ev.lookup_outcome[link][k-1] = r.outcome;
+    ev.lookup_entry[link][k-1] = r.data;
+  endfunction
+
+  function void take_notes();
+    bht_model_note_t n;
+    while (table_state.notes.size() > 0) begin
+      n = table_state.notes.pop_front();
+      case (n.kind)
+        BhtModelNoteRead: begin
+          if (n.outcome == BhtModelEccUncorrectable) begin
+            add_item(CountUncorrectable, n.cycle, TableCountDelay);
+            add_find(n.cycle, n.pair, n.index);
+          end
+          if (n.outcome == BhtModelEccUnknown) table_unsure = 1'b1;
+        end
+        BhtModelNoteDrop: add_item(CountTableDrops, n.cycle, TableCountDelay);
+        BhtModelNoteCorrection: add_item(CountCorrections, n.cycle, TableCountDelay);
+        BhtModelNoteSweep: add_item(CountSweeps, n.cycle, TableCountDelay);
+        default: ;
+      endcase
+      if (keep_table_log && table_log.size() < 4096) table_log.push_back(n);
+    end
+  endfunction
+
+  // an increment at cycle reaches the counter in one of the next delay cycles
+  function void add_item(int index, longint cycle, int delay);
+    if (in_reset || cycle < reset_end || last_clear >= cycle + delay) return;
+    items.push_back('{cycle: cycle, index: index, delay: delay, certain: last_clear <= cycle});
+  endfunction
+
+  function void add_find(longint cycle, int pair, int index);
+    if (in_reset || cycle < reset_end || last_clear >= cycle + TableCountDelay) return;
+    finds.push_back('{cycle: cycle, pair: pair, index: index, certain: last_clear <= cycle});
+  endfunction
+
+  function void settle(longint cycle);
+    bht_model_item_t kept [$];
+    bht_model_find_t later[$];
+    foreach (items[i]) begin
+      if (items[i].cycle + items[i].delay <= cycle) bump(items[i].index, 1, items[i].certain);
+      else kept.push_back(items[i]);
+    end
+    items = kept;
+
+    // of finds in one cycle the lowest pair is kept
+    foreach (finds[i]) begin
+      if (finds[i].cycle + TableCountDelay > cycle) begin
+        later.push_back(finds[i]);
+        continue;
+      end
+      if (finds[i].cycle == table_error_cycle && int'(table_error[11:8]) < finds[i].pair) continue;
+      table_error = {1'b1, 19'b0, 4'(finds[i].pair), 8'(finds[i].index)};
+      table_error_cycle = finds[i].cycle;
+      table_error_exact = finds[i].certain;
+    end
+    finds = later;
+  endfunction
+
+  function void table_counter(int index, longint cycle, output bit [31:0] rdata, output bit exact);
+    int high = count_high[index];
+    foreach (items[i]) if (items[i].index == index && items[i].cycle < cycle) high++;
+    if (high > CounterMax) high = CounterMax;
+    rdata = 32'(count_low[index]);
+    exact = count_low[index] == high && (index == CountUpsets || !table_unsure);
+  endfunction
+
+  function bit table_error_known(longint cycle);
+    foreach (finds[i]) if (finds[i].cycle < cycle) return 1'b0;
+    return table_error_exact && !table_unsure;
+  endfunction
+
+  // testbench hooks
+
+  // a table access enters its first access cycle
+  function void apb_begin(longint cycle, bit write, bit [15:0] addr, bit [31:0] wdata,
+                          bit [3:0] strb);
+    bht_model_reg_e kind;
+    int index;
+    advance(cycle);
+    kind = decode({addr[15:2], 2'b00}, index);
+    if (!(kind == BhtModelRegLutHigh && write && strb == 4'hF) &&
+        !(kind inside {BhtModelRegLutLow, BhtModelRegLutHigh} && !write))
+      return;
+    table_state.apb_active = 1'b1;
+    table_state.apb_write  = write;
+    table_state.apb_pair   = index / 256;
+    table_state.apb_index  = index % 256;
+    table_state.apb_high   = wdata;
+    table_state.apb_code   = bht_model_ecc::encode({wdata, holding});
+    table_state.apb_cycle  = -1;
+    table_state.apb_first  = in_reset ? -1 : (cycle < reset_end ? reset_end : cycle);
+  endfunction
+
+  // bits inverted in the stored word of an entry after this cycle's table access
+  function void table_flip(longint cycle, int pair, int index, bit [71:0] mask);
+    advance(cycle);
+    table_state.flip(pair, index, mask);
+  endfunction
+
+  // bits inverted in the code word of the held apb table write, or of a pair's write-back
+  function void request_flip(bit [71:0] mask);
+    if (table_state.apb_active) table_state.apb_code ^= mask;
+  endfunction
+
+  function void writeback_flip(int pair, bit [71:0] mask);
+    if (table_state.wb_valid[pair]) table_state.wb_code[pair] ^= mask;
+  endfunction
+
+  // one copy of a protected register differs from the others in this cycle
+  function void note_upset(longint cycle);
+    advance(cycle);
+    if (in_reset || upset_noted.exists(cycle)) return;
+    upset_noted[cycle] = 1'b1;
+    add_item(CountUpsets, cycle, UpsetCountDelay);
+  endfunction
+
+  // events with their period start in the window leave uncompared and counted as uncertain
+  function void tolerate(longint first, longint last);
+    tolerated.push_back('{first: first, last: last});
+    foreach (open_events[i]) if (is_tolerated(open_events[i].t0)) open_events[i].certain = 1'b0;
+    foreach (sent_events[i]) if (is_tolerated(sent_events[i].t0)) sent_events[i].certain = 1'b0;
+  endfunction
+
+  function bit is_tolerated(longint t0);
+    foreach (tolerated[i]) if (t0 >= tolerated[i].first && t0 <= tolerated[i].last) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function void reset_release(longint cycle);
     advance(cycle);
     in_reset = 1'b0;
     reset_end = cycle + 2;
     t_ready = reset_end + Skew;
     lock_change = cycle;
+    table_last = reset_end - 1;
+
+    // a held table access starts again in the first cycle out of reset, with the cleared low word
+    if (table_state.apb_active) begin
+      table_state.apb_first = reset_end;
+      table_state.apb_cycle = -1;
+      table_state.apb_code  = bht_model_ecc::encode({table_state.apb_high, holding});
+    end
   endfunction
 
   function void link_word(int link, longint cycle, bit ctrl, bit [63:0] data);
@@ -580,7 +848,7 @@ class bht_model;
       if ((offset % 32) / 4 < 5) return 5 * (offset / 32) + (offset % 32) / 4;
       return -1;
     end
-    if (addr >= 16'h0800 && addr <= 16'h0858) return 90 + int'(addr - 16'h0800) / 4;
+    if (addr >= 16'h0800 && addr <= 16'h086C) return 90 + int'(addr - 16'h0800) / 4;
     return -1;
   endfunction
 
@@ -590,6 +858,8 @@ class bht_model;
     if (addr == 16'h0004) return BhtModelRegBuild;
     if (addr == 16'h0008) return BhtModelRegCtrl;
     if (addr == 16'h000C) return BhtModelRegStatus;
+    if (addr == 16'h0010) return BhtModelRegScrub;
+    if (addr == 16'h0014) return BhtModelRegTableError;
     if (addr >= 16'h0100 && addr <= 16'h013C) begin
       index = int'(addr - 16'h0100) / 4;
       return BhtModelRegStage;
@@ -619,6 +889,8 @@ class bht_model;
     rdata = '0;
     slverr = 1'b0;
     exact = 1'b1;
+    slverr_known = 1'b1;
+    table_access = 1'b0;
     read_alternative_valid = 1'b0;
     read_alternative = '0;
     word_addr = {addr[15:2], 2'b00};
@@ -630,9 +902,37 @@ class bht_model;
       return;
     end
 
+    // a table access took its table cycle before now, or takes it now when its start was not seen
+    if (kind == BhtModelRegLutHigh && write && strb == 4'hF ||
+        kind inside {BhtModelRegLutLow, BhtModelRegLutHigh} && !write) begin
+      if (!table_state.apb_active) apb_begin(cycle, write, addr, wdata, strb);
+      if (table_state.apb_cycle < 0) table_state.apb_take(cycle);
+      table_state.apb_active = 1'b0;
+      table_access = 1'b1;
+      table_cycle = table_state.apb_cycle;
+      table_done = table_cycle + (write ? 1 : 3);
+      if (write && table_state.apb_outcome == BhtModelEccUncorrectable) begin
+        slverr = 1'b1;
+        return;
+      end
+      if (!write) begin
+        case (table_state.apb_outcome)
+          BhtModelEccUncorrectable: slverr = 1'b1;
+          BhtModelEccUnknown: begin
+            exact = 1'b0;
+            slverr_known = 1'b0;
+          end
+          default:
+          rdata = kind == BhtModelRegLutHigh ? table_state.apb_data[63:32] :
+                                               table_state.apb_data[31:0];
+        endcase
+        return;
+      end
+    end
+
     if (write) begin
       if (strb != 4'hF || !(kind inside {BhtModelRegCtrl, BhtModelRegStage, BhtModelRegLutLow,
-                                         BhtModelRegLutHigh})) begin
+                                         BhtModelRegLutHigh, BhtModelRegScrub})) begin
         slverr = 1'b1;
         return;
       end
@@ -649,10 +949,9 @@ class bht_model;
           if (wdata[2]) clear_counters();
         end
         BhtModelRegStage: staging[index] = wdata & stage_mask(index);
+        BhtModelRegScrub: scrub_reg = wdata[0];
         BhtModelRegLutLow: holding = wdata;
         BhtModelRegLutHigh: begin
-          lut_now.entry[pair][entry] = {wdata, holding};
-          lut_written[pair][entry]   = 1'b1;
           if (locked)
             lut_queue.push_back('{cycle: cycle, pair: pair, index: entry,
                                 value: {wdata, holding}});
@@ -676,6 +975,11 @@ class bht_model;
           read_alternative = rdata | 32'h2;
         end
       end
+      BhtModelRegScrub: rdata = {31'b0, scrub_reg};
+      BhtModelRegTableError: begin
+        rdata = table_error;
+        exact = table_error_known(cycle);
+      end
       BhtModelRegStage: rdata = staging[index];
       BhtModelRegActive: begin
         rdata = active[index];
@@ -685,14 +989,12 @@ class bht_model;
         end
       end
       BhtModelRegCounter: begin
-        rdata = 32'(count_low[index]);
-        exact = !counter_pending(index) && cycle - lock_change >= 3 * Period &&
-            count_low[index] == count_high[index];
-      end
-      BhtModelRegLutLow, BhtModelRegLutHigh: begin
-        rdata = kind == BhtModelRegLutHigh ? lut_now.entry[pair][entry][63:32] :
-                                             lut_now.entry[pair][entry][31:0];
-        exact = lut_written[pair][entry];
+        if (index >= CountCorrections) table_counter(index, cycle, rdata, exact);
+        else begin
+          rdata = 32'(count_low[index]);
+          exact = !counter_pending(index) && cycle - lock_change >= 3 * Period &&
+              count_low[index] == count_high[index];
+        end
       end
       default: ;
     endcase
@@ -710,7 +1012,11 @@ class bht_model;
       if (!locked && missed >= reset_end) check_lock(missed);
     end
     last_end = cycle;
-    while (open_events.size() > 0 && open_events[0].t0 + Skew + Period - 2 <= cycle)
+    for (longint t = table_last + 1; t <= cycle; t++) if (t >= reset_end) table_step(t);
+    table_last = cycle;
+
+    // an event is computed once its last lookup has read the table
+    while (open_events.size() > 0 && open_events[0].t0 + LookupOffset + LookupCycles - 1 <= cycle)
     finalize(open_events.pop_front());
     while (sent_events.size() > 0 && sent_events[0].done_cycle <= cycle)
     add_counts(sent_events.pop_front(), 1'b1);

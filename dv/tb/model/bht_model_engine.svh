@@ -121,6 +121,17 @@ class bht_model_engine;
     return row >= 0 && row < Rows;
   endfunction
 
+  // entry that the lookup of a stub read, corrected, or the table's entry for an event whose
+  // lookups were not seen; returns 0 for a stub dropped for an uncorrectable entry
+  static function bit table_entry(bht_model_event ev, bht_model_lut lut, int link, int k,
+                                  output bit [63:0] entry);
+    entry = lut.entry[link/2][128*(link%2)+int'(ev.slot[link][k-1][62:56])];
+    if (!ev.lookup_done[link][k-1]) return 1'b1;
+    if (ev.lookup_outcome[link][k-1] == BhtModelEccUncorrectable) return 1'b0;
+    entry = ev.lookup_entry[link][k-1];
+    return 1'b1;
+  endfunction
+
   // geometry lookup and bend filter, returns 0 for a dropped stub
   static function bit geometry(bit [63:0] entry, bit [63:0] word, int bend_tol, output int phi,
                                output int z, output int stub_radius, output int layer,
@@ -622,7 +633,9 @@ class bht_model_engine;
       crc = 32'hFFFF_FFFF;
       for (int w = 0; w < OutWords - 1; w++)
         crc = bht_model_crc::add_word(crc, ev.out_data[out][w]);
-      ev.out_data[out][OutWords-1] = {4'hC, 12'h000, 8'(kept.size()), 2'b00, 6'(on_link), crc};
+      ev.out_data[out][OutWords-1] = {
+        4'hC, 11'h000, ev.table_error, 8'(kept.size()), 2'b00, 6'(on_link), crc
+      };
     end
   endfunction
 
@@ -632,6 +645,7 @@ class bht_model_engine;
     bht_model_copy_t copy;
     bht_model_track_t track;
     bit [63:0] word;
+    bit [63:0] entry;
     int link;
     int phi;
     int z;
@@ -654,6 +668,8 @@ class bht_model_engine;
     end
     ev.truncated_flag = '0;
     ev.overflow_flag  = '0;
+    ev.table_drops = 0;
+    ev.table_error = 1'b0;
     for (int s = 0; s < 8; s++) ev.truncated[s] = 0;
 
     // intake by stub cycle, then pair
@@ -664,8 +680,13 @@ class bht_model_engine;
           if (!ev.slot_used(link, k)) continue;
           word = ev.slot[link][k-1];
           if (!word[63]) continue;
+          if (!table_entry(ev, lut, link, k, entry)) begin
+            ev.table_drops++;
+            ev.table_error = 1'b1;
+            continue;
+          end
           if (!geometry(
-                  lut.entry[pair][128*member+int'(word[62:56])],
+                  entry,
                   word,
                   cfg.bend_tol,
                   phi,

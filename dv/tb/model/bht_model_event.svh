@@ -19,8 +19,8 @@ typedef enum int {
   BhtModelFramingFault
 } bht_model_fault_e;
 
-// counter slots, from the link error counters up to the duplicate removals
-localparam int BhtModelCounters = 113;
+// counter slots, from the link error counters up to the corrected upsets
+localparam int BhtModelCounters = 118;
 
 typedef struct {
   int phi;
@@ -76,6 +76,11 @@ class bht_model_event;
   bit [31:0] trailer_crc[18];
   bit [63:0] slot[18][StubSlots];
 
+  // table lookups of the stub slots, in the cycles they read the table
+  bit lookup_done[18][StubSlots];
+  bht_model_ecc_e lookup_outcome[18][StubSlots];
+  bit [63:0] lookup_entry[18][StubSlots];
+
   // results
   bht_model_status_e status[18];
   int increment[BhtModelCounters];
@@ -83,6 +88,8 @@ class bht_model_event;
   bit [7:0] truncated_flag;
   bit [7:0] overflow_flag;
   int track_count;
+  int table_drops;
+  bit table_error;
   bit [63:0] out_data[4][OutWords];
 
   // every fitted track in address order and what became of it
@@ -94,6 +101,7 @@ class bht_model_event;
     cfg = config_set;
     first = first_after_lock;
     certain = 1'b1;
+    foreach (lookup_done[link, k]) lookup_done[link][k] = 1'b0;
   endfunction
 
   function void start_frame(int link, bit [63:0] data);
