@@ -15,6 +15,11 @@ class bht_apb_item;
   bit [31:0] expected_rdata;
   bit expected_slverr;
   bit exact;
+  bit slverr_known = 1;
+  bit begun;
+  longint first_access;
+  bit table_access;
+  longint table_cycle;
 endclass
 
 class bht_apb_master;

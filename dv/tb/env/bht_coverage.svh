@@ -17,6 +17,21 @@ typedef enum int {
   CoverRejectChi2
 } cover_reject_e;
 
+// protected groups of state, as the upset tests name them
+typedef enum int {
+  CoverUpsetStaging,
+  CoverUpsetActive,
+  CoverUpsetCommitPending,
+  CoverUpsetScrubEnable,
+  CoverUpsetHold,
+  CoverUpsetTableRequest,
+  CoverUpsetWriteBack,
+  CoverUpsetTimer,
+  CoverUpsetSchedule,
+  CoverUpsetFifoPointers,
+  CoverUpsetResetChains
+} cover_upset_e;
+
 // functional coverage of the top-level testbench, from the pins, the generator and the model
 class bht_coverage;
   bht_model model;
@@ -53,6 +68,12 @@ class bht_coverage;
   int reset_length;
   int first_access;
   bit first_header;
+  int table_reader;
+  int table_outcome;
+  int table_collision;
+  int flip_bits;
+  bit flip_check;
+  int upset_group;
 
   // bookkeeping
   longint last_t0 = -1;
@@ -245,6 +266,64 @@ class bht_coverage;
     cp_header: coverpoint first_header {bins header = {1};}
   endgroup
 
+  covergroup cg_table_read;
+    cp_reader: coverpoint table_reader {
+      bins lookup = {BhtModelReaderLookup};
+      bins scrub = {BhtModelReaderScrub};
+      bins apb = {BhtModelReaderApb};
+    }
+    cp_outcome: coverpoint table_outcome {
+      bins clean = {BhtModelEccClean};
+      bins single = {BhtModelEccSingle};
+      bins uncorrectable = {BhtModelEccUncorrectable};
+    }
+    x_reader_outcome: cross cp_reader, cp_outcome;
+  endgroup
+
+  covergroup cg_table_collision;
+    cp_case: coverpoint table_collision {
+      bins apb_write_cancels_write_back = {BhtModelNoteWritebackCancelled};
+      bins apb_write_after_read = {BhtModelNoteFindAfterApbWrite};
+      bins apb_over_write_back = {BhtModelNoteApbOverWriteback};
+      bins apb_over_scrub = {BhtModelNoteApbOverScrub};
+      bins write_back_over_scrub = {BhtModelNoteWritebackOverScrub};
+      bins second_find = {BhtModelNoteFindSameEntry};
+      bins find_before_write_back = {BhtModelNoteFindAfterWriteback};
+      bins find_while_other_pending = {BhtModelNoteFindOtherEntry};
+      bins write_back_dropped = {BhtModelNoteWritebackDropped};
+      bins apb_write_failed = {BhtModelNoteApbWriteFailed};
+    }
+  endgroup
+
+  covergroup cg_table_flip;
+    cp_bits: coverpoint flip_bits {
+      bins single = {1};
+      bins double = {2};
+      bins more = {[3 : 72]};
+    }
+    cp_check: coverpoint flip_check {
+      bins entry = {0};
+      bins check_bits = {1};
+    }
+    x_bits_check: cross cp_bits, cp_check;
+  endgroup
+
+  covergroup cg_upset;
+    cp_group: coverpoint upset_group {
+      bins staging = {CoverUpsetStaging};
+      bins active = {CoverUpsetActive};
+      bins commit_pending = {CoverUpsetCommitPending};
+      bins scrub_enable = {CoverUpsetScrubEnable};
+      bins hold = {CoverUpsetHold};
+      bins table_request = {CoverUpsetTableRequest};
+      bins write_back = {CoverUpsetWriteBack};
+      bins timer = {CoverUpsetTimer};
+      bins schedule = {CoverUpsetSchedule};
+      bins fifo_pointers = {CoverUpsetFifoPointers};
+      bins reset_chains = {CoverUpsetResetChains};
+    }
+  endgroup
+
   function new(bht_model model_handle, bit estimator, bit vertex);
     model = model_handle;
     estimator_en = estimator;
@@ -267,6 +346,59 @@ class bht_coverage;
     cg_reset = new();
     cg_first_cycle = new();
     cg_first_header = new();
+    cg_table_read = new();
+    cg_table_collision = new();
+    cg_table_flip = new();
+    cg_upset = new();
+    model.keep_table_log = 1'b1;
+  endfunction
+
+  // upset of one protected group, named as in the state table of the specification; case,
+  // hyphens and underscores do not matter
+  function void sample_upset(string group);
+    string name = group.tolower();
+    for (int i = 0; i < name.len(); i++) if (name[i] inside {"-", "_"}) name[i] = " ";
+    case (name)
+      "staging": upset_group = CoverUpsetStaging;
+      "active": upset_group = CoverUpsetActive;
+      "commit pending": upset_group = CoverUpsetCommitPending;
+      "scrub enable": upset_group = CoverUpsetScrubEnable;
+      "hold": upset_group = CoverUpsetHold;
+      "table request": upset_group = CoverUpsetTableRequest;
+      "write back": upset_group = CoverUpsetWriteBack;
+      "timer": upset_group = CoverUpsetTimer;
+      "schedule": upset_group = CoverUpsetSchedule;
+      "fifo pointers": upset_group = CoverUpsetFifoPointers;
+      "reset chains": upset_group = CoverUpsetResetChains;
+      default: begin
+        $error("coverage: no protected group named \"%s\"", group);
+        return;
+      end
+    endcase
+    cg_upset.sample();
+  endfunction
+
+  function void table_flip(bit [71:0] mask);
+    flip_bits  = $countones(mask);
+    flip_check = mask[71:64] != 0;
+    cg_table_flip.sample();
+  endfunction
+
+  // reads by reader and outcome, and the requests that met
+  function void table_notes();
+    while (model.table_log.size() > 0) begin
+      bht_model_note_t n = model.table_log.pop_front();
+      if (n.kind == BhtModelNoteRead) begin
+        if (n.outcome == BhtModelEccUnknown) continue;
+        table_reader  = n.reader;
+        table_outcome = n.outcome;
+        cg_table_read.sample();
+      end else if (!(n.kind inside {BhtModelNoteDrop, BhtModelNoteQueued, BhtModelNoteCorrection,
+                                    BhtModelNoteSweep})) begin
+        table_collision = n.kind;
+        cg_table_collision.sample();
+      end
+    end
   endfunction
 
   function int period_phase(longint cycle);
@@ -341,6 +473,7 @@ class bht_coverage;
     rx_active = rx_before || rx_valid != 0;
     rx_before = rx_valid != 0;
     tx_active = tx_valid != 0;
+    table_notes();
     if (cycle == release_cycle + 2) begin
       for (int l = 0; l < NumLinks; l++) begin
         if (rx_valid[l] && rx_ctrl[l] && rx_data[l][63:60] == 4'hA) first_header = 1'b1;
@@ -428,6 +561,7 @@ class bht_coverage;
     bht_model_copy_t copies[8][$];
     bht_model_copy_t copy;
     bit [63:0] word;
+    bit [63:0] entry;
     int phi, z, radius_value, layer, col_lo, col_hi, link;
     bit in_phi[2];
     bit in_eta;
@@ -441,8 +575,9 @@ class bht_coverage;
           if (!ev.slot_used(link, k)) continue;
           word = ev.slot[link][k-1];
           if (!word[63]) continue;
+          if (!bht_model_engine::table_entry(ev, lut, link, k, entry)) continue;
           if (!bht_model_engine::geometry(
-                  lut.entry[pair][128*member+int'(word[62:56])],
+                  entry,
                   word,
                   cfg.bend_tol,
                   phi,

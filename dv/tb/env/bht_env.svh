@@ -1,5 +1,6 @@
 class bht_env;
   virtual bht_tb_if vif;
+  virtual bht_upset_if upset;
   bit estimator_en;
   bit vertex_en;
   bht_model model;
@@ -102,6 +103,12 @@ class bht_env;
       vif.rx_ctrl  <= rx_ctrl;
       for (int l = 0; l < NumLinks; l++) vif.rx_data[l] <= rx_data[l];
       apb.step(cycle);
+      if (apb.state == bht_apb_master::ApbAccess && !apb.current.begun) begin
+        apb.current.begun = 1;
+        apb.current.first_access = cycle;
+        model.apb_begin(cycle, apb.current.write, apb.current.addr, apb.current.wdata,
+                        apb.current.strb);
+      end
       vif.psel <= apb.psel;
       vif.penable <= apb.penable;
       vif.pwrite <= apb.pwrite;
@@ -178,10 +185,25 @@ class bht_env;
     item.expected_rdata = rdata;
     item.expected_slverr = slverr;
     item.exact = exact;
+    item.slverr_known = model.slverr_known;
+    item.table_access = model.table_access;
+    item.table_cycle = model.table_cycle;
     if (loopback) begin
       item.rdata  = rdata;
       item.slverr = slverr;
     end
+
+    // a table write completes one cycle after its table cycle, a read three
+    if (model.table_access && item.done_cycle != model.table_done)
+      fail($sformatf(
+           "apb table %s %h from access cycle %0d completed at cycle %0d, specified %0d (table cycle %0d)",
+           item.write ? "write" : "read",
+           item.addr,
+           item.first_access,
+           item.done_cycle,
+           model.table_done,
+           model.table_cycle
+           ));
     if (exact && (slverr != item.slverr || (!item.write && rdata != item.rdata &&
                                              !(model.read_alternative_valid &&
                                                model.read_alternative == item.rdata))))
@@ -203,7 +225,7 @@ class bht_env;
   function void check_latency(bht_out_event ev);
     int value;
     longint trailer = ev.start_cycle + OutFrameWords - 1;
-    if (!t0_of_id.exists(int'(ev.id))) return;
+    if (ev.tolerated || !t0_of_id.exists(int'(ev.id))) return;
     value = int'(trailer - t0_of_id[int'(ev.id)]);
     checked_events++;
     if (value < latency_min) latency_min = value;
@@ -259,7 +281,7 @@ class bht_env;
     item.prot  = 3'($urandom);
     item.gap   = gap;
     apb_do(item);
-    if (item.slverr != expect_error)
+    if (item.slverr_known && item.slverr != expect_error)
       fail($sformatf("apb write %h: PSLVERR %0d, expected %0d", addr, item.slverr, expect_error));
   endtask
 
@@ -271,7 +293,7 @@ class bht_env;
     item.gap   = gap;
     apb_do(item);
     data = item.rdata;
-    if (item.slverr != expect_error)
+    if (item.slverr_known && item.slverr != expect_error)
       fail($sformatf("apb read %h: PSLVERR %0d, expected %0d", addr, item.slverr, expect_error));
   endtask
 
@@ -327,6 +349,56 @@ class bht_env;
     write(addr, entry[31:0]);
     write(addr + 4, entry[63:32]);
   endtask
+
+  // upset protection
+
+  // every entry of every pair, the detector's modules and random words elsewhere, so that the
+  // model knows every stored word that a scrubber reads
+  task program_all_tables();
+    for (int pair = 0; pair < NumPairs; pair++) begin
+      for (int index = 0; index < 256; index++) begin
+        word_t entry = {$urandom, $urandom};
+        bit [15:0] addr = 16'(AddrLutBase + AddrLutPairStride * pair + 8 * index);
+        if (detector.by_entry[pair][index] != null) entry = detector.by_entry[pair][index].entry();
+        post_write(addr, entry[31:0]);
+        post_write(addr + 4, entry[63:32]);
+      end
+    end
+    apb_drain();
+  endtask
+
+  task scrub_enable(bit enable);
+    write(AddrScrub, {31'b0, enable});
+  endtask
+
+  // bits inverted in the stored word of a table entry, in the RAM model and in the model, which
+  // applies them after this cycle's table access
+  task table_flip(int pair, int index, logic [71:0] mask);
+    if (upset == null) $fatal(1, "the testbench gives the environment no upset interface");
+    upset.table_flip(pair, index, mask);
+    model.table_flip(cycle, pair, index, mask);
+    coverage.table_flip(mask);
+  endtask
+
+  task table_peek(int pair, int index, output logic [71:0] word);
+    if (upset == null) $fatal(1, "the testbench gives the environment no upset interface");
+    upset.table_peek(pair, index, word);
+  endtask
+
+  // frames of the events whose period start lies in the window are not compared, and words in
+  // their frame slots are neither missing nor extra
+  function void tolerate(longint first_cycle, longint last_cycle);
+    longint from = first_cycle + latency - (OutFrameWords - 1);
+    longint to = last_cycle + latency + PeriodCycles - OutFrameWords;
+    scoreboard.tolerate(first_cycle, last_cycle, from, to);
+    monitor.tolerate(from, to);
+    model.tolerate(first_cycle, last_cycle);
+  endfunction
+
+  // one copy of a protected register was upset in this cycle
+  function void note_upset(longint upset_cycle);
+    model.note_upset(upset_cycle);
+  endfunction
 
   // reset for a number of cycles, starting in the next cycle
   task reset(int cycles = 4);

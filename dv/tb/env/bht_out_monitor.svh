@@ -56,6 +56,8 @@ class bht_out_event;
   bit [7:0] truncated;
   bit resync;
   bit [17:0] link_error;
+  bit table_error;
+  bit tolerated;
 
   function void decode();
     id = header[59:44];
@@ -66,6 +68,7 @@ class bht_out_event;
     resync = header[18];
     link_error = header[17:0];
     event_tracks = int'(frames[0][OutFrameWords-1][47:40]);
+    table_error = frames[0][OutFrameWords-1][48];
     tracks.delete();
     for (int slot = 0; slot < OutSlots; slot++) begin
       for (int l = 0; l < NumOutLinks; l++) begin
@@ -92,7 +95,23 @@ class bht_out_monitor;
   int cut_frames;
   bit allow_cut;
 
+  // frame slots of events whose words are not checked
+  longint quiet_from[$];
+  longint quiet_to[$];
+  bit quiet_now;
+
+  function void tolerate(longint from, longint to);
+    quiet_from.push_back(from);
+    quiet_to.push_back(to);
+  endfunction
+
+  function bit cycle_quiet(longint cycle);
+    foreach (quiet_from[i]) if (cycle >= quiet_from[i] && cycle <= quiet_to[i]) return 1;
+    return 0;
+  endfunction
+
   function void fail(string message);
+    if (quiet_now) return;
     errors++;
     if (error_log.size() < 40) error_log.push_back(message);
   endfunction
@@ -108,6 +127,7 @@ class bht_out_monitor;
   function void sample (longint cycle, bit [NumOutLinks-1:0] valid, bit [NumOutLinks-1:0] ctrl,
                         word_t data[NumOutLinks]);
     for (int l = 0; l < NumOutLinks; l++) begin
+      quiet_now = cycle_quiet(cycle) || (collecting[l] && cycle_quiet(frame_start[l]));
       if (!collecting[l]) begin
         if (!valid[l]) continue;
         if (!ctrl[l] || data[l][63:60] != 4'hA) begin
@@ -140,6 +160,7 @@ class bht_out_monitor;
         frame_done(l, cycle);
       end
     end
+    quiet_now = 0;
   endfunction
 
   function void frame_done(int link, longint cycle);
@@ -154,7 +175,7 @@ class bht_out_monitor;
     if (trailer[31:0] != crc)
       fail($sformatf(
            "cycle %0d link %0d trailer crc %h, computed %h", cycle, link, trailer[31:0], crc));
-    if (trailer[59:48] != 0 || trailer[39:38] != 0)
+    if (trailer[59:49] != 0 || trailer[39:38] != 0)
       fail($sformatf("cycle %0d link %0d trailer reserved bits set", cycle, link));
     for (int k = 1; k <= OutSlots; k++) begin
       if (words[link][k][63]) begin
@@ -202,9 +223,13 @@ class bht_out_monitor;
   function void event_done(bht_out_event ev);
     int total = 0;
     for (int l = 0; l < NumOutLinks; l++) total += int'(ev.frames[l][OutFrameWords-1][37:32]);
-    for (int l = 1; l < NumOutLinks; l++)
-    if (ev.frames[l][OutFrameWords-1][47:40] != ev.frames[0][OutFrameWords-1][47:40])
-      fail($sformatf("event %0d trailers disagree on the track count", ev.id));
+    for (int l = 1; l < NumOutLinks; l++) begin
+      if (ev.frames[l][OutFrameWords-1][47:40] != ev.frames[0][OutFrameWords-1][47:40])
+        fail($sformatf("event %0d trailers disagree on the track count", ev.id));
+      if (ev.frames[l][OutFrameWords-1][48] != ev.frames[0][OutFrameWords-1][48])
+        fail($sformatf("event %0d trailers disagree on the table error bit", ev.id));
+    end
+    ev.tolerated = quiet_now;
     if (total != ev.event_tracks || ev.tracks.size() != total)
       fail($sformatf("event %0d track count %0d, links carry %0d", ev.id, ev.event_tracks, total));
     foreach (ev.tracks[i]) begin

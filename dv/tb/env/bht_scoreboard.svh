@@ -10,6 +10,13 @@ class bht_scoreboard;
   longint latency_checked;
   bit enabled = 1;
 
+  // events left uncompared, by period start, and the cycles of their frame slots
+  longint tolerated_first[$];
+  longint tolerated_last[$];
+  longint quiet_from[$];
+  longint quiet_to[$];
+  int frames_tolerated;
+
   function new(bht_model model);
     this.model = model;
     latency = model.latency();
@@ -18,6 +25,31 @@ class bht_scoreboard;
   function void fail(string message);
     errors++;
     if (error_log.size() < 40) error_log.push_back(message);
+  endfunction
+
+  function void tolerate(longint first, longint last, longint from, longint to);
+    tolerated_first.push_back(first);
+    tolerated_last.push_back(last);
+    quiet_from.push_back(from);
+    quiet_to.push_back(to);
+    foreach (pending[l]) begin
+      bht_out_frame kept[$];
+      foreach (pending[l][i]) begin
+        if (t0_tolerated(pending[l][i].t0)) frames_tolerated++;
+        else kept.push_back(pending[l][i]);
+      end
+      pending[l] = kept;
+    end
+  endfunction
+
+  function bit t0_tolerated(longint t0);
+    foreach (tolerated_first[i]) if (t0 >= tolerated_first[i] && t0 <= tolerated_last[i]) return 1;
+    return 0;
+  endfunction
+
+  function bit cycle_quiet(longint cycle);
+    foreach (quiet_from[i]) if (cycle >= quiet_from[i] && cycle <= quiet_to[i]) return 1;
+    return 0;
   endfunction
 
   function void collect(longint cycle);
@@ -35,6 +67,10 @@ class bht_scoreboard;
              ));
       if (frame.link < 0 || frame.link >= NumOutLinks) begin
         fail($sformatf("model frame for link %0d", frame.link));
+        continue;
+      end
+      if (t0_tolerated(frame.t0)) begin
+        frames_tolerated++;
         continue;
       end
       pending[frame.link].push_back(frame);
@@ -64,7 +100,7 @@ class bht_scoreboard;
       frame = null;
       if (pending[l].size() > 0 && pending[l][0].start_cycle <= cycle) frame = pending[l][0];
       if (frame == null) begin
-        if (valid[l])
+        if (valid[l] && !cycle_quiet(cycle))
           fail($sformatf(
                "cycle %0d link %0d unexpected word %h ctrl %0d", cycle, l, data[l], ctrl[l]));
         continue;
