@@ -827,10 +827,10 @@ class bht_apb_test extends bht_physics_test;
     read_all_counters(1);
 
     // errors
-    env.write(16'h0010, 32'h1, 4'hF, 0, 1);
-    env.read(16'h0010, data, 0, 1);
+    env.write(16'h0018, 32'h1, 4'hF, 0, 1);
+    env.read(16'h0018, data, 0, 1);
     env.read(16'h0300, data, 0, 1);
-    env.read(16'h085C, data, 0, 1);
+    env.read(16'h0870, data, 0, 1);
     env.write(AddrId, 32'h0, 4'hF, 0, 1);
     env.write(AddrBuild, 32'h0, 4'hF, 0, 1);
     env.write(AddrStatus, 32'h0, 4'hF, 0, 1);

@@ -79,7 +79,7 @@ class bht_interface_test extends bht_physics_test;
   function longint table_done(longint a, bit write);
     longint free = a + 1;
     while (table_busy(free)) free++;
-    return write ? free + 1 : free + 2;
+    return write ? free + 1 : free + 3;
   endfunction
 
   static function bit [15:0] table_addr(int pair, int index, bit high);
@@ -99,10 +99,10 @@ class bht_interface_test extends bht_physics_test;
                "%s: table %s %h from cycle %0d completed at cycle %0d after %0d access cycles, expected cycle %0d",
                what, item.write ? "write" : "read", item.addr, first_access, item.done_cycle,
                cycles, expected));
-    if (cycles < (item.write ? 3 : 4) || cycles > (item.write ? 35 : 36))
+    if (cycles < (item.write ? 3 : 5) || cycles > (item.write ? 35 : 37))
       env.fail($sformatf("%s: table %s %h took %0d access cycles, outside %0d to %0d", what,
-                         item.write ? "write" : "read", item.addr, cycles, item.write ? 3 : 4,
-                         item.write ? 35 : 36));
+                         item.write ? "write" : "read", item.addr, cycles, item.write ? 3 : 5,
+                         item.write ? 35 : 37));
     if (item.slverr) env.fail($sformatf("%s: table access %h set PSLVERR", what, item.addr));
   endtask
 
@@ -256,10 +256,10 @@ class bht_apb_timing_test extends bht_interface_test;
       releases.push_back(out_of_reset);
       item = item_of(0, table_addr(pair, index, 1));
       access_at(item, a);
-      if (item.done_cycle != out_of_reset + 3)
+      if (item.done_cycle != out_of_reset + 4)
         env.fail($sformatf(
                  "table read pending over reset completed at cycle %0d, expected %0d (first cycle out of reset %0d)",
-                 item.done_cycle, out_of_reset + 3, out_of_reset));
+                 item.done_cycle, out_of_reset + 4, out_of_reset));
       if (item.rdata != written[256*pair+index][63:32])
         env.fail($sformatf("table read pending over reset returned %h, expected %h", item.rdata,
                            written[256*pair+index][63:32]));
@@ -319,8 +319,8 @@ class bht_apb_errors_test extends bht_interface_test;
 
   task run();
     bit [15:0] unmapped[] = '{
-        16'h0010, 16'h00FC, 16'h0140, 16'h01FC, 16'h0240, 16'h03FC, 16'h0414, 16'h0418,
-        16'h041C, 16'h0434, 16'h0634, 16'h0640, 16'h07FC, 16'h085C, 16'h0860, 16'h0FFC,
+        16'h0018, 16'h00FC, 16'h0140, 16'h01FC, 16'h0240, 16'h03FC, 16'h0414, 16'h0418,
+        16'h041C, 16'h0434, 16'h0634, 16'h0640, 16'h07FC, 16'h0870, 16'h0874, 16'h0FFC,
         16'h3FFC, 16'h8800, 16'h8804, 16'hC000, 16'hFFFC
     };
     bit [15:0] read_only[] = '{
@@ -386,7 +386,7 @@ class bht_apb_errors_test extends bht_interface_test;
     data = 32'h1;
     access(1, 16'h000A, data, 4'hF, 0, "commit at byte 2");
     check_sets(staged, staged, "after a commit at byte 2");
-    access(0, 16'h0013, data, 4'h0, 1, "unmapped at byte 3");
+    access(0, 16'h001B, data, 4'h0, 1, "unmapped at byte 3");
 
     // one holding register for all pairs, kept over high-word writes and failed accesses
     low_held = 32'hA5A5_0001;
