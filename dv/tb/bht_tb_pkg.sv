@@ -23,5 +23,6 @@ package bht_tb_pkg;
   `include "tests/interface_tests.svh"
   `include "tests/status_tests.svh"
   `include "tests/event_counter_tests.svh"
+  `include "tests/table_tests.svh"
   `include "tests/bht_test_list.svh"
 endpackage

@@ -236,6 +236,30 @@ function automatic bht_test create_test(string name, bht_env env);
       bht_event_counter_saturation_test test = new(env);
       return test;
     end
+    "table_upset_single": begin
+      bht_table_upset_single_test test = new(env);
+      return test;
+    end
+    "table_upset_double": begin
+      bht_table_upset_double_test test = new(env);
+      return test;
+    end
+    "table_scrub_sweep": begin
+      bht_scrub_sweep_test test = new(env);
+      return test;
+    end
+    "table_collisions": begin
+      bht_table_collisions_test test = new(env);
+      return test;
+    end
+    "table_double_find": begin
+      bht_table_double_find_test test = new(env);
+      return test;
+    end
+    "table_read_timing": begin
+      bht_table_read_timing_test test = new(env);
+      return test;
+    end
     default: return null;
   endcase
 endfunction
