@@ -452,7 +452,9 @@ class bht_scrub_sweep_test extends bht_table_test;
     compare_rams("locked");
     check_clean(events);
 
-    // unlocked again after a re-lock, which leaves the scrubber alone
+    // unlocked again after a re-lock, which leaves the scrubber alone and cuts the frame of an
+    // empty event
+    env.monitor.allow_cut = 1;
     env.write(AddrCtrl, 32'h2);
     env.wait_cycles(4);
     run_for(800, unlocked_bound, 20);
