@@ -35,10 +35,21 @@ virtual class bht_table_test extends bht_interface_test;
   endfunction
 
   // bits of the stored word, the first check_bits of them among the check bits
+  // The bit index is drawn into a variable first, because Verilator 5.052 draws a $urandom index
+  // of a wide vector's bit select more than once and sets other bits.
   function bit [71:0] random_mask(int bits, int check_bits = 0);
-    bit [71:0] mask = '0;
-    while ($countones(mask) < check_bits) mask[64+$urandom%8] = 1'b1;
-    while ($countones(mask) < bits) mask[$urandom%64] = 1'b1;
+    bit [71:0] mask;
+    int placed;
+    int position;
+    mask   = '0;
+    placed = 0;
+    while (placed < bits) begin
+      position = placed < check_bits ? 64 + int'($urandom % 8) : int'($urandom % 64);
+      if (!mask[position]) begin
+        mask[position] = 1'b1;
+        placed++;
+      end
+    end
     return mask;
   endfunction
 
