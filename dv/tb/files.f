@@ -19,5 +19,6 @@ dv/sva/bht_track_line_chk.sv
 dv/sva/bht_estimator_chk.sv
 dv/sva/bht_vertex_chk.sv
 +incdir+dv/tb
+dv/tb/bht_upset_if.sv
 dv/tb/bht_tb_pkg.sv
 dv/tb/tb_top.sv

@@ -33,6 +33,7 @@ module tb_top #(
   always #5 clk = ~clk;
 
   bht_tb_if tb_if (.clk(clk));
+  bht_upset_if upset_if (.clk(clk));
 
   bht_top #(
       .EstimatorEnable(EstimatorEnable),
@@ -68,7 +69,8 @@ module tb_top #(
     tb_if.psel = 1'b0;
     tb_if.penable = 1'b0;
     #1 tb_if.rst_ni = 1'b0;
-    if (!FullSize && !ReducedSize) $fatal(1, "the testbench runs at the full and reduced size only");
+    if (!FullSize && !ReducedSize)
+      $fatal(1, "the testbench runs at the full and reduced size only");
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
     env  = new(tb_if, EstimatorEnable, VertexEnable);
     test = create_test(name, env);
