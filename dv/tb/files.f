@@ -18,6 +18,8 @@ dv/sva/bht_stub_store_chk.sv
 dv/sva/bht_track_line_chk.sv
 dv/sva/bht_estimator_chk.sv
 dv/sva/bht_vertex_chk.sv
+dv/sva/bht_tmr_reg_chk.sv
+dv/sva/bht_ecc_decode_chk.sv
 +incdir+dv/tb
 dv/tb/bht_tb_pkg.sv
 dv/tb/tb_top.sv
