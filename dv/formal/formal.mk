@@ -8,6 +8,9 @@ FORMAL_PROOFS := dist_conservation:dist_conservation: \
   latency_bound:latency_bound:estimator \
   latency_bound_line:latency_bound:line
 FORMAL_PROOFS += rank_exclusive:rank_exclusive:
+FORMAL_PROOFS += ecc_code:ecc_code: \
+  tmr_reg:tmr_reg:narrow \
+  tmr_reg_wide:tmr_reg:wide
 FORMAL_BUGS := $(shell awk -F '\t' 'NR > 2 && $$1 ~ /^F[0-9]+$$/ { print $$1 }' dv/formal/bugs.tsv)
 
 formal_name = $(firstword $(subst :, ,$(1)))
