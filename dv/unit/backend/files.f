@@ -13,4 +13,5 @@ rtl/bht_regfile.sv
 dv/sva/bht_merger_chk.sv
 dv/sva/bht_egress_chk.sv
 dv/sva/bht_regfile_chk.sv
+dv/sva/bht_tmr_reg_chk.sv
 dv/unit/backend/tb_backend.sv
