@@ -17,11 +17,13 @@ module bht_tmr_reg_chk #(
 
   // the copies and the shadow start from random values, so the checks wait
   // for the first reset
+  // verilator lint_off PROCASSINIT
   logic armed_q = 1'b0;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) armed_q <= 1'b1;
   end
+  // verilator lint_on PROCASSINIT
 
   // plain register with the same reset value and write
   logic [Width-1:0] plain_q;
