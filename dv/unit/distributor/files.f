@@ -9,5 +9,6 @@ rtl/bht_dist_pop.sv
 rtl/bht_distributor.sv
 dv/sva/bht_sector_fifo_chk.sv
 dv/sva/bht_distributor_chk.sv
+dv/sva/bht_tmr_reg_chk.sv
 dv/unit/distributor/dist_tb_pkg.sv
 dv/unit/distributor/tb_distributor.sv
