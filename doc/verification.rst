@@ -1698,12 +1698,16 @@ These figures are from the ``.ci/run`` of the release tree on two cores
 Formal proofs
 -------------
 
-SymbiYosys runs five proofs of four properties at small sizes. Each property
+SymbiYosys runs eight proofs of six properties at small sizes. Each property
 is a set of assertions of the bound checkers in ``dv/sva``, so the same
 assertions also run in every simulation. The lemmas of the harnesses and
 ``latency_within_limit`` are the exceptions, and they run in the proofs only.
 The ranking proof restates two assertions of ``bht_merger_chk`` in its
-harness, because that checker binds to the whole merger.
+harness, because that checker binds to the whole merger. The code proof
+states its assertions in its harness, because they relate an encoder and a
+decoder, and ``bht_ecc_decode_chk`` checks each decoder in simulation against
+the same code. The wrapper proof adds ``repaired_next_cycle`` in its harness,
+because only the harness knows when an upset happens.
 A proof reads the units, their checkers and a small harness in
 ``dv/formal``, which drives the inputs of the units freely within the
 assumptions listed below, resets them in the first cycle and may reset them
@@ -1750,6 +1754,19 @@ failure.
        the intake replaced by free inputs
      - smtbmc, bitwuzla
      - unbounded, k-induction of depth 2
+   * - ``ecc_code``
+     - ``bht_ecc_encode`` and three ``bht_ecc_decode`` at full size (64-bit
+       entry, 72-bit word)
+     - smtbmc, bitwuzla
+     - complete, the logic has no state (mode prove, depth 1)
+   * - ``tmr_reg``
+     - ``bht_tmr_reg`` of 3 bits
+     - smtbmc, yices
+     - unbounded, k-induction of depth 4
+   * - ``tmr_reg_wide``
+     - ``bht_tmr_reg`` of 64 bits
+     - smtbmc, yices
+     - unbounded, k-induction of depth 4
 
 Distributor conservation
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1929,6 +1946,71 @@ The proof leaves out the following:
 * The full size. The ranking logic is the same for 128 tracks, with wider
   counters and 32 read cycles.
 
+Table code
+~~~~~~~~~~
+
+The harness ``ecc_top`` encodes a free 64-bit entry with ``bht_ecc_encode``
+and reads the word through three decoders: as written, with one bit inverted
+and with two bits inverted. The positions of the inverted bits are free
+inputs, assumed below 72 and distinct. A word as written must come back
+unchanged with neither flag (``clean_unchanged``). A word with one inverted
+bit must come back equal to the written word with ``corrected_o`` set and
+``uncorrectable_o`` clear (``single_corrected_in_place``). A word with two
+inverted bits must have ``uncorrectable_o`` set and ``corrected_o`` clear
+(``double_detected``). ``encode_matches_columns`` compares the encoder's
+word with the entry and check bits computed from a column table that the
+harness builds from the specification's rule, the 56 columns of weight 3 in
+ascending order and then the eight of weight 5 that it lists. The encoder and
+the decoder share the column function of ``bht_pkg``, so without this
+assertion a wrong column could pass on both sides.
+
+The logic has no state, so one step covers every entry and every pair of
+positions. Yices had not finished this step after 10 minutes, because the
+check bits are long parities, and bitwuzla proves it in about 10 s.
+
+``bht_ecc_decode_chk`` binds to every decoder in simulation. It computes the
+syndrome of the word that the decoder is given and requires the following:
+a word without error passes unchanged with neither flag, a nonzero syndrome
+sets exactly one flag, a corrected word is a code word one bit away from the
+input, and ``uncorrectable_o`` is set only where no single inverted bit
+explains the syndrome. The decoder has no clock, so these concurrent
+assertions are sampled on every change of its input, on the values held
+until then. The last word of a run is therefore not checked.
+
+Triple-redundant register
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness ``tmr_top`` drives ``bht_tmr_reg`` with free reset, write enable
+and data, and with a free upset input for every bit of every copy. The RTL
+has no port for an upset, so the Yosys script ``dv/formal/tmr_upset.tcl``
+places an inverter on the D input of each bit of each copy's flop with the
+``mutate`` command, switched by the harness input of that copy and bit. An
+upset in cycle t therefore inverts the copy from cycle t + 1. The harness
+assumes that no two copies of one bit are upset in the same cycle. This is
+weaker than the specification's one upset within two cycles, so the proof
+covers that case.
+
+The assertions ``q_matches_plain`` and ``upset_when_copies_differ`` of
+``bht_tmr_reg_chk`` compare ``q_o`` with a plain register of the same reset
+value, write enable and data, and ``upset_o`` with a comparison of the
+three copies. The harness adds ``repaired_next_cycle``, by which ``upset_o``
+is set exactly in the cycle after an upset, so every upset is repaired at
+the next edge and counted once. Both widths are proved by k-induction of
+depth 4 with a reset value that mixes ones and zeros. Depth 2 is enough for
+the induction step, and depth 4 lets the base case reach the counterexample
+of F13 from reset. In simulation ``bht_tmr_reg_chk`` binds to every wrapper
+and starts checking at the first reset, because the copies and its plain
+register start from random values.
+
+The proof leaves out the following:
+
+* Two copies of one bit upset in the same cycle, which the specification
+  does not cover.
+* The keep attribute and the three flops of every bit in the netlist, which
+  ``make synth`` checks.
+* The registered OR of ``upset_o`` in each unit and the corrected-upset
+  counter of the register file.
+
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -1975,6 +2057,13 @@ a copy of the RTL, never to the source tree. Its proof must fail on the copy.
    * - F11
      - the event summary reports one track fewer than the total
      - ``rank_exclusive``
+   * - F12
+     - the decoder names data bit i by the column of bit i XOR 1, so one
+       inverted data bit is corrected in its neighbour
+     - ``ecc_code``
+   * - F13
+     - the third copy reloads its own value, not the write or the majority
+     - ``tmr_reg``
 
 The testbench has its own table of deliberate test bugs,
 ``dv/tb/bugs/bugs.tsv``, in the same form with a test and the error message
@@ -2120,6 +2209,26 @@ of the other bugs and the times of these runs are not recorded here.
      - induction step fails, ``total_lemma``
      - 4
      - 2
+   * - ``ecc_code``
+     - proved
+     - 13
+     - 19
+   * - ``tmr_reg``
+     - proved
+     - 1
+     - < 1
+   * - ``tmr_reg_wide``
+     - proved
+     - 1
+     - < 1
+   * - F12
+     - fails, ``single_corrected_in_place``
+     - 2
+     - < 1
+   * - F13
+     - fails at step 3 from reset, ``repaired_next_cycle``
+     - 1
+     - < 1
 
 In the runs of the table, F03 to F07 show up as a failed induction step,
 with no counterexample from reset within the depth of the base case. ``make
@@ -2135,6 +2244,13 @@ a lemma of the induction step. A bounded run from reset on each copy, with the
 lemmas removed (mode bmc, depth 22, outside ``make formal``), failed
 ``no_shared_rank`` for F10 and ``rank_below_count`` for F11, each 19 cycles
 after reset.
+
+The rows of ``ecc_code``, ``tmr_reg``, ``tmr_reg_wide``, F12 and F13 come
+from one run of ``make NPROC=2`` with these five targets on the RTL with the
+upset protection, at a load of about 10 on 8 cores. F12 is caught in the
+single step of its proof, with one entry and one inverted data bit as the
+counterexample. F13 is caught in the base case, after a write that the third copy does
+not take, so the proof reaches it from reset.
 
 Mutants
 -------
@@ -2157,12 +2273,72 @@ limit (ten times the unchanged run plus 60 s), a failed proof, a row that
 cannot be placed, and more than two waivers. A row that does not build or
 whose line is gone fails nothing and is then taken out of the table.
 
-The table has 41 rows, 21 in control and 20 in data logic. The ``make ci``
-run of the Runs section killed 30 of them, proved 9 equivalent and found none
-surviving. Two are waived: M013, which changes only an elaboration check of
-``bht_accumulator`` (its ``$error`` fails lint and the simulation is
-unchanged), and M022 of ``bht_track_line``, whose two branches return
-``Z0Min`` when the value equals ``Z0Min``.
+The table has 51 rows, 26 in control and 25 in data logic. The ``make ci``
+run of the Runs section ran the first 41 of them, killed 30, proved 9
+equivalent and found none surviving. Two are waived: M013, which changes only
+an elaboration check of ``bht_accumulator`` (its ``$error`` fails lint and
+the simulation is unchanged), and M022 of ``bht_track_line``, whose two
+branches return ``Z0Min`` when the value equals ``Z0Min``.
+
+The ten rows M047 to M056 were drawn over the lines that the upset protection
+added or changed: four in ``bht_geom.sv`` and two each in ``bht_regfile.sv``,
+``bht_event_timer.sv`` and ``bht_sector_fifo.sv``, five in control and five
+in data logic. Each runs against the unit testbench that compiles its file.
+``bht_schedule.sv`` changed as well, but no unit testbench compiles it, so no
+row was drawn on it. The rows were committed before any of them ran. Each was
+then run with ``make NPROC=2 mutant.<id>``, and all ten were killed by
+seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Unit
+     - First failure
+   * - M047
+     - the pending write-back's valid bit is written only on a cancel or
+       when a find and a take meet, so a found upset is not written back
+     - ``geom``
+     - table compared with the model, an entry still holds its upset bit
+   * - M048
+     - write-backs and scrub reads no longer enable the table macro unless
+       both come in one cycle
+     - ``geom``
+     - table compared with the model, as M047
+   * - M049
+     - a table write is taken for an APB table read, and a read for none
+     - ``geom``
+     - ``read_data_held`` of ``bht_geom_chk``
+   * - M050
+     - a re-lock flush sets the table drop of the output stage
+     - ``geom``
+     - an output without a lookup 8 cycles earlier
+   * - M051
+     - a table access starts only while another is held
+     - ``backend``
+     - ``response_within_period`` of ``bht_regfile_chk``
+   * - M052
+     - ``CTRL`` and ``SCRUB`` are not writable
+     - ``backend``
+     - ``PSLVERR`` where the testbench expects none, in cycle 17
+   * - M053
+     - a re-lock flush leaves the event timer locked
+     - ``ingress``
+     - timer lock compared with the model
+   * - M054
+     - a re-lock flush opens the timer's stub cycles
+     - ``ingress``
+     - a lane marked as a stub slot outside the stub cycles
+   * - M055
+     - the intake FIFO's tail pointer is never written
+     - ``distributor``
+     - ``head_is_oldest`` of ``bht_sector_fifo_chk``
+   * - M056
+     - the intake FIFO's read pointer subtracts the bypassed entries
+       instead of adding them
+     - ``distributor``
+     - ``head_is_oldest`` of ``bht_sector_fifo_chk``
 
 Only M017 is proved by eqy, and no row by mcy. Five rows are proved by plain
 Yosys scripts and three by SymbiYosys on a miter of the distributor. Five of
