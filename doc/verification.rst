@@ -2250,7 +2250,10 @@ from one run of ``make NPROC=2`` with these five targets on the RTL with the
 upset protection, at a load of about 10 on 8 cores. F12 is caught in the
 single step of its proof, with one entry and one inverted data bit as the
 counterexample. F13 is caught in the base case, after a write that the third copy does
-not take, so the proof reaches it from reset.
+not take, so the proof reaches it from reset. A later ``make NPROC=2
+formal`` on the RTL with the triple-redundant timer, schedule and FIFO
+pointers, at the same load, reported all 21 runs passed in 4 minutes of wall
+time. The times of its single runs are not recorded here.
 
 Mutants
 -------
