@@ -24,5 +24,6 @@ package bht_tb_pkg;
   `include "tests/status_tests.svh"
   `include "tests/event_counter_tests.svh"
   `include "tests/table_tests.svh"
+  `include "tests/upset_tests.svh"
   `include "tests/bht_test_list.svh"
 endpackage

@@ -22,12 +22,7 @@
   `BHT_UPSET_DUT.u_ingress.u_align.active_q, \
   `BHT_UPSET_DUT.u_ingress.u_align.misaligned_q \
 }
-`define BHT_UPSET_ALIGN_ID { \
-  `BHT_UPSET_DUT.u_ingress.u_align.event_id_q, \
-  `BHT_UPSET_DUT.u_ingress.u_align.first_q \
-}
 `define BHT_UPSET_LOCK_HISTORY { \
-  `BHT_UPSET_DUT.u_ingress.u_timer.ready_q, \
   `BHT_UPSET_DUT.u_ingress.u_timer.row_q, \
   `BHT_UPSET_DUT.u_ingress.u_timer.window_q \
 }
@@ -36,6 +31,8 @@
   `BHT_UPSET_DUT.u_ingress.u_align.enable_q, \
   `BHT_UPSET_DUT.u_schedule.slot_cfg_q, \
   `BHT_UPSET_DUT.u_schedule.slot_desc_q, \
+  `BHT_UPSET_DUT.u_schedule.slot_table_error_q, \
+  `BHT_UPSET_DUT.u_schedule.unit_egress_table_error_q, \
   `BHT_UPSET_DUT.u_schedule.unit_cfg_q, \
   `BHT_UPSET_DUT.u_schedule.unit_assoc_desc_q, \
   `BHT_UPSET_DUT.u_schedule.unit_egress_desc_q \
@@ -83,17 +80,45 @@
   `BHT_UPSET_DUT.u_egress.parity_q \
 }
 `define BHT_UPSET_COUNTERS { \
-  `BHT_UPSET_DUT.u_regfile.link_count_q, \
-  `BHT_UPSET_DUT.u_regfile.trunc_count_q, \
-  `BHT_UPSET_DUT.u_regfile.overflow_count_q, \
-  `BHT_UPSET_DUT.u_regfile.bend_count_q, \
-  `BHT_UPSET_DUT.u_regfile.reject_count_q, \
-  `BHT_UPSET_DUT.u_regfile.owner_count_q, \
-  `BHT_UPSET_DUT.u_regfile.dup_count_q, \
-  `BHT_UPSET_DUT.u_regfile.event_count_q, \
-  `BHT_UPSET_DUT.u_regfile.resync_count_q, \
-  `BHT_UPSET_DUT.u_regfile.lock_count_q \
+  `BHT_UPSET_DUT.u_regfile.u_counters.link_count_q, \
+  `BHT_UPSET_DUT.u_regfile.u_counters.trunc_count_q, \
+  `BHT_UPSET_DUT.u_regfile.u_counters.overflow_count_q, \
+  `BHT_UPSET_DUT.u_regfile.u_counters.bend_count_q, \
+  `BHT_UPSET_DUT.u_regfile.u_counters.reject_count_q, \
+  `BHT_UPSET_DUT.u_regfile.u_counters.owner_count_q, \
+  `BHT_UPSET_DUT.u_regfile.u_counters.dup_count_q, \
+  `BHT_UPSET_DUT.u_regfile.u_counters.event_count_q, \
+  `BHT_UPSET_DUT.u_regfile.u_counters.resync_count_q, \
+  `BHT_UPSET_DUT.u_regfile.u_counters.lock_count_q, \
+  `BHT_UPSET_DUT.u_regfile.u_counters.correction_count_q, \
+  `BHT_UPSET_DUT.u_regfile.u_counters.uncorrectable_count_q, \
+  `BHT_UPSET_DUT.u_regfile.u_counters.table_drop_count_q, \
+  `BHT_UPSET_DUT.u_regfile.u_counters.sweep_count_q, \
+  `BHT_UPSET_DUT.u_regfile.u_counters.upset_count_q, \
+  `BHT_UPSET_DUT.u_regfile.u_counters.table_error_q \
 }
+
+`define BHT_UPSET_REGFILE `BHT_UPSET_DUT.u_regfile
+`define BHT_UPSET_GEOM(p) `BHT_UPSET_DUT.g_geom[p].u_geom
+`define BHT_UPSET_TIMER `BHT_UPSET_DUT.u_ingress.u_timer
+`define BHT_UPSET_ALIGN `BHT_UPSET_DUT.u_ingress.u_align
+`define BHT_UPSET_SCHEDULE `BHT_UPSET_DUT.u_schedule
+`define BHT_UPSET_CHAIN(c) `BHT_UPSET_DUT.u_reset_sync.g_chain[c]
+
+`define BHT_UPSET_COPY(wrapper) \
+  case (copy) \
+    0: wrapper.copy0_q[bit_index] ^= 1'b1; \
+    1: wrapper.copy1_q[bit_index] ^= 1'b1; \
+    2: wrapper.copy2_q[bit_index] ^= 1'b1; \
+    default: begin \
+      wrapper.copy0_q[bit_index] ^= 1'b1; \
+      wrapper.copy1_q[bit_index] ^= 1'b1; \
+      wrapper.copy2_q[bit_index] ^= 1'b1; \
+    end \
+  endcase
+`define BHT_UPSET_VOTE(wrapper, i) \
+  (wrapper.copy0_q[i] & wrapper.copy1_q[i] | wrapper.copy1_q[i] & wrapper.copy2_q[i] | \
+   wrapper.copy0_q[i] & wrapper.copy2_q[i])
 
 `define BHT_UPSET_FLIP(target) \
   begin \
@@ -105,21 +130,18 @@ interface bht_upset_if (
 );
   import bht_pkg::*;
 
-  typedef enum int {
+  typedef enum logic [1:0] {
     FlipTable,
     FlipState,
     FlipCopy,
-    FlipChain,
-    FlipHeld
+    FlipChain
   } flip_kind_e;
 
-  // a string written through a virtual interface cannot wake a process, so groups go by number
   string group_names[$] = '{
       "",
       "rx_state",
       "rx_data",
       "align_read",
-      "align_id",
       "status_id",
       "lock_history",
       "fifo_data",
@@ -130,7 +152,35 @@ interface bht_upset_if (
       "tracks",
       "sector_control",
       "control",
-      "counters"
+      "counters",
+      "request_code",
+      "write_back_code",
+      "scrub_pointer",
+      "staging",
+      "active",
+      "commit_pending",
+      "scrub_enable",
+      "low_word",
+      "request",
+      "write_back_valid",
+      "write_back_index",
+      "timer_flush",
+      "timer_ready",
+      "timer_locked",
+      "timer_lock",
+      "timer_phase",
+      "timer_read_live",
+      "timer_period_start",
+      "align_event_id",
+      "align_first",
+      "schedule_event_count",
+      "schedule_phase",
+      "schedule_live",
+      "fifo_read",
+      "fifo_tail",
+      "fifo_fill",
+      "fifo_stored",
+      "fifo_head_valid"
   };
 
   function automatic int group_code(string group);
@@ -139,41 +189,57 @@ interface bht_upset_if (
     return 0;
   endfunction
 
-  // one flip at a time, made by the process below and not by the caller's, because Verilator
-  // 5.052 rejects a write into a design flop from a task that a class calls through a virtual
-  // interface
-  bit flip_pending;
-  flip_kind_e flip_kind;
-  int flip_group;
-  int flip_unit;
-  int flip_copy;
-  int flip_index;
-  logic [CodeWidth-1:0] flip_mask;
+  // what a virtual interface writes must be packed, so a request is one vector and the group goes
+  // by number
+  typedef struct packed {
+    flip_kind_e kind;
+    logic [7:0] group;
+    logic [7:0] unit;
+    logic [1:0] copy;
+    logic [31:0] index;
+    logic [CodeWidth-1:0] mask;
+  } flip_t;
 
+  localparam int MaxFlips = 8;
+
+  flip_t [MaxFlips-1:0] flip_slots;
+  int flips_waiting;
+  int flips_posted;
+  int flips_made;
+
+  // Flips are made two time units after a rising edge, so each lands in the cycle that the next
+  // edge ends, away from every edge and from the testbench's own steps. They are made by this
+  // process because Verilator 5.052 rejects a write into a design flop from a task that a class
+  // calls through a virtual interface, and a flip made in the time step of an edge can miss the
+  // logic that compares the copies.
   initial
     forever begin
-      wait (flip_pending);
-      case (flip_kind)
-        FlipTable: apply_table(flip_unit, flip_index, flip_mask);
-        FlipState: apply_state(flip_group, flip_unit, flip_index);
-        FlipCopy:  apply_copy(flip_group, flip_unit, flip_copy, flip_index);
-        FlipChain: apply_chain(flip_unit, flip_index);
-        default:   apply_held(flip_unit, flip_index);
-      endcase
-      flip_pending = 1'b0;
+      @(posedge clk);
+      #2;
+      for (int n = 0; n < flips_waiting; n++) begin
+        flip_t item = flip_slots[n];
+        case (item.kind)
+          FlipTable: apply_table(int'(item.unit), int'(item.index), item.mask);
+          FlipState: apply_state(group_names[item.group], int'(item.unit), int'(item.index));
+          FlipCopy:
+          apply_copy(group_names[item.group], int'(item.unit), int'(item.copy), int'(item.index));
+          default: apply_chain(int'(item.unit), int'(item.index));
+        endcase
+      end
+      flips_made += flips_waiting;
+      flips_waiting = 0;
     end
 
+  // returns once the flip is made, in the cycle after the one in which it was asked for
   task automatic post(flip_kind_e kind, string group, int unit, int copy, int index,
                       logic [CodeWidth-1:0] mask = '0);
-    wait (!flip_pending);
-    flip_kind = kind;
-    flip_group = group_code(group);
-    flip_unit = unit;
-    flip_copy = copy;
-    flip_index = index;
-    flip_mask = mask;
-    flip_pending = 1'b1;
-    wait (!flip_pending);
+    int ticket;
+    if (flips_waiting == MaxFlips) $fatal(1, "more than %0d flips in one cycle", MaxFlips);
+    flip_slots[flips_waiting] = '{kind, 8'(group_code(group)), 8'(unit), 2'(copy), index, mask};
+    flips_waiting++;
+    flips_posted++;
+    ticket = flips_posted;
+    wait (flips_made >= ticket);
   endtask
 
   // geometry table words, {check bits, entry}
@@ -219,6 +285,7 @@ interface bht_upset_if (
     case (group)
       "rx_state", "rx_data": return NumLinks;
       "fifo_data", "bins", "stub_store", "sector_lists", "sector_control": return NumSectors;
+      "write_back_code", "scrub_pointer": return NumPairs;
       default: return 1;
     endcase
   endfunction
@@ -228,7 +295,6 @@ interface bht_upset_if (
       "rx_state": return $bits(`BHT_UPSET_RX_STATE(0));
       "rx_data": return $bits(`BHT_UPSET_RX_DATA(0));
       "align_read": return $bits(`BHT_UPSET_ALIGN_READ);
-      "align_id": return $bits(`BHT_UPSET_ALIGN_ID);
       "status_id": return $bits(`BHT_UPSET_DUT.u_regfile.event_id_q);
       "lock_history": return $bits(`BHT_UPSET_LOCK_HISTORY);
       "fifo_data": return $bits(`BHT_UPSET_FIFO_DATA(0));
@@ -240,6 +306,9 @@ interface bht_upset_if (
       "sector_control": return $bits(`BHT_UPSET_SECTOR_CONTROL(0));
       "control": return $bits(`BHT_UPSET_CONTROL);
       "counters": return $bits(`BHT_UPSET_COUNTERS);
+      "request_code": return $bits(`BHT_UPSET_REGFILE.wcode_q);
+      "write_back_code": return $bits(`BHT_UPSET_GEOM(0).writeback_code_q);
+      "scrub_pointer": return $bits(`BHT_UPSET_GEOM(0).scrub_pointer_q);
       default: $fatal(1, "no state group %s", group);
     endcase
     return 0;
@@ -256,14 +325,46 @@ interface bht_upset_if (
       "rx_state": rx_state_flip(unit, bit_index);
       "rx_data": rx_data_flip(unit, bit_index);
       "align_read": `BHT_UPSET_FLIP(`BHT_UPSET_ALIGN_READ)
-      "align_id": `BHT_UPSET_FLIP(`BHT_UPSET_ALIGN_ID)
       "status_id": `BHT_UPSET_FLIP(`BHT_UPSET_DUT.u_regfile.event_id_q)
       "lock_history": `BHT_UPSET_FLIP(`BHT_UPSET_LOCK_HISTORY)
       "copies": `BHT_UPSET_FLIP(`BHT_UPSET_COPIES)
       "tracks": `BHT_UPSET_FLIP(`BHT_UPSET_TRACKS)
       "control": `BHT_UPSET_FLIP(`BHT_UPSET_CONTROL)
       "counters": `BHT_UPSET_FLIP(`BHT_UPSET_COUNTERS)
+      "request_code": `BHT_UPSET_FLIP(`BHT_UPSET_REGFILE.wcode_q)
+      "write_back_code": write_back_code_flip(unit, bit_index);
+      "scrub_pointer": scrub_pointer_flip(unit, bit_index);
       default: sector_flip(group, unit, bit_index);
+    endcase
+  endtask
+
+  task automatic write_back_code_flip(int pair, int bit_index);
+    case (pair)
+      0: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(0).writeback_code_q)
+      1: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(1).writeback_code_q)
+      2: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(2).writeback_code_q)
+      3: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(3).writeback_code_q)
+      4: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(4).writeback_code_q)
+      5: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(5).writeback_code_q)
+      6: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(6).writeback_code_q)
+      7: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(7).writeback_code_q)
+      8: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(8).writeback_code_q)
+      default: ;
+    endcase
+  endtask
+
+  task automatic scrub_pointer_flip(int pair, int bit_index);
+    case (pair)
+      0: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(0).scrub_pointer_q)
+      1: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(1).scrub_pointer_q)
+      2: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(2).scrub_pointer_q)
+      3: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(3).scrub_pointer_q)
+      4: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(4).scrub_pointer_q)
+      5: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(5).scrub_pointer_q)
+      6: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(6).scrub_pointer_q)
+      7: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(7).scrub_pointer_q)
+      8: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(8).scrub_pointer_q)
+      default: ;
     endcase
   endtask
 
@@ -400,26 +501,185 @@ interface bht_upset_if (
 
   // triple-redundant registers, unit is the pair or sector
   function automatic int group_units(string group);
-    return 1;
+    case (group)
+      "write_back_valid", "write_back_index": return NumPairs;
+      "fifo_read", "fifo_tail", "fifo_fill", "fifo_stored", "fifo_head_valid": return NumSectors;
+      default: return 1;
+    endcase
   endfunction
 
   function automatic int reg_width(string group, int unit);
-    $fatal(1, "no protected register group %s", group);
+    case (group)
+      "staging": return $bits(`BHT_UPSET_REGFILE.u_tmr_staging.copy0_q);
+      "active": return $bits(`BHT_UPSET_REGFILE.u_tmr_active.copy0_q);
+      "commit_pending": return $bits(`BHT_UPSET_REGFILE.u_tmr_pending.copy0_q);
+      "scrub_enable": return $bits(`BHT_UPSET_REGFILE.u_tmr_scrub.copy0_q);
+      "low_word": return $bits(`BHT_UPSET_REGFILE.u_tmr_hold.copy0_q);
+      "request": return $bits(`BHT_UPSET_REGFILE.u_tmr_request.copy0_q);
+      "write_back_valid": return $bits(`BHT_UPSET_GEOM(0).u_tmr_writeback_valid.copy0_q);
+      "write_back_index": return $bits(`BHT_UPSET_GEOM(0).u_tmr_writeback_index.copy0_q);
+      "timer_flush": return $bits(`BHT_UPSET_TIMER.u_tmr_flush.copy0_q);
+      "timer_ready": return $bits(`BHT_UPSET_TIMER.u_tmr_ready.copy0_q);
+      "timer_locked": return $bits(`BHT_UPSET_TIMER.u_tmr_locked.copy0_q);
+      "timer_lock": return $bits(`BHT_UPSET_TIMER.u_tmr_lock.copy0_q);
+      "timer_phase": return $bits(`BHT_UPSET_TIMER.u_tmr_phase.copy0_q);
+      "timer_read_live": return $bits(`BHT_UPSET_TIMER.u_tmr_read_live.copy0_q);
+      "timer_period_start": return $bits(`BHT_UPSET_TIMER.u_tmr_period_start.copy0_q);
+      "align_event_id": return $bits(`BHT_UPSET_ALIGN.u_tmr_event_id.copy0_q);
+      "align_first": return $bits(`BHT_UPSET_ALIGN.u_tmr_first.copy0_q);
+      "schedule_event_count": return $bits(`BHT_UPSET_SCHEDULE.u_tmr_event_count.copy0_q);
+      "schedule_phase": return $bits(`BHT_UPSET_SCHEDULE.u_tmr_phase.copy0_q);
+      "schedule_live": return $bits(`BHT_UPSET_SCHEDULE.u_tmr_live.copy0_q);
+      "fifo_read": return $bits(`BHT_UPSET_FIFO(0).u_tmr_read.copy0_q);
+      "fifo_tail": return $bits(`BHT_UPSET_FIFO(0).u_tmr_tail.copy0_q);
+      "fifo_fill": return $bits(`BHT_UPSET_FIFO(0).u_tmr_fill.copy0_q);
+      "fifo_stored": return $bits(`BHT_UPSET_FIFO(0).u_tmr_stored.copy0_q);
+      "fifo_head_valid": return $bits(`BHT_UPSET_FIFO(0).u_tmr_head_valid.copy0_q);
+      default: $fatal(1, "no protected register group %s", group);
+    endcase
     return 0;
   endfunction
 
+  // copy 3 flips the bit in all three copies, an upset of the value as if it had no copies
   task automatic reg_flip(string group, int unit, int copy, int bit_index);
-    if (unit < 0 || unit >= group_units(
-            group
-        ) || bit_index < 0 || bit_index >= reg_width(
-            group, unit
-        ) || copy < 0 || copy > 2)
-      $fatal(1, "reg_flip: %s has no unit %0d copy %0d bit %0d", group, unit, copy, bit_index);
+    int width = reg_width(group, unit);
+    if (unit < 0 || unit >= group_units(group) || bit_index < 0 || bit_index >= width)
+      $fatal(1, "reg_flip: %s has no unit %0d bit %0d", group, unit, bit_index);
+    if (copy < 0 || copy > 3) $fatal(1, "reg_flip: no copy %0d", copy);
     post(FlipCopy, group, unit, copy, bit_index);
   endtask
 
   task automatic apply_copy(string group, int unit, int copy, int bit_index);
+    case (group)
+      "staging": `BHT_UPSET_COPY(`BHT_UPSET_REGFILE.u_tmr_staging)
+      "active": `BHT_UPSET_COPY(`BHT_UPSET_REGFILE.u_tmr_active)
+      "commit_pending": `BHT_UPSET_COPY(`BHT_UPSET_REGFILE.u_tmr_pending)
+      "scrub_enable": `BHT_UPSET_COPY(`BHT_UPSET_REGFILE.u_tmr_scrub)
+      "low_word": `BHT_UPSET_COPY(`BHT_UPSET_REGFILE.u_tmr_hold)
+      "request": `BHT_UPSET_COPY(`BHT_UPSET_REGFILE.u_tmr_request)
+      "write_back_valid":
+      case (unit)
+        0: `BHT_UPSET_COPY(`BHT_UPSET_GEOM(0).u_tmr_writeback_valid)
+        1: `BHT_UPSET_COPY(`BHT_UPSET_GEOM(1).u_tmr_writeback_valid)
+        2: `BHT_UPSET_COPY(`BHT_UPSET_GEOM(2).u_tmr_writeback_valid)
+        3: `BHT_UPSET_COPY(`BHT_UPSET_GEOM(3).u_tmr_writeback_valid)
+        4: `BHT_UPSET_COPY(`BHT_UPSET_GEOM(4).u_tmr_writeback_valid)
+        5: `BHT_UPSET_COPY(`BHT_UPSET_GEOM(5).u_tmr_writeback_valid)
+        6: `BHT_UPSET_COPY(`BHT_UPSET_GEOM(6).u_tmr_writeback_valid)
+        7: `BHT_UPSET_COPY(`BHT_UPSET_GEOM(7).u_tmr_writeback_valid)
+        8: `BHT_UPSET_COPY(`BHT_UPSET_GEOM(8).u_tmr_writeback_valid)
+        default: ;
+      endcase
+      "write_back_index":
+      case (unit)
+        0: `BHT_UPSET_COPY(`BHT_UPSET_GEOM(0).u_tmr_writeback_index)
+        1: `BHT_UPSET_COPY(`BHT_UPSET_GEOM(1).u_tmr_writeback_index)
+        2: `BHT_UPSET_COPY(`BHT_UPSET_GEOM(2).u_tmr_writeback_index)
+        3: `BHT_UPSET_COPY(`BHT_UPSET_GEOM(3).u_tmr_writeback_index)
+        4: `BHT_UPSET_COPY(`BHT_UPSET_GEOM(4).u_tmr_writeback_index)
+        5: `BHT_UPSET_COPY(`BHT_UPSET_GEOM(5).u_tmr_writeback_index)
+        6: `BHT_UPSET_COPY(`BHT_UPSET_GEOM(6).u_tmr_writeback_index)
+        7: `BHT_UPSET_COPY(`BHT_UPSET_GEOM(7).u_tmr_writeback_index)
+        8: `BHT_UPSET_COPY(`BHT_UPSET_GEOM(8).u_tmr_writeback_index)
+        default: ;
+      endcase
+      "timer_flush": `BHT_UPSET_COPY(`BHT_UPSET_TIMER.u_tmr_flush)
+      "timer_ready": `BHT_UPSET_COPY(`BHT_UPSET_TIMER.u_tmr_ready)
+      "timer_locked": `BHT_UPSET_COPY(`BHT_UPSET_TIMER.u_tmr_locked)
+      "timer_lock": `BHT_UPSET_COPY(`BHT_UPSET_TIMER.u_tmr_lock)
+      "timer_phase": `BHT_UPSET_COPY(`BHT_UPSET_TIMER.u_tmr_phase)
+      "timer_read_live": `BHT_UPSET_COPY(`BHT_UPSET_TIMER.u_tmr_read_live)
+      "timer_period_start": `BHT_UPSET_COPY(`BHT_UPSET_TIMER.u_tmr_period_start)
+      "align_event_id": `BHT_UPSET_COPY(`BHT_UPSET_ALIGN.u_tmr_event_id)
+      "align_first": `BHT_UPSET_COPY(`BHT_UPSET_ALIGN.u_tmr_first)
+      "schedule_event_count": `BHT_UPSET_COPY(`BHT_UPSET_SCHEDULE.u_tmr_event_count)
+      "schedule_phase": `BHT_UPSET_COPY(`BHT_UPSET_SCHEDULE.u_tmr_phase)
+      "schedule_live": `BHT_UPSET_COPY(`BHT_UPSET_SCHEDULE.u_tmr_live)
+      "fifo_read":
+      case (unit)
+        0: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(0).u_tmr_read)
+        1: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(1).u_tmr_read)
+        2: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(2).u_tmr_read)
+        3: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(3).u_tmr_read)
+        4: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(4).u_tmr_read)
+        5: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(5).u_tmr_read)
+        6: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(6).u_tmr_read)
+        7: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(7).u_tmr_read)
+        default: ;
+      endcase
+      "fifo_tail":
+      case (unit)
+        0: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(0).u_tmr_tail)
+        1: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(1).u_tmr_tail)
+        2: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(2).u_tmr_tail)
+        3: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(3).u_tmr_tail)
+        4: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(4).u_tmr_tail)
+        5: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(5).u_tmr_tail)
+        6: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(6).u_tmr_tail)
+        7: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(7).u_tmr_tail)
+        default: ;
+      endcase
+      "fifo_fill":
+      case (unit)
+        0: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(0).u_tmr_fill)
+        1: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(1).u_tmr_fill)
+        2: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(2).u_tmr_fill)
+        3: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(3).u_tmr_fill)
+        4: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(4).u_tmr_fill)
+        5: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(5).u_tmr_fill)
+        6: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(6).u_tmr_fill)
+        7: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(7).u_tmr_fill)
+        default: ;
+      endcase
+      "fifo_stored":
+      case (unit)
+        0: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(0).u_tmr_stored)
+        1: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(1).u_tmr_stored)
+        2: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(2).u_tmr_stored)
+        3: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(3).u_tmr_stored)
+        4: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(4).u_tmr_stored)
+        5: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(5).u_tmr_stored)
+        6: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(6).u_tmr_stored)
+        7: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(7).u_tmr_stored)
+        default: ;
+      endcase
+      "fifo_head_valid":
+      case (unit)
+        0: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(0).u_tmr_head_valid)
+        1: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(1).u_tmr_head_valid)
+        2: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(2).u_tmr_head_valid)
+        3: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(3).u_tmr_head_valid)
+        4: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(4).u_tmr_head_valid)
+        5: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(5).u_tmr_head_valid)
+        6: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(6).u_tmr_head_valid)
+        7: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(7).u_tmr_head_valid)
+        default: ;
+      endcase
+      default: $fatal(1, "no protected register group %s", group);
+    endcase
   endtask
+
+  // for the timing of a flip only, never for an expected value
+  function automatic bit write_back_pending(int pair);
+    case (pair)
+      0: return `BHT_UPSET_VOTE(`BHT_UPSET_GEOM(0).u_tmr_writeback_valid, 0);
+      1: return `BHT_UPSET_VOTE(`BHT_UPSET_GEOM(1).u_tmr_writeback_valid, 0);
+      2: return `BHT_UPSET_VOTE(`BHT_UPSET_GEOM(2).u_tmr_writeback_valid, 0);
+      3: return `BHT_UPSET_VOTE(`BHT_UPSET_GEOM(3).u_tmr_writeback_valid, 0);
+      4: return `BHT_UPSET_VOTE(`BHT_UPSET_GEOM(4).u_tmr_writeback_valid, 0);
+      5: return `BHT_UPSET_VOTE(`BHT_UPSET_GEOM(5).u_tmr_writeback_valid, 0);
+      6: return `BHT_UPSET_VOTE(`BHT_UPSET_GEOM(6).u_tmr_writeback_valid, 0);
+      7: return `BHT_UPSET_VOTE(`BHT_UPSET_GEOM(7).u_tmr_writeback_valid, 0);
+      8: return `BHT_UPSET_VOTE(`BHT_UPSET_GEOM(8).u_tmr_writeback_valid, 0);
+      default: return 0;
+    endcase
+  endfunction
+
+  // the valid bit leads the request
+  function automatic bit request_held();
+    int valid_bit = $bits(`BHT_UPSET_REGFILE.u_tmr_request.copy0_q) - 1;
+    return `BHT_UPSET_VOTE(`BHT_UPSET_REGFILE.u_tmr_request, valid_bit);
+  endfunction
 
   function automatic int reset_stages();
     return 2;
@@ -432,21 +692,17 @@ interface bht_upset_if (
   endtask
 
   task automatic apply_chain(int chain, int stage);
-  endtask
-
-  function automatic bit write_back_pending(int pair);
-    return 0;
-  endfunction
-
-  function automatic bit request_held();
-    return 0;
-  endfunction
-
-  task automatic write_back_data_flip(int pair, int bit_index);
-    post(FlipHeld, "", pair, 0, bit_index);
-  endtask
-
-  task automatic apply_held(int pair, int bit_index);
+    case (chain)
+      0:
+      if (stage == 0) `BHT_UPSET_CHAIN(0).meta_q ^= 1'b1;
+      else `BHT_UPSET_CHAIN(0).last_q ^= 1'b1;
+      1:
+      if (stage == 0) `BHT_UPSET_CHAIN(1).meta_q ^= 1'b1;
+      else `BHT_UPSET_CHAIN(1).last_q ^= 1'b1;
+      default:
+      if (stage == 0) `BHT_UPSET_CHAIN(2).meta_q ^= 1'b1;
+      else `BHT_UPSET_CHAIN(2).last_q ^= 1'b1;
+    endcase
   endtask
 
 endinterface

@@ -72,7 +72,8 @@ module tb_top #(
     if (!FullSize && !ReducedSize)
       $fatal(1, "the testbench runs at the full and reduced size only");
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
-    env  = new(tb_if, EstimatorEnable, VertexEnable);
+    env = new(tb_if, EstimatorEnable, VertexEnable);
+    env.upset = upset_if;
     test = create_test(name, env);
     if (test == null) $fatal(1, "unknown test %s", name);
     $display("test %s, build with estimator %0d, vertex %0d", name, EstimatorEnable, VertexEnable);

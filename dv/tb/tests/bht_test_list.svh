@@ -260,6 +260,62 @@ function automatic bht_test create_test(string name, bht_env env);
       bht_table_read_timing_test test = new(env);
       return test;
     end
+    "upset_config": begin
+      bht_upset_config_test test = new(env);
+      return test;
+    end
+    "upset_control": begin
+      bht_upset_control_test test = new(env);
+      return test;
+    end
+    "upset_fifo_pointers": begin
+      bht_upset_fifo_pointers_test test = new(env);
+      return test;
+    end
+    "upset_reset_chain": begin
+      bht_upset_reset_chain_test test = new(env);
+      return test;
+    end
+    "table_hold_upset": begin
+      bht_table_hold_upset_test test = new(env);
+      return test;
+    end
+    "upset_counter": begin
+      bht_upset_counter_test test = new(env);
+      return test;
+    end
+    "upset_recover_link": begin
+      bht_upset_recover_link_test test = new(env);
+      return test;
+    end
+    "upset_recover_event_id": begin
+      bht_upset_recover_event_id_test test = new(env);
+      return test;
+    end
+    "upset_recover_idle": begin
+      bht_upset_recover_idle_test test = new(env);
+      return test;
+    end
+    "upset_recover_fifo": begin
+      bht_upset_recover_fifo_test test = new(env);
+      return test;
+    end
+    "upset_recover_copies": begin
+      bht_upset_recover_copies_test test = new(env);
+      return test;
+    end
+    "upset_recover_data": begin
+      bht_upset_recover_data_test test = new(env);
+      return test;
+    end
+    "upset_recover_control": begin
+      bht_upset_recover_control_test test = new(env);
+      return test;
+    end
+    "upset_recover_counters": begin
+      bht_upset_recover_counters_test test = new(env);
+      return test;
+    end
     default: return null;
   endcase
 endfunction
