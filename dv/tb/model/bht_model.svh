@@ -635,7 +635,10 @@ class bht_model;
     if (r.outcome == BhtModelEccUnknown) begin
       if (unknown_lookups == 0)
         $display(
-            "model: lookup of pair %0d entry %0d, never written, at cycle %0d", pair, r.index, t
+            "model: lookup of pair %0d entry %0d at cycle %0d, never written, so its output is not predicted",
+            pair,
+            r.index,
+            t
         );
       unknown_lookups++;
       return;

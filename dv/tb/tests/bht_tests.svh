@@ -602,6 +602,9 @@ class bht_lock_test extends bht_physics_test;
     env.monitor.allow_cut = 1;
     env.watchdog_limit = 100000;
     env.wait_until(8);
+
+    // a table is not reset, so the stubs need entries written before they are looked up
+    env.program_table();
     phases();
     early_link();
     out_of_phase();
