@@ -10,7 +10,7 @@ module bht_dist_accept
     input logic flush_i,
     input logic intake_accept_open_s3_i,
     input logic intake_accept_first_s3_i,
-    input logic intake_accept_parity_s3_i,
+    input logic [SchedIndexWidth-1:0] intake_accept_number_s3_i,
     input logic [NumLanes-1:0][NumSectors-1:0] lane_accept_member_s3_i,
     input dist_payload_t [NumLanes-1:0] lane_accept_payload_s3_i,
     output logic [NumSectors-1:0][NumLanes-1:0] accept_fifo_valid_o,
@@ -24,12 +24,14 @@ module bht_dist_accept
   localparam int unsigned TruncWidth = TruncCountWidth;
 
   logic first_s3;
+  logic [SchedIndexWidth-1:0] number_s3;
   logic parity_s3;
   logic [NumLanes-1:0][NumSectors-1:0] member_s3;
   dist_payload_t [NumLanes-1:0] payload_s3;
 
   assign first_s3   = intake_accept_first_s3_i;
-  assign parity_s3  = intake_accept_parity_s3_i;
+  assign number_s3  = intake_accept_number_s3_i;
+  assign parity_s3  = number_s3[0];
   assign member_s3  = lane_accept_member_s3_i;
   assign payload_s3 = lane_accept_payload_s3_i;
 
@@ -97,7 +99,7 @@ module bht_dist_accept
     // local frame of this sector
     for (genvar lane = 0; lane < NumLanes; lane++) begin : g_write
       assign accept_fifo_entry_o[sector][lane] = '{
-              parity: parity_s3,
+              tag: number_s3,
               link: payload_s3[lane].link,
               index: payload_s3[lane].index,
               layer: payload_s3[lane].layer,

@@ -17,7 +17,8 @@ module bht_dist_pop
     output logic         [      NumSectors-1:0][PopWidth-1:0] pop_fifo_count_o,
     output logic                                              pop_window_open_o,
     output logic         [     WindowWidth-1:0]               pop_window_cycle_o,
-    output logic                                              pop_window_parity_o,
+    output logic         [ SchedIndexWidth-1:0]               pop_window_index_o,
+    output logic         [      NumSectors-1:0]               pop_window_discard_o,
     output logic                                              dist_sector_pop_valid_o,
     output logic         [ SchedIndexWidth-1:0]               dist_sector_pop_index_o,
     output logic         [WindowCycleWidth-1:0]               dist_sector_pop_addr_o,
@@ -101,18 +102,25 @@ module bht_dist_pop
     end
   end
 
-  // pop decision, only entries of the window's event leave
+  // Pop decision. Head entries of the window's event are forwarded, and those of
+  // the two events before it are popped and dropped. An entry of the next event
+  // stops the pops. Only an upset can leave an earlier event's entry behind, and
+  // dropping it keeps the sector from waiting on it for every later event.
   logic [NumSectors-1:0][NumReads-1:0] pop;
-  logic [NumSectors-1:0][NumReads-1:0] head_parity;
+  logic [NumSectors-1:0][NumReads-1:0] forward;
+  logic [NumSectors-1:0][NumReads-1:0] discard;
 
   for (genvar sector = 0; sector < NumSectors; sector++) begin : g_sector
     always_comb begin
       logic earlier;
+      logic [SchedIndexWidth-1:0] distance;
       earlier = window_open;
       for (int read = 0; read < NumReads; read++) begin
-        head_parity[sector][read] = fifo_pop_head_i[sector][read].parity;
-        pop[sector][read] = earlier && fifo_pop_head_valid_i[sector][read] &&
-            head_parity[sector][read] == window_parity;
+        distance = fifo_pop_head_i[sector][read].tag - window_index;
+        forward[sector][read] = earlier && fifo_pop_head_valid_i[sector][read] && distance == '0;
+        discard[sector][read] = earlier && fifo_pop_head_valid_i[sector][read] &&
+            distance[SchedIndexWidth-1];
+        pop[sector][read] = forward[sector][read] || discard[sector][read];
         earlier = pop[sector][read];
       end
     end
@@ -123,19 +131,30 @@ module bht_dist_pop
         pop_fifo_count_o[sector] = pop_fifo_count_o[sector] + PopWidth'(pop[sector][read]);
       end
     end
+
+    assign pop_window_discard_o[sector] = |discard[sector];
   end
 
-  // pop ports
+  // pop ports, a dropped first head lets the second move to port 0
   logic pop_valid_q;
   logic [SchedIndexWidth-1:0] pop_index_q;
   logic [WindowCycleWidth-1:0] pop_addr_q;
   logic [NumSectors-1:0][NumReads-1:0] pop_stub_valid_q;
   logic [NumSectors-1:0] truncated_q;
+  dist_entry_t [NumSectors-1:0][NumReads-1:0] pop_entry_d;
 
-  // the parity bit of a held entry is not forwarded
+  // the tag of a held entry is not forwarded
   // verilator lint_off UNUSEDSIGNAL
   dist_entry_t [NumSectors-1:0][NumReads-1:0] pop_entry_q;
   // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    for (int sector = 0; sector < NumSectors; sector++) begin
+      pop_entry_d[sector][0] = discard[sector][0] ? fifo_pop_head_i[sector][1] :
+          fifo_pop_head_i[sector][0];
+      pop_entry_d[sector][1] = fifo_pop_head_i[sector][1];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -151,11 +170,12 @@ module bht_dist_pop
       pop_stub_valid_q <= '0;
       truncated_q      <= '0;
     end else begin
-      pop_valid_q      <= window_open;
-      pop_index_q      <= window_index;
-      pop_addr_q       <= WindowCycleWidth'(window_cycle);
-      pop_stub_valid_q <= pop;
+      pop_valid_q <= window_open;
+      pop_index_q <= window_index;
+      pop_addr_q  <= WindowCycleWidth'(window_cycle);
       for (int sector = 0; sector < NumSectors; sector++) begin
+        pop_stub_valid_q[sector][0] <= |forward[sector];
+        pop_stub_valid_q[sector][1] <= &forward[sector];
         truncated_q[sector] <= accept_pop_trunc_flag_i[sector][window_parity];
       end
     end
@@ -163,7 +183,7 @@ module bht_dist_pop
 
   always_ff @(posedge clk_i) begin
     if (window_open) begin
-      pop_entry_q <= fifo_pop_head_i;
+      pop_entry_q <= pop_entry_d;
     end
   end
 
@@ -185,7 +205,7 @@ module bht_dist_pop
 
   assign pop_window_open_o       = window_open;
   assign pop_window_cycle_o      = window_cycle;
-  assign pop_window_parity_o     = window_parity;
+  assign pop_window_index_o      = window_index;
   assign dist_sector_pop_valid_o = pop_valid_q;
   assign dist_sector_pop_index_o = pop_index_q;
   assign dist_sector_pop_addr_o  = pop_addr_q;

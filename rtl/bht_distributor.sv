@@ -46,7 +46,7 @@ module bht_distributor
   dist_bounds_t bounds_s1;
   logic open_s3;
   logic first_s3;
-  logic parity_s3;
+  logic [SchedIndexWidth-1:0] number_s3;
 
   bht_dist_intake #(
       .IntakeCycles(IntakeCycles)
@@ -60,7 +60,7 @@ module bht_distributor
       .intake_lane_bounds_s1_o  (bounds_s1),
       .intake_accept_open_s3_o  (open_s3),
       .intake_accept_first_s3_o (first_s3),
-      .intake_accept_parity_s3_o(parity_s3)
+      .intake_accept_number_s3_o(number_s3)
   );
 
   // sector membership, overlap copies and local phi, one lane each
@@ -96,7 +96,7 @@ module bht_distributor
       .flush_i                  (flush_i),
       .intake_accept_open_s3_i  (open_s3),
       .intake_accept_first_s3_i (first_s3),
-      .intake_accept_parity_s3_i(parity_s3),
+      .intake_accept_number_s3_i(number_s3),
       .lane_accept_member_s3_i  (member_s3),
       .lane_accept_payload_s3_i (payload_s3),
       .accept_fifo_valid_o      (sector_accepted),
@@ -106,14 +106,14 @@ module bht_distributor
       .dist_reg_trunc_o         (dist_reg_trunc_o)
   );
 
-  // intake FIFOs, the fill and head parities are read only by the bound checker
+  // intake FIFOs, the fill and head tags are read only by the bound checker
   logic [NumSectors-1:0][PopWidth-1:0] sector_pop_count;
   dist_entry_t [NumSectors-1:0][NumReads-1:0] sector_head;
   logic [NumSectors-1:0][NumReads-1:0] sector_head_valid;
   logic [NumSectors-1:0] sector_upset;
   // verilator lint_off UNUSEDSIGNAL
   logic [NumSectors-1:0][FillWidth-1:0] sector_fill;
-  logic [NumSectors-1:0][NumReads-1:0] head_parity;
+  logic [NumSectors-1:0][NumReads-1:0][SchedIndexWidth-1:0] head_tag;
   // verilator lint_on UNUSEDSIGNAL
 
   for (genvar sector = 0; sector < NumSectors; sector++) begin : g_sector
@@ -143,7 +143,7 @@ module bht_distributor
 
     for (genvar read = 0; read < NumReads; read++) begin : g_head
       assign sector_head[sector][read] = dist_entry_t'(head_data[read]);
-      assign head_parity[sector][read] = sector_head[sector][read].parity;
+      assign head_tag[sector][read] = sector_head[sector][read].tag;
     end
   end
 
@@ -151,7 +151,8 @@ module bht_distributor
   // verilator lint_off UNUSEDSIGNAL
   logic window_open;
   logic [WindowWidth-1:0] window_cycle;
-  logic window_parity;
+  logic [SchedIndexWidth-1:0] window_index;
+  logic [NumSectors-1:0] window_discard;
   // verilator lint_on UNUSEDSIGNAL
 
   bht_dist_pop #(
@@ -168,7 +169,8 @@ module bht_distributor
       .pop_fifo_count_o       (sector_pop_count),
       .pop_window_open_o      (window_open),
       .pop_window_cycle_o     (window_cycle),
-      .pop_window_parity_o    (window_parity),
+      .pop_window_index_o     (window_index),
+      .pop_window_discard_o   (window_discard),
       .dist_sector_pop_valid_o(dist_sector_pop_valid_o),
       .dist_sector_pop_index_o(dist_sector_pop_index_o),
       .dist_sector_pop_addr_o (dist_sector_pop_addr_o),

@@ -624,9 +624,9 @@ package bht_pkg;
     logic [NumPhiSectors-1:0][LocalPhiWidth-1:0] phi_local;
   } dist_payload_t;
 
-  // copy in a sector's intake FIFO, with the parity of its event
+  // copy in a sector's intake FIFO, tagged with the schedule index of its event
   typedef struct packed {
-    logic parity;
+    logic [SchedIndexWidth-1:0] tag;
     logic [LinkIdWidth-1:0] link;
     logic [SlotIndexWidth-1:0] index;
     logic [LayerIdWidth-1:0] layer;

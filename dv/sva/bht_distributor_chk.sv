@@ -12,32 +12,40 @@ module bht_distributor_chk
     localparam int unsigned FillWidth = $clog2(FifoDepth + 1),
     localparam int unsigned PopWidth = $clog2(NumReads + 1)
 ) (
-    input logic                                                clk_i,
-    input logic                                                rst_ni,
-    input logic                                                flush_i,
-    input sched_t                                              sched_dist_in_i,
-    input sched_t                                              sched_fill_i,
-    input cfg_t                                                sched_dist_in_cfg_i,
-    input geom_stub_t   [        NumLanes-1:0]                 geom_dist_stub_i,
-    input logic                                                intake_open,
-    input logic                                                dist_sector_pop_valid_o,
-    input logic         [                 1:0]                 dist_sector_pop_index_o,
-    input logic         [WindowCycleWidth-1:0]                 dist_sector_pop_addr_o,
-    input sector_stub_t [      NumSectors-1:0][           1:0] dist_sector_pop_stub_o,
-    input logic         [      NumSectors-1:0]                 dist_sector_truncated_o,
-    input logic         [      NumSectors-1:0][           3:0] dist_reg_trunc_o,
-    input logic                                                open_s3,
-    input logic                                                first_s3,
-    input logic                                                parity_s3,
-    input logic         [        NumLanes-1:0][NumSectors-1:0] member_s3,
-    input logic         [      NumSectors-1:0][  NumLanes-1:0] sector_accepted,
-    input logic         [      NumSectors-1:0][  PopWidth-1:0] sector_pop_count,
-    input logic         [      NumSectors-1:0][ FillWidth-1:0] sector_fill,
-    input logic         [      NumSectors-1:0][  NumReads-1:0] head_parity,
-    input logic                                                window_open,
-    input logic         [     WindowWidth-1:0]                 window_cycle,
-    input logic                                                window_parity
+    input logic                                                     clk_i,
+    input logic                                                     rst_ni,
+    input logic                                                     flush_i,
+    input sched_t                                                   sched_dist_in_i,
+    input sched_t                                                   sched_fill_i,
+    input cfg_t                                                     sched_dist_in_cfg_i,
+    input geom_stub_t   [        NumLanes-1:0]                      geom_dist_stub_i,
+    input logic                                                     intake_open,
+    input logic                                                     dist_sector_pop_valid_o,
+    input logic         [                 1:0]                      dist_sector_pop_index_o,
+    input logic         [WindowCycleWidth-1:0]                      dist_sector_pop_addr_o,
+    input sector_stub_t [      NumSectors-1:0][           1:0]      dist_sector_pop_stub_o,
+    input logic         [      NumSectors-1:0]                      dist_sector_truncated_o,
+    input logic         [      NumSectors-1:0][           3:0]      dist_reg_trunc_o,
+    input logic                                                     open_s3,
+    input logic                                                     first_s3,
+    input logic         [                 1:0]                      number_s3,
+    input logic         [        NumLanes-1:0][NumSectors-1:0]      member_s3,
+    input logic         [      NumSectors-1:0][  NumLanes-1:0]      sector_accepted,
+    input logic         [      NumSectors-1:0][  PopWidth-1:0]      sector_pop_count,
+    input logic         [      NumSectors-1:0][ FillWidth-1:0]      sector_fill,
+    input logic         [      NumSectors-1:0][  NumReads-1:0][1:0] head_tag,
+    input logic                                                     window_open,
+    input logic         [     WindowWidth-1:0]                      window_cycle,
+    input logic         [                 1:0]                      window_index,
+    input logic         [      NumSectors-1:0]                      window_discard
 );
+
+  // per event bookkeeping by the parity of the schedule index
+  logic parity_s3;
+  logic window_parity;
+
+  assign parity_s3 = number_s3[0];
+  assign window_parity = window_index[0];
 
   // per event parity and sector: copies offered, accepted, truncated and popped
   logic [1:0] tracked_q;
@@ -70,7 +78,7 @@ module bht_distributor_chk
     for (int sector = 0; sector < NumSectors; sector++) begin
       leftover[sector] = window_last && sector_pop_count[sector] < PopWidth'(NumReads) &&
           sector_fill[sector] > FillWidth'(sector_pop_count[sector]) &&
-          head_parity[sector][sector_pop_count[sector][0]] == window_parity;
+          head_tag[sector][sector_pop_count[sector][0]] == window_index;
     end
   end
 
@@ -166,11 +174,15 @@ module bht_distributor_chk
 
     pop_own_event_0 :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sector_pop_count[sector] == '0 || head_parity[sector][0] == window_parity);
+      sector_pop_count[sector] == '0 || head_tag[sector][0] == window_index);
 
     pop_own_event_1 :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(sector_pop_count[sector]) < 2 || head_parity[sector][1] == window_parity);
+      32'(sector_pop_count[sector]) < 2 || head_tag[sector][1] == window_index);
+
+    // an entry of an earlier event is dropped only after an upset
+    no_discard :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !window_discard[sector]);
 
     pop_port_registered :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -291,6 +291,8 @@ package dist_tb_pkg;
     int windows_checked;
     int truncations_checked;
     longint flush_cycle;
+    // sectors whose copies an upset changes in a window, by event number
+    bit [NumSectors-1:0] upset_windows[int];
 
     function new(dist_model reference);
       model = reference;
@@ -392,10 +394,32 @@ package dist_tb_pkg;
       end
     endfunction
 
+    // the copies of an upset window are not compared, and those still expected leave at its end
+    function void skip_window(dist_event ev, int window_cycle, int sector);
+      copy_t kept[$];
+      if (window_cycle != Period - 1) return;
+      foreach (model.pending[sector][i]) begin
+        if (model.pending[sector][i].event_number != ev.number)
+          kept.push_back(model.pending[sector][i]);
+      end
+      model.pending[sector] = kept;
+    endfunction
+
     function void check_sector(longint cycle, dist_event ev, int window_cycle, int sector,
                                sector_stub_t [1:0] pops, logic truncated);
       int due;
       int popped;
+
+      if (upset_windows.exists(ev.number) && upset_windows[ev.number][sector]) begin
+        skip_window(ev, window_cycle, sector);
+        if (window_cycle == Period - 1 &&
+            truncated !== (model.truncated[ev.number][sector] != 0)) begin
+          $fatal(1,
+                 "event %0d sector %0d: truncation flag %b after an upset, expected %0d truncated",
+                 ev.number, sector, truncated, model.truncated[ev.number][sector]);
+        end
+        return;
+      end
 
       // copies must be poppable LatDistPop cycles after their stub cycle
       due = 0;

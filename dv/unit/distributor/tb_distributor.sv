@@ -398,6 +398,97 @@ module tb_distributor;
     run_out();
   endtask
 
+  // tag upsets of one stored copy of sector 3, applied at a falling edge
+  localparam int UpsetSector = 3;
+  localparam int TagLsb = $bits(dist_entry_t) - SchedIndexWidth;
+  int discard_cycles;
+
+  always @(negedge clk) begin
+    if (rst_ni === 1'b1 && u_dut.window_discard[UpsetSector] === 1'b1) discard_cycles++;
+  end
+
+  // the oldest copy in the banks, when it belongs to the event
+  function automatic bit flip_stored_tag(int number, int tag_bit);
+    int bank;
+    int row;
+    logic [$bits(dist_entry_t)-1:0] entry;
+    if (u_dut.g_sector[UpsetSector].u_fifo.stored_q == '0) return 1'b0;
+    bank  = int'(u_dut.g_sector[UpsetSector].u_fifo.read_q.bank);
+    row   = int'(u_dut.g_sector[UpsetSector].u_fifo.read_q.row);
+    entry = u_dut.g_sector[UpsetSector].u_fifo.entry_q[bank][row];
+    if (entry[TagLsb+:SchedIndexWidth] != SchedIndexWidth'(number)) return 1'b0;
+    entry[TagLsb+tag_bit] = ~entry[TagLsb+tag_bit];
+    u_dut.g_sector[UpsetSector].u_fifo.entry_q[bank][row] = entry;
+    return 1'b1;
+  endfunction
+
+  // 32 copies to the upset sector in every event and random stubs to the others
+  function automatic void fill_steady(dist_event ev);
+    for (int stub_cycle = 0; stub_cycle < StubCycles; stub_cycle++) begin
+      ev.stubs[stub_cycle][0] = dist_stub_source::stub_for(ev.cfg, NumSectors'(1) << UpsetSector);
+      for (int lane = 1; lane < NumPairs; lane++) begin
+        geom_stub_t stub;
+        stub = dist_stub_source::random_stub(ev.cfg);
+        if ($urandom_range(0, 1) == 0 && !dist_model::sectors_of(ev.cfg, stub) [UpsetSector]) begin
+          ev.stubs[stub_cycle][lane] = stub;
+        end
+      end
+    end
+  endfunction
+
+  // Steady traffic, and one upset early in the window of a copy's event. Bit 0 of an even
+  // tag turns the copy into one of the next event, so that it stops its own window and the
+  // next window forwards it and drops the copies left behind. Bit 1 turns it into one of
+  // the event two back, so that its own window drops it. The sector's copies are compared
+  // again from the event after the changed windows, each as without the upset.
+  task automatic test_tag_upset(int tag_bit);
+    dist_event target;
+    int changed;
+    int discards_before;
+    bit flipped;
+    longint checks_on;
+
+    target = null;
+    for (int i = 0; i < 6; i++) begin
+      dist_event ev;
+      ev = new_event((i == 0) ? 1 : 0);
+      fill_steady(ev);
+      scoreboard.schedule(ev);
+      if (i > 0 && target == null && (tag_bit != 0 || ev.number % 2 == 0)) target = ev;
+      if (model.accepted[ev.number][UpsetSector] != StubCycles) begin
+        $fatal(1, "test setup: event %0d gives sector %0d %0d copies", ev.number, UpsetSector,
+               model.accepted[ev.number][UpsetSector]);
+      end
+    end
+    changed = (tag_bit == 0) ? 2 : 1;
+
+    while (cycle < target.start + FillDelay) step();
+    flipped = 1'b0;
+    while (!flipped && cycle < target.start + FillDelay + Period / 2) begin
+      step();
+      flipped = flip_stored_tag(target.number, tag_bit);
+      if (flipped) begin
+        // the assertions expect no upset, and are off until the changed windows are over
+        $assertoff;
+        discards_before = discard_cycles;
+        for (int i = 0; i < changed; i++) begin
+          scoreboard.upset_windows[target.number+i] = NumSectors'(1) << UpsetSector;
+        end
+      end
+    end
+    if (!flipped) $fatal(1, "test setup: no stored copy of event %0d to upset", target.number);
+
+    checks_on = target.start + longint'(changed) * Period + FillDelay;
+    while (cycle < checks_on) step();
+    $asserton;
+    if (discard_cycles == discards_before) begin
+      $fatal(1, "test setup: the upset of event %0d left no copy to drop", target.number);
+    end
+    $display("tag bit %0d of a copy of event %0d upset, %0d cycles with copies dropped", tag_bit,
+             target.number, discard_cycles - discards_before);
+    run_out();
+  endtask
+
   task automatic test_random(int count);
     for (int i = 0; i < count; i++) begin
       dist_event ev;
@@ -439,6 +530,7 @@ module tb_distributor;
     next_start = 0;
     event_count = 0;
     max_fill = 0;
+    discard_cycles = 0;
 
     rst_ni = 1'b0;
     flush = 1'b0;
@@ -460,6 +552,8 @@ module tb_distributor;
     foreach (FlushSteps[i]) test_flush_at(FlushSteps[i]);
     test_fifo_corners();
     test_random(300);
+    test_tag_upset(0);
+    test_tag_upset(1);
 
     $display("%0d copies, %0d windows and %0d truncation totals checked, maximum fill %0d",
              scoreboard.copies_checked, scoreboard.windows_checked, scoreboard.truncations_checked,
