@@ -11,10 +11,13 @@ module bht_dist_pop
     input  logic                                              rst_ni,
     input  logic                                              flush_i,
     input  sched_t                                            sched_dist_in_i,
+    input  logic         [ SchedIndexWidth-1:0]               intake_pop_number_s3_i,
     input  dist_entry_t  [      NumSectors-1:0][NumReads-1:0] fifo_pop_head_i,
     input  logic         [      NumSectors-1:0][NumReads-1:0] fifo_pop_head_valid_i,
     input  logic         [      NumSectors-1:0][         1:0] accept_pop_trunc_flag_i,
     output logic         [      NumSectors-1:0][PopWidth-1:0] pop_fifo_count_o,
+    output logic                                              pop_fifo_drop_o,
+    output logic                                              pop_fifo_keep_o,
     output logic                                              pop_window_open_o,
     output logic         [     WindowWidth-1:0]               pop_window_cycle_o,
     output logic         [ SchedIndexWidth-1:0]               pop_window_index_o,
@@ -102,10 +105,10 @@ module bht_dist_pop
     end
   end
 
-  // Pop decision. Head entries of the window's event are forwarded, and those of
-  // the two events before it are popped and dropped. An entry of the next event
-  // stops the pops. Only an upset can leave an earlier event's entry behind, and
-  // dropping it keeps the sector from waiting on it for every later event.
+  // Pop decision. Head entries of the window's event are forwarded, those of the
+  // two events before it are popped without reaching the sector, and an entry of
+  // the next event stops the pops. Only an upset tag puts an earlier event's
+  // entry in a window, because the window before drops whatever it leaves.
   logic [NumSectors-1:0][NumReads-1:0] pop;
   logic [NumSectors-1:0][NumReads-1:0] forward;
   logic [NumSectors-1:0][NumReads-1:0] discard;
@@ -205,6 +208,11 @@ module bht_dist_pop
 
   assign pop_window_open_o       = window_open;
   assign pop_window_cycle_o      = window_cycle;
+  // Whatever the window leaves is dropped, so that no later window waits on it.
+  // The copies of the next event are kept, once its intake has begun writing.
+  assign pop_fifo_drop_o         = window_open && window_cycle == WindowWidth'(WindowCycles - 1);
+  assign pop_fifo_keep_o         = intake_pop_number_s3_i == window_index + 1'b1;
+
   assign pop_window_index_o      = window_index;
   assign dist_sector_pop_valid_o = pop_valid_q;
   assign dist_sector_pop_index_o = pop_index_q;

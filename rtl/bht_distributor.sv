@@ -108,6 +108,8 @@ module bht_distributor
 
   // intake FIFOs, the fill and head tags are read only by the bound checker
   logic [NumSectors-1:0][PopWidth-1:0] sector_pop_count;
+  logic window_drop;
+  logic window_keep;
   dist_entry_t [NumSectors-1:0][NumReads-1:0] sector_head;
   logic [NumSectors-1:0][NumReads-1:0] sector_head_valid;
   logic [NumSectors-1:0] sector_upset;
@@ -135,6 +137,9 @@ module bht_distributor
         .wr_data_i   (write_data),
         .wr_offset_i (sector_offset[sector]),
         .pop_count_i (sector_pop_count[sector]),
+        .mark_i      (first_s3),
+        .drop_i      (window_drop),
+        .keep_i      (window_keep),
         .head_data_o (head_data),
         .head_valid_o(sector_head_valid[sector]),
         .fill_o      (sector_fill[sector]),
@@ -163,10 +168,13 @@ module bht_distributor
       .rst_ni                 (rst_ni),
       .flush_i                (flush_i),
       .sched_dist_in_i        (sched_dist_in_i),
+      .intake_pop_number_s3_i (number_s3),
       .fifo_pop_head_i        (sector_head),
       .fifo_pop_head_valid_i  (sector_head_valid),
       .accept_pop_trunc_flag_i(trunc_flag),
       .pop_fifo_count_o       (sector_pop_count),
+      .pop_fifo_drop_o        (window_drop),
+      .pop_fifo_keep_o        (window_keep),
       .pop_window_open_o      (window_open),
       .pop_window_cycle_o     (window_cycle),
       .pop_window_index_o     (window_index),

@@ -16,6 +16,9 @@ module bht_sector_fifo
     input  logic [ NumWrite-1:0][      Width-1:0] wr_data_i,
     input  logic [ NumWrite-1:0][OffsetWidth-1:0] wr_offset_i,
     input  logic [ PopWidth-1:0]                  pop_count_i,
+    input  logic                                  mark_i,
+    input  logic                                  drop_i,
+    input  logic                                  keep_i,
     output logic [  NumRead-1:0][      Width-1:0] head_data_o,
     output logic [  NumRead-1:0]                  head_valid_o,
     output logic [FillWidth-1:0]                  fill_o,
@@ -30,6 +33,8 @@ module bht_sector_fifo
   localparam int unsigned BankBits = (NumBanks > 1) ? $clog2(NumBanks) : 1;
   localparam int unsigned BankRowBits = (NumBankRows > 1) ? $clog2(NumBankRows) : 1;
   localparam int unsigned StepWidth = $clog2(NumBanks + 1);
+  localparam int unsigned NumSlots = NumBanks * NumBankRows;
+  localparam int unsigned SlotWidth = $clog2(2 * NumSlots);
 
   typedef struct packed {
     logic [BankBits-1:0]    bank;
@@ -56,6 +61,20 @@ module bht_sector_fifo
     return result;
   endfunction
 
+  // entries from one position up to another
+  function automatic logic [FillWidth-1:0] distance(input position_t from, input position_t to);
+    logic [BankRowBits-1:0] rows;
+    logic [  SlotWidth-1:0] span;
+    rows = (to.row >= from.row) ? to.row - from.row :
+        BankRowBits'(32'(to.row) + NumBankRows - 32'(from.row));
+    span = '0;
+    for (int row = 0; row < NumBankRows; row++) begin
+      if (32'(rows) == row) span = SlotWidth'(row * NumBanks);
+    end
+    span = span + SlotWidth'(NumSlots) + SlotWidth'(to.bank) - SlotWidth'(from.bank);
+    return FillWidth'((32'(span) >= NumSlots) ? span - SlotWidth'(NumSlots) : span);
+  endfunction
+
   // The oldest entries sit in head registers, so that the reader's pop
   // decision starts from flops. Every write also goes into the banks, and the
   // bank read pointer skips the writes that were copied straight into a head
@@ -68,12 +87,14 @@ module bht_sector_fifo
   logic [FillWidth-1:0] stored_q;
   logic [NumRead-1:0][Width-1:0] head_q;
   logic [NumRead-1:0] head_valid_q;
+  position_t mark_q;
 
   position_t read_d;
   position_t tail_d;
   logic [FillWidth-1:0] fill_d;
   logic [FillWidth-1:0] stored_d;
   logic [NumRead-1:0] head_valid_d;
+  position_t mark_d;
 
   logic [OffsetWidth-1:0] write_count;
   logic [PopWidth-1:0] head_count;
@@ -89,15 +110,28 @@ module bht_sector_fifo
     end
   end
 
+  // A drop keeps the entries written since the last mark, or none. The heads
+  // then refill from the banks at the mark, which still hold every entry that
+  // the heads held.
+  position_t keep_from;
+  position_t read_from;
+  logic [FillWidth-1:0] kept;
+  logic [FillWidth-1:0] stored_from;
+
+  assign keep_from   = (mark_i || !keep_i) ? tail_q : mark_q;
+  assign kept        = distance(keep_from, tail_q);
+  assign read_from   = drop_i ? keep_from : read_q;
+  assign stored_from = drop_i ? kept : stored_q;
+
   // refill counts
   always_comb begin
     head_count = '0;
     for (int read = 0; read < NumRead; read++) begin
       head_count = head_count + PopWidth'(head_valid_q[read]);
     end
-    remain = head_count - pop_count_i;
+    remain = drop_i ? '0 : head_count - pop_count_i;
     need = PopWidth'(NumRead) - remain;
-    taken = (32'(stored_q) < 32'(need)) ? PopWidth'(stored_q) : need;
+    taken = (32'(stored_from) < 32'(need)) ? PopWidth'(stored_from) : need;
     bypassed = (32'(write_count) < 32'(need - taken)) ? PopWidth'(write_count) : need - taken;
   end
 
@@ -108,11 +142,14 @@ module bht_sector_fifo
       tail_d   = '0;
       fill_d   = '0;
       stored_d = '0;
+      mark_d   = '0;
     end else begin
-      read_d   = advance(read_q, StepWidth'(taken) + StepWidth'(bypassed));
-      tail_d   = advance(tail_q, StepWidth'(write_count));
-      fill_d   = fill_q - FillWidth'(pop_count_i) + FillWidth'(write_count);
-      stored_d = stored_q + FillWidth'(write_count) - FillWidth'(taken) - FillWidth'(bypassed);
+      read_d = advance(read_from, StepWidth'(taken) + StepWidth'(bypassed));
+      tail_d = advance(tail_q, StepWidth'(write_count));
+      fill_d = drop_i ? kept + FillWidth'(write_count) :
+          fill_q - FillWidth'(pop_count_i) + FillWidth'(write_count);
+      stored_d = stored_from + FillWidth'(write_count) - FillWidth'(taken) - FillWidth'(bypassed);
+      mark_d = mark_i ? tail_q : mark_q;
     end
   end
 
@@ -122,6 +159,7 @@ module bht_sector_fifo
     UpsetFill,
     UpsetStored,
     UpsetHeadValid,
+    UpsetMark,
     NumUpsets
   } upset_e;
 
@@ -182,6 +220,17 @@ module bht_sector_fifo
       .upset_o(upset[UpsetHeadValid])
   );
 
+  bht_tmr_reg #(
+      .Width($bits(position_t))
+  ) u_tmr_mark (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (1'b1),
+      .d_i    (mark_d),
+      .q_o    (mark_q),
+      .upset_o(upset[UpsetMark])
+  );
+
   assign upset_o = |upset;
 
   // banks
@@ -199,7 +248,7 @@ module bht_sector_fifo
     assign write_slot = (BankBits'(bank) >= tail_q.bank) ?
         BankBits'(bank) - tail_q.bank : BankBits'(bank + NumBanks - 32'(tail_q.bank));
     assign write_row = (BankBits'(bank) >= tail_q.bank) ? tail_q.row : next_row(tail_q.row);
-    assign read_row = (BankBits'(bank) >= read_q.bank) ? read_q.row : next_row(read_q.row);
+    assign read_row = (BankBits'(bank) >= read_from.bank) ? read_from.row : next_row(read_from.row);
 
     always_comb begin
       write = 1'b0;
@@ -231,7 +280,7 @@ module bht_sector_fifo
     logic [  BankBits:0] bank_sum;
     logic [BankBits-1:0] bank;
 
-    assign bank_sum = (BankBits + 1)'(read_q.bank) + (BankBits + 1)'(read);
+    assign bank_sum = (BankBits + 1)'(read_from.bank) + (BankBits + 1)'(read);
     assign bank = (32'(bank_sum) >= NumBanks) ? BankBits'(32'(bank_sum) - NumBanks) :
         BankBits'(bank_sum);
     assign bank_data[read] = read_bank_data[bank];
@@ -267,7 +316,7 @@ module bht_sector_fifo
       end
     end
 
-    assign head_load = pop_count_i != '0 || !head_valid_q[read];
+    assign head_load = drop_i || pop_count_i != '0 || !head_valid_q[read];
 
     assign head_valid_d[read] = !flush_i && read < 32'(remain) + 32'(taken) + 32'(bypassed);
 

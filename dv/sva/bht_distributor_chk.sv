@@ -37,7 +37,9 @@ module bht_distributor_chk
     input logic                                                     window_open,
     input logic         [     WindowWidth-1:0]                      window_cycle,
     input logic         [                 1:0]                      window_index,
-    input logic         [      NumSectors-1:0]                      window_discard
+    input logic         [      NumSectors-1:0]                      window_discard,
+    input logic                                                     window_drop,
+    input logic                                                     window_keep
 );
 
   // per event bookkeeping by the parity of the schedule index
@@ -223,6 +225,12 @@ module bht_distributor_chk
 
     nothing_left_behind :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !leftover[sector]);
+
+    // the drop at the end of a window finds only the next event's copies written so far
+    nothing_dropped :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !window_drop || 32'(sector_fill[sector]) - 32'(sector_pop_count[sector]) ==
+          ((window_keep && !first_s3) ? accepted_q[!window_parity][sector] : 0));
   end
 
   // one watched stub followed into every sector, for any choice of stub: it leaves once

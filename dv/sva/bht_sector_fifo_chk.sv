@@ -16,6 +16,9 @@ module bht_sector_fifo_chk #(
     input logic [ NumWrite-1:0][      Width-1:0] wr_data_i,
     input logic [ NumWrite-1:0][OffsetWidth-1:0] wr_offset_i,
     input logic [ PopWidth-1:0]                  pop_count_i,
+    input logic                                  mark_i,
+    input logic                                  drop_i,
+    input logic                                  keep_i,
     input logic [  NumRead-1:0][      Width-1:0] head_data_o,
     input logic [  NumRead-1:0]                  head_valid_o,
     input logic [FillWidth-1:0]                  fill_o
@@ -41,7 +44,7 @@ module bht_sector_fifo_chk #(
 
   no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    flush_i || 32'(fill_o) - 32'(pop_count_i) + write_count <= Depth);
+    flush_i || (drop_i ? kept_now : 32'(fill_o) - 32'(pop_count_i)) + write_count <= Depth);
 
   // the writes of a cycle take consecutive positions in port order
   writes_packed :
@@ -50,20 +53,27 @@ module bht_sector_fifo_chk #(
   fill_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(fill_o) <= Depth);
 
-  // reference queue of every written entry, in write order
+  // reference queue of every written entry, in write order, and the entries written since
+  // the last mark, which a drop keeps
   localparam int unsigned ModelDepth = Depth + NumWrite;
 
   logic [ModelDepth-1:0][Width-1:0] model_q;
   int unsigned model_head_q;
   int unsigned model_count_q;
+  int unsigned marked_count_q;
+  int unsigned kept_now;
+
+  assign kept_now = (mark_i || !keep_i) ? 0 : marked_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      model_head_q  <= 0;
-      model_count_q <= 0;
+      model_head_q   <= 0;
+      model_count_q  <= 0;
+      marked_count_q <= 0;
     end else if (flush_i) begin
-      model_head_q  <= 0;
-      model_count_q <= 0;
+      model_head_q   <= 0;
+      model_count_q  <= 0;
+      marked_count_q <= 0;
     end else begin
       for (int port = 0; port < NumWrite; port++) begin
         if (wr_valid_i[port]) begin
@@ -71,8 +81,14 @@ module bht_sector_fifo_chk #(
               wr_data_i[port];
         end
       end
-      model_head_q  <= (model_head_q + 32'(pop_count_i)) % ModelDepth;
-      model_count_q <= model_count_q - 32'(pop_count_i) + write_count;
+      if (drop_i) begin
+        model_head_q  <= (model_head_q + model_count_q - kept_now) % ModelDepth;
+        model_count_q <= kept_now + write_count;
+      end else begin
+        model_head_q  <= (model_head_q + 32'(pop_count_i)) % ModelDepth;
+        model_count_q <= model_count_q - 32'(pop_count_i) + write_count;
+      end
+      marked_count_q <= (mark_i ? 0 : marked_count_q) + write_count;
     end
   end
 

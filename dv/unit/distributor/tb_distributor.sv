@@ -402,9 +402,18 @@ module tb_distributor;
   localparam int UpsetSector = 3;
   localparam int TagLsb = $bits(dist_entry_t) - SchedIndexWidth;
   int discard_cycles;
+  int dropped_copies;
 
+  // copies that leave the upset sector's FIFO without reaching the sector
   always @(negedge clk) begin
-    if (rst_ni === 1'b1 && u_dut.window_discard[UpsetSector] === 1'b1) discard_cycles++;
+    if (rst_ni === 1'b1 && flush !== 1'b1) begin
+      if (u_dut.window_discard[UpsetSector] === 1'b1) discard_cycles++;
+      if (u_dut.window_drop === 1'b1) begin
+        dropped_copies += int'(u_dut.sector_fill[UpsetSector]) -
+            int'(u_dut.sector_pop_count[UpsetSector]) -
+            int'(u_dut.g_sector[UpsetSector].u_fifo.kept);
+      end
+    end
   end
 
   // the oldest copy in the banks, when it belongs to the event
@@ -422,11 +431,16 @@ module tb_distributor;
     return 1'b1;
   endfunction
 
-  // 32 copies to the upset sector in every event and random stubs to the others
+  // a full sector's worth of copies to the upset sector in every event, random stubs to the others
   function automatic void fill_steady(dist_event ev);
     for (int stub_cycle = 0; stub_cycle < StubCycles; stub_cycle++) begin
-      ev.stubs[stub_cycle][0] = dist_stub_source::stub_for(ev.cfg, NumSectors'(1) << UpsetSector);
-      for (int lane = 1; lane < NumPairs; lane++) begin
+      for (int lane = 0; lane < 3; lane++) begin
+        if (lane * StubCycles + stub_cycle < SectorCap) begin
+          ev.stubs[stub_cycle][lane] =
+              dist_stub_source::stub_for(ev.cfg, NumSectors'(1) << UpsetSector);
+        end
+      end
+      for (int lane = 3; lane < NumPairs; lane++) begin
         geom_stub_t stub;
         stub = dist_stub_source::random_stub(ev.cfg);
         if ($urandom_range(0, 1) == 0 && !dist_model::sectors_of(ev.cfg, stub) [UpsetSector]) begin
@@ -436,15 +450,16 @@ module tb_distributor;
     end
   endfunction
 
-  // Steady traffic, and one upset early in the window of a copy's event. Bit 0 of an even
-  // tag turns the copy into one of the next event, so that it stops its own window and the
-  // next window forwards it and drops the copies left behind. Bit 1 turns it into one of
-  // the event two back, so that its own window drops it. The sector's copies are compared
-  // again from the event after the changed windows, each as without the upset.
+  // Steady traffic that fills every window of the upset sector, and one upset early in the
+  // window of a copy's event. Bit 0 of an even tag turns the copy into one of the next event,
+  // so that it stops its own window, which drops it and the copies behind it at its end. Bit
+  // 1 turns it into one of the event two back, which its own window drops. Only that event's
+  // copies change, and the sector's copies of every later event are compared as without the
+  // upset.
   task automatic test_tag_upset(int tag_bit);
     dist_event target;
-    int changed;
     int discards_before;
+    int drops_before;
     bit flipped;
     longint checks_on;
 
@@ -455,12 +470,12 @@ module tb_distributor;
       fill_steady(ev);
       scoreboard.schedule(ev);
       if (i > 0 && target == null && (tag_bit != 0 || ev.number % 2 == 0)) target = ev;
-      if (model.accepted[ev.number][UpsetSector] != StubCycles) begin
+      if (model.accepted[ev.number][UpsetSector] != SectorCap ||
+          model.truncated[ev.number][UpsetSector] != 0) begin
         $fatal(1, "test setup: event %0d gives sector %0d %0d copies", ev.number, UpsetSector,
                model.accepted[ev.number][UpsetSector]);
       end
     end
-    changed = (tag_bit == 0) ? 2 : 1;
 
     while (cycle < target.start + FillDelay) step();
     flipped = 1'b0;
@@ -471,21 +486,21 @@ module tb_distributor;
         // the assertions expect no upset, and are off until the changed windows are over
         $assertoff;
         discards_before = discard_cycles;
-        for (int i = 0; i < changed; i++) begin
-          scoreboard.upset_windows[target.number+i] = NumSectors'(1) << UpsetSector;
-        end
+        drops_before = dropped_copies;
+        scoreboard.upset_windows[target.number] = NumSectors'(1) << UpsetSector;
       end
     end
     if (!flipped) $fatal(1, "test setup: no stored copy of event %0d to upset", target.number);
 
-    checks_on = target.start + longint'(changed) * Period + FillDelay;
+    checks_on = target.start + Period + FillDelay;
     while (cycle < checks_on) step();
     $asserton;
-    if (discard_cycles == discards_before) begin
-      $fatal(1, "test setup: the upset of event %0d left no copy to drop", target.number);
+    if (discard_cycles == discards_before && dropped_copies == drops_before) begin
+      $fatal(1, "test setup: the upset of event %0d dropped no copy", target.number);
     end
-    $display("tag bit %0d of a copy of event %0d upset, %0d cycles with copies dropped", tag_bit,
-             target.number, discard_cycles - discards_before);
+    $display(
+        "tag bit %0d of a copy of event %0d upset: %0d pop cycles dropped copies, %0d copies dropped at the window end",
+        tag_bit, target.number, discard_cycles - discards_before, dropped_copies - drops_before);
     run_out();
   endtask
 
@@ -531,6 +546,7 @@ module tb_distributor;
     event_count = 0;
     max_fill = 0;
     discard_cycles = 0;
+    dropped_copies = 0;
 
     rst_ni = 1'b0;
     flush = 1'b0;
