@@ -398,6 +398,112 @@ module tb_distributor;
     run_out();
   endtask
 
+  // tag upsets of one stored copy of sector 3, applied at a falling edge
+  localparam int UpsetSector = 3;
+  localparam int TagLsb = $bits(dist_entry_t) - SchedIndexWidth;
+  int discard_cycles;
+  int dropped_copies;
+
+  // copies that leave the upset sector's FIFO without reaching the sector
+  always @(negedge clk) begin
+    if (rst_ni === 1'b1 && flush !== 1'b1) begin
+      if (u_dut.window_discard[UpsetSector] === 1'b1) discard_cycles++;
+      if (u_dut.window_drop === 1'b1) begin
+        dropped_copies += int'(u_dut.sector_fill[UpsetSector]) -
+            int'(u_dut.sector_pop_count[UpsetSector]) -
+            int'(u_dut.g_sector[UpsetSector].u_fifo.kept);
+      end
+    end
+  end
+
+  // the oldest copy in the banks, when it belongs to the event
+  function automatic bit flip_stored_tag(int number, int tag_bit);
+    int bank;
+    int row;
+    logic [$bits(dist_entry_t)-1:0] entry;
+    if (u_dut.g_sector[UpsetSector].u_fifo.stored_q == '0) return 1'b0;
+    bank  = int'(u_dut.g_sector[UpsetSector].u_fifo.read_q.bank);
+    row   = int'(u_dut.g_sector[UpsetSector].u_fifo.read_q.row);
+    entry = u_dut.g_sector[UpsetSector].u_fifo.entry_q[bank][row];
+    if (entry[TagLsb+:SchedIndexWidth] != SchedIndexWidth'(number)) return 1'b0;
+    entry[TagLsb+tag_bit] = ~entry[TagLsb+tag_bit];
+    u_dut.g_sector[UpsetSector].u_fifo.entry_q[bank][row] = entry;
+    return 1'b1;
+  endfunction
+
+  // a full sector's worth of copies to the upset sector in every event, random stubs to the others
+  function automatic void fill_steady(dist_event ev);
+    for (int stub_cycle = 0; stub_cycle < StubCycles; stub_cycle++) begin
+      for (int lane = 0; lane < 3; lane++) begin
+        if (lane * StubCycles + stub_cycle < SectorCap) begin
+          ev.stubs[stub_cycle][lane] =
+              dist_stub_source::stub_for(ev.cfg, NumSectors'(1) << UpsetSector);
+        end
+      end
+      for (int lane = 3; lane < NumPairs; lane++) begin
+        geom_stub_t stub;
+        stub = dist_stub_source::random_stub(ev.cfg);
+        if ($urandom_range(0, 1) == 0 && !dist_model::sectors_of(ev.cfg, stub) [UpsetSector]) begin
+          ev.stubs[stub_cycle][lane] = stub;
+        end
+      end
+    end
+  endfunction
+
+  // Steady traffic that fills every window of the upset sector, and one upset early in the
+  // window of a copy's event. Bit 0 of an even tag turns the copy into one of the next event,
+  // so that it stops its own window, which drops it and the copies behind it at its end. Bit
+  // 1 turns it into one of the event two back, which its own window drops. Only that event's
+  // copies change, and the sector's copies of every later event are compared as without the
+  // upset.
+  task automatic test_tag_upset(int tag_bit);
+    dist_event target;
+    int discards_before;
+    int drops_before;
+    bit flipped;
+    longint checks_on;
+
+    target = null;
+    for (int i = 0; i < 6; i++) begin
+      dist_event ev;
+      ev = new_event((i == 0) ? 1 : 0);
+      fill_steady(ev);
+      scoreboard.schedule(ev);
+      if (i > 0 && target == null && (tag_bit != 0 || ev.number % 2 == 0)) target = ev;
+      if (model.accepted[ev.number][UpsetSector] != SectorCap ||
+          model.truncated[ev.number][UpsetSector] != 0) begin
+        $fatal(1, "test setup: event %0d gives sector %0d %0d copies", ev.number, UpsetSector,
+               model.accepted[ev.number][UpsetSector]);
+      end
+    end
+
+    while (cycle < target.start + FillDelay) step();
+    flipped = 1'b0;
+    while (!flipped && cycle < target.start + FillDelay + Period / 2) begin
+      step();
+      flipped = flip_stored_tag(target.number, tag_bit);
+      if (flipped) begin
+        // the assertions expect no upset, and are off until the changed windows are over
+        $assertoff;
+        discards_before = discard_cycles;
+        drops_before = dropped_copies;
+        scoreboard.upset_windows[target.number] = NumSectors'(1) << UpsetSector;
+      end
+    end
+    if (!flipped) $fatal(1, "test setup: no stored copy of event %0d to upset", target.number);
+
+    checks_on = target.start + Period + FillDelay;
+    while (cycle < checks_on) step();
+    $asserton;
+    if (discard_cycles == discards_before && dropped_copies == drops_before) begin
+      $fatal(1, "test setup: the upset of event %0d dropped no copy", target.number);
+    end
+    $display(
+        "tag bit %0d of a copy of event %0d upset: %0d pop cycles dropped copies, %0d copies dropped at the window end",
+        tag_bit, target.number, discard_cycles - discards_before, dropped_copies - drops_before);
+    run_out();
+  endtask
+
   task automatic test_random(int count);
     for (int i = 0; i < count; i++) begin
       dist_event ev;
@@ -439,6 +545,8 @@ module tb_distributor;
     next_start = 0;
     event_count = 0;
     max_fill = 0;
+    discard_cycles = 0;
+    dropped_copies = 0;
 
     rst_ni = 1'b0;
     flush = 1'b0;
@@ -460,6 +568,8 @@ module tb_distributor;
     foreach (FlushSteps[i]) test_flush_at(FlushSteps[i]);
     test_fifo_corners();
     test_random(300);
+    test_tag_upset(0);
+    test_tag_upset(1);
 
     $display("%0d copies, %0d windows and %0d truncation totals checked, maximum fill %0d",
              scoreboard.copies_checked, scoreboard.windows_checked, scoreboard.truncations_checked,
