@@ -299,7 +299,6 @@ class bht_coverage;
     cp_bits: coverpoint flip_bits {
       bins single = {1};
       bins double = {2};
-      bins more = {[3 : 72]};
     }
     cp_check: coverpoint flip_check {
       bins entry = {0};

@@ -395,6 +395,16 @@ class bht_env;
     model.tolerate(first_cycle, last_cycle);
   endfunction
 
+  // bits inverted in the code word of the held apb table write, or of a pair's pending
+  // write-back while one is pending
+  function void note_request_flip(bit [71:0] mask);
+    model.request_flip(mask);
+  endfunction
+
+  function void note_writeback_flip(int pair, bit [71:0] mask);
+    model.writeback_flip(pair, mask);
+  endfunction
+
   // one copy of a protected register was upset in this cycle
   function void note_upset(longint upset_cycle);
     model.note_upset(upset_cycle);
