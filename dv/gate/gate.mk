@@ -202,3 +202,47 @@ gate: gate-tools
 	done; \
 	$(MAKE) gate-report || status=1; \
 	exit $$status
+
+# upset check, two copies of a unit's netlist in Icarus from reset with the same inputs; in the
+# second, one net is forced to its opposite value over one rising edge. A case upsets one copy of
+# a protected register and must leave every output equal and be counted once. A control upsets
+# the vote that feeds all three copies, as a register without copies would be upset, and must
+# change an output, which shows that the comparison sees an upset.
+GATE_UPSET_UNITS := bht_regfile bht_reset_sync
+GATE_UPSET_SEED ?= 1
+GATE_UPSET_CASES_bht_regfile := staging_copy1_bit425 active_copy2_bit300 scrub_copy0 pending_copy1 \
+  hold_copy2_bit7 request_copy0_valid
+GATE_UPSET_CONTROLS_bht_regfile := staging_vote_bit425 active_vote_bit300 scrub_vote
+# outputs that tell of an upset, compared by the count instead
+GATE_UPSET_REPORT_bht_reset_sync := reset_reg_upset_o
+gate_upset_netlist = $(or $(GATE_UPSET_NETLIST),$(GATE_NETLISTS)/$(1)/netlist.v)
+
+.PHONY: $(GATE_UPSET_UNITS:%=gate-upset.%)
+
+define gate_upset_rules
+gate-upset.$(1): $(call gate_upset_netlist,$(1)) dv/gate/gate_upset_tb.sv dv/gate/upset_$(1).svh \
+  dv/gate/upset_ports.awk rtl/bht_pkg.sv | gate-tools
+	@dir=$(GATE_DIR)/$(1)/upset; rm -rf $$$$dir && mkdir -p $$$$dir; \
+	awk -v unit=$(1) -v report="$(GATE_UPSET_REPORT_$(1))" -f dv/gate/upset_ports.awk $$< \
+	  > $$$$dir/upset_ports.svh || { echo "error: gate $(1): no port list"; exit 1; }; \
+	grep -E '^\s*localparam logic \[15:0\] Addr\w+ = ' rtl/bht_pkg.sv > $$$$dir/addresses.svh; \
+	echo "gate $(1): icarus upset check, logs in $$$$dir"; \
+	/usr/bin/time -f '%e %M' -o $$$$dir/build.time \
+	  iverilog -g2012 -gno-specify -DFUNCTIONAL '-DGATE_UPSET_UNIT="upset_$(1).svh"' -s gate_upset_tb \
+	  -I$$$$dir -Idv/gate -o $$$$dir/upset.vvp dv/gate/gate_upset_tb.sv $$< $(GATE_CELL_MODELS) \
+	  $(GATE_SRAM_MODELS) > $$$$dir/build.log 2>&1 \
+	  || { tail -n 25 $$$$dir/build.log; echo "error: gate $(1) icarus build failed, log in $$$$dir/build.log"; exit 1; }; \
+	status=0; \
+	for run in $(GATE_UPSET_CASES_$(1):%=%@equal) $(GATE_UPSET_CONTROLS_$(1):%=%@differ); do \
+	  name=$$$${run%@*}; outcome=$$$${run#*@}; rc=0; \
+	  /usr/bin/time -f '%e %M' -o $$$$dir/$$$$name.time timeout $(GATE_TIMEOUT) vvp -n $$$$dir/upset.vvp \
+	    +upset=$$$$name +expect=$$$$outcome +seed=$(GATE_UPSET_SEED) > $$$$dir/$$$$name.log 2>&1 || rc=$$$$?; \
+	  summary=$$$$(grep -m 1 "^gate upset $$$$name: .* cycles" $$$$dir/$$$$name.log || echo "no summary"); \
+	  if [[ $$$$rc == 0 ]] && grep -qx 'GATE UPSET PASSED' $$$$dir/$$$$name.log; then \
+	    echo "PASS   $$$$summary, $$$$outcome expected"; \
+	  else echo "FAIL   $$$$summary, $$$$outcome expected (exit $$$$rc, see $$$$dir/$$$$name.log)"; status=1; fi; \
+	done | tee $$$$dir/upset.result; \
+	! grep -q '^FAIL' $$$$dir/upset.result && [[ -s $$$$dir/upset.result ]]
+endef
+
+$(foreach unit,$(GATE_UPSET_UNITS),$(eval $(call gate_upset_rules,$(unit))))
