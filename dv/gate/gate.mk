@@ -213,6 +213,9 @@ GATE_UPSET_SEED ?= 1
 GATE_UPSET_CASES_bht_regfile := staging_copy1_bit425 active_copy2_bit300 scrub_copy0 pending_copy1 \
   hold_copy2_bit7 request_copy0_valid
 GATE_UPSET_CONTROLS_bht_regfile := staging_vote_bit425 active_vote_bit300 scrub_vote
+GATE_UPSET_CASES_bht_reset_sync := chain0_meta chain1_meta chain2_meta chain0_last chain1_last \
+  chain2_last chain2_last_reset chain0_meta_release chain1_last_release
+GATE_UPSET_CONTROLS_bht_reset_sync := vote vote_release
 # outputs that tell of an upset, compared by the count instead
 GATE_UPSET_REPORT_bht_reset_sync := reset_reg_upset_o
 gate_upset_netlist = $(or $(GATE_UPSET_NETLIST),$(GATE_NETLISTS)/$(1)/netlist.v)

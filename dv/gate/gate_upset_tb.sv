@@ -21,7 +21,7 @@ module gate_upset_tb;
   `include "upset_ports.svh"
 
   // stimulus and upset cases of the unit: RunCycles, drive, upset_cycle, upset, stimulus_done,
-  // compare_skip and upsets_counted
+  // compare_skip, upsets_counted and upsets_expected
   `include `GATE_UPSET_UNIT
 
   initial begin
@@ -73,22 +73,22 @@ module gate_upset_tb;
     cycle++;
   end
 
-  // A copy upset must leave every output equal and be counted exactly once. An upset of the
+  // A copy upset must leave every output equal and be counted as the unit says. An upset of the
   // state that the copies share must change an output, which shows that the comparison sees it.
   task automatic finish_run;
     int counted;
+    int expected;
     bit passed;
-    counted = upsets_counted();
-    $display("gate upset %s: %0d cycles, %0d with unequal outputs, counted %0d times", upset_name,
-             cycle, unequal_cycles, counted);
-    if (reference_reports != 0)
-      $display(
-          "gate upset %s: the reference copy reported an upset in %0d cycles",
-          upset_name,
-          reference_reports
-      );
+    counted  = upsets_counted();
+    expected = upsets_expected(upset_name);
+    $display("gate upset %s: %0d cycles, %0d with unequal outputs, counted %0d times of %0d",
+             upset_name, cycle, unequal_cycles, counted, expected);
+    if (reference_reports != 0) begin
+      $display("gate upset %s: the reference copy reported an upset in %0d cycles", upset_name,
+               reference_reports);
+    end
     if (expect_result == "equal") begin
-      passed = unequal_cycles == 0 && counted == 1 && reference_reports == 0;
+      passed = unequal_cycles == 0 && counted == expected && reference_reports == 0;
     end else begin
       passed = unequal_cycles != 0;
     end

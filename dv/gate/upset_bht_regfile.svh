@@ -234,6 +234,10 @@ function automatic int upsets_counted();
   return count_upset - count_reference;
 endfunction
 
+function automatic int upsets_expected(string name);
+  return 1;
+endfunction
+
 function automatic int upset_cycle(string name);
   return UpsetCycle;
 endfunction
