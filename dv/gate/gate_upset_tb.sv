@@ -68,8 +68,8 @@ module gate_upset_tb;
     end
 
     reports = report_outputs();
-    if (reports[1] !== 1'b0) reference_reports++;
-    if (reports[0] !== 1'b0) upset_reports++;
+    if (reports[1] === 1'b1) reference_reports++;
+    if (reports[0] === 1'b1) upset_reports++;
     cycle++;
   end
 
