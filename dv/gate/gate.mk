@@ -200,14 +200,16 @@ gate: gate-tools
 	  $(MAKE) gate-test.$$unit || status=1; \
 	  $(MAKE) gate-reset.$$unit || status=1; \
 	done; \
+	for unit in $(GATE_UPSET_UNITS); do $(MAKE) gate-upset.$$unit || status=1; done; \
 	$(MAKE) gate-report || status=1; \
 	exit $$status
 
 # upset check, two copies of a unit's netlist in Icarus from reset with the same inputs; in the
 # second, one net is forced to its opposite value over one rising edge. A case upsets one copy of
-# a protected register and must leave every output equal and be counted once. A control upsets
-# the vote that feeds all three copies, as a register without copies would be upset, and must
-# change an output, which shows that the comparison sees an upset.
+# a protected register and must leave every output equal and be counted as often as the unit's
+# file in dv/gate says. A control upsets the vote that feeds all three copies, as a register
+# without copies would be upset, and must change an output, which shows that the comparison sees
+# an upset.
 GATE_UPSET_UNITS := bht_regfile bht_reset_sync
 GATE_UPSET_SEED ?= 1
 GATE_UPSET_CASES_bht_regfile := staging_copy1_bit425 active_copy2_bit300 scrub_copy0 pending_copy1 \
@@ -218,12 +220,11 @@ GATE_UPSET_CASES_bht_reset_sync := chain0_meta chain1_meta chain2_meta chain0_la
 GATE_UPSET_CONTROLS_bht_reset_sync := vote vote_release
 # outputs that tell of an upset, compared by the count instead
 GATE_UPSET_REPORT_bht_reset_sync := reset_reg_upset_o
-gate_upset_netlist = $(or $(GATE_UPSET_NETLIST),$(GATE_NETLISTS)/$(1)/netlist.v)
 
 .PHONY: $(GATE_UPSET_UNITS:%=gate-upset.%)
 
 define gate_upset_rules
-gate-upset.$(1): $(call gate_upset_netlist,$(1)) dv/gate/gate_upset_tb.sv dv/gate/upset_$(1).svh \
+gate-upset.$(1): $(GATE_NETLISTS)/$(1)/netlist.v dv/gate/gate_upset_tb.sv dv/gate/upset_$(1).svh \
   dv/gate/upset_ports.awk rtl/bht_pkg.sv | gate-tools
 	@dir=$(GATE_DIR)/$(1)/upset; rm -rf $$$$dir && mkdir -p $$$$dir; \
 	awk -v unit=$(1) -v report="$(GATE_UPSET_REPORT_$(1))" -f dv/gate/upset_ports.awk $$< \
