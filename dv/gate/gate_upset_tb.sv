@@ -33,9 +33,8 @@ module gate_upset_tb;
   initial begin
     int first;
     if (!$value$plusargs("upset=%s", upset_name)) $fatal(1, "gate upset: no +upset=<case>");
-    if (!$value$plusargs(
-            "expect=%s", expect_result
-        ) || !(expect_result == "equal" || expect_result == "differ"))
+    if (!$value$plusargs("expect=%s", expect_result)) expect_result = "";
+    if (expect_result != "equal" && expect_result != "differ")
       $fatal(1, "gate upset: no +expect=equal or +expect=differ");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     first = upset_cycle(upset_name);
