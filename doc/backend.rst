@@ -454,20 +454,40 @@ in the first cycle out of reset completes normally.
    * - ``reg_geom_lut_o``
      - out
      - ``lut_req_t``
-     - table request, from flops
+     - table request, from flops, with the write data as a 72-bit code word
    * - ``geom_reg_lut_ack_i``, ``geom_reg_lut_rdata_i``
      - in
      - 9, 9 x 64
-     - acknowledge and registered read data of each pair
+     - acknowledge and corrected read data of each pair
+   * - ``geom_reg_lut_error_i``
+     - in
+     - 9
+     - uncorrectable held write word (in the acknowledge cycle) or entry
+       (with the read data)
+   * - ``geom_reg_ecc_i``
+     - in
+     - 9 x ``geom_ecc_t``
+     - write-back, uncorrectable find, table drop and sweep pulses of each
+       pair
+   * - ``reg_geom_scrub_o``
+     - out
+     - 1
+     - ``SCRUB.ENABLE``, the majority of its copies
+   * - ``reset_reg_upset_i``, ``align_reg_upset_i``, ``sched_reg_upset_i``,
+       ``geom_reg_upset_i``, ``dist_reg_upset_i``
+     - in
+     - 1, 1, 1, 9, 1
+     - registered disagreement of the copies in each unit
 
 Configuration commit
 ~~~~~~~~~~~~~~~~~~~~
 
-The staging and active sets are held as ``cfg_t``. ``reg_cfg_o`` is the set
-that an event starting in this cycle uses. It is a third copy, loaded one cycle
-ahead from the next values of the staging set, the active set and the pending
-flag, so that no path runs from an input of the register file to
-``reg_cfg_o``.
+The staging and active sets are held as ``cfg_t``, each in a ``bht_tmr_reg``.
+``reg_cfg_o`` is the set that an event starting in this cycle uses. It is one
+more register, loaded in every cycle one cycle ahead from the next values of
+the staging set, the active set and the pending flag, so that no path runs
+from an input of the register file to ``reg_cfg_o``. Because it is loaded in
+every cycle, it is a single copy.
 
 .. list-table::
    :header-rows: 1
@@ -512,19 +532,33 @@ Geometry table access
 
 A low-word write stores the word in the holding register and completes at
 once. A high-word write or a read of either half registers a request on
-``reg_geom_lut_o`` in the first access cycle. The request leaves flops, is
-zero while idle and is held unchanged until ``geom_reg_lut_ack_i`` of its
-pair. A write completes in the acknowledge cycle. A read completes one cycle
-later, with the addressed half of the registered ``geom_reg_lut_rdata_i`` on
-``PRDATA``. A write therefore waits at least two cycles and a read at least
-three. The table unit serves the request in a free cycle and acknowledges it
-one cycle later, which gives the table timing of the interface specification.
+``reg_geom_lut_o`` in the first access cycle. The request's valid bit,
+direction, pair and index are held in a ``bht_tmr_reg``. The write data, the
+high word from ``PWDATA`` with the held low word, is encoded by
+``bht_ecc_encode`` in that cycle and held as a 72-bit code word in plain flops,
+because the table unit corrects it before the write. The request is zero while
+idle and is held unchanged until ``geom_reg_lut_ack_i`` of its pair.
+
+A write completes in the acknowledge cycle, with ``PSLVERR`` when
+``geom_reg_lut_error_i`` of the pair reports an uncorrectable held word. A
+read completes two cycles after the acknowledge, when the pair's decoder has
+corrected the entry, with the addressed half of ``geom_reg_lut_rdata_i`` on
+``PRDATA``, or with ``PSLVERR`` and zero data for an uncorrectable entry. A
+write therefore waits at least two cycles and a read at least four. The table
+unit serves the request in a free cycle and acknowledges it one cycle later,
+which gives the table timing of the interface specification.
+
+The holding register, ``SCRUB`` and ``COMMIT_PENDING`` are also held in
+``bht_tmr_reg`` copies. The register file ORs the disagreement outputs of its
+own copies into one flop, as every other unit does, and counts one corrected
+upset in each cycle in which that flop or any unit's upset input is set.
 
 Counters
 ~~~~~~~~
 
-Every counter is 16 bits wide and saturates. It adds its increment in the
-cycle it arrives, so a read sees every increment up to the previous cycle.
+The counters and ``TABLE_ERROR`` are kept in ``bht_regfile_counters``. Every
+counter is 16 bits wide and saturates. It adds its increment in the cycle it
+arrives, so a read sees every increment up to the previous cycle.
 
 .. list-table::
    :header-rows: 1
@@ -556,6 +590,17 @@ cycle it arrives, so a read sees every increment up to the previous cycle.
    * - duplicate removals
      - ``merge_reg_dup_drop_i``
      - 4
+   * - table corrections, uncorrectable finds, table drops, scrub sweeps
+     - ``geom_reg_ecc_i`` (``corrected``, ``uncorrectable``, ``drop``,
+       ``sweep``)
+     - 9
+   * - corrected upsets
+     - the upset inputs and the register file's own upset flop
+     - 1
+
+``TABLE_ERROR`` is loaded with the pair and index of an uncorrectable find,
+the lowest pair when several pairs find one in the same cycle. A clear in the
+cycle of a find leaves it zero.
 
 Storage
 -------
@@ -580,7 +625,9 @@ Storage
    * - merger output buffers
      - 2 x 128 x 68 flops
    * - register file sets and counters
-     - 3 x 454 + 113 x 16 flops
+     - 7 x 454 + 118 x 16 flops
+   * - register file table access, holding register and control bits
+     - 3 x (14 + 32 + 1 + 1) + 72 flops
 
 Checks and tests
 ----------------
@@ -594,9 +641,11 @@ a period start or while unlocked, that the egress reads the same summary for
 the trailer as for the header, and that it reads slot i of the merger i + 1
 cycles after its start. For the table access they assert that the request
 matches the waiting access, is raised once in its first access cycle, stays
-unchanged while ``PREADY`` is low until its acknowledge and is zero while
-idle, that a write completes in its acknowledge cycle and a read one cycle
-later with the registered data, and that an access in the first cycle out of
+unchanged while ``PREADY`` is low until its acknowledge (apart from the code
+word, which the pair corrects) and is zero while idle, that a write completes
+in its acknowledge cycle and a read two cycles later with the pair's data,
+that ``SCRUB`` and the holding register change only on their writes, that the
+upset flop follows the copies' disagreement one cycle later, and that an access in the first cycle out of
 reset completes (register) or raises its request (table). For ``reg_cfg_o``
 they assert that it equals the committed choice at every period start and the
 active set while unlocked. For the duplicate remover they assert that every
@@ -653,9 +702,19 @@ a model written from the interface specification.
        every cycle while unlocked, with a timer stand-in that unlocks two
        cycles after the re-lock pulse and starts its first period 19 cycles
        after a lock
-   * - table access with a busy table, held low word
-     - ``PREADY``, request and read data compared every cycle, with a table
-       stand-in that gives the read data one cycle after the acknowledge
+   * - table access with a busy table, held low word, uncorrectable write
+       words and entries
+     - ``PREADY``, ``PSLVERR``, request and read data compared every cycle,
+       with a table stand-in that gives the read data two cycles after the
+       acknowledge and fails reads at random
+   * - one bit of the held code word and one bit of one copy of every
+       protected register upset
+     - the request, the sets and the corrected-upset counter compared with
+       the model
+   * - ``SCRUB``, uncorrectable finds in every cycle, a clear in the cycle of
+       a find
+     - ``reg_geom_scrub_o``, ``TABLE_ERROR`` and the table counters
+       compared with the model
    * - counter saturation and clear
      - counter reads after a saturating run
    * - reset in the middle of a frame, with a register access waiting
