@@ -88,8 +88,9 @@ Units
      - flops
    * - ``bht_regfile``
      - 1
-     - APB4 slave, staging and active sets, table access, counters
-     - flops
+     - APB4 slave, staging and active sets, table access, counters and
+       ``TABLE_ERROR`` (``bht_regfile_counters``)
+     - flops, sets, control bits and table request in three copies
 
 The column-bin function is one module, ``bht_bin_rows``, used by both the
 accumulator and the associator, so the two cannot disagree on a stub's bins.
@@ -266,6 +267,53 @@ start pulse, held for one period, and its other fields read as zero. A unit
 whose work on one event runs past the next start pulse carries the fields it
 needs down its pipeline. A re-lock or a reset drops every event in flight. The
 schedule stops issuing their pulses and every unit clears its control state.
+
+Upset protection
+----------------
+
+State that lives for one event is not protected, because the next event
+rewrites it. State that outlives an event is held under a code or in three
+copies, or recovers by itself within a stated number of events. The interface
+specification lists every such group with its protection or its bound (State
+that outlives an event).
+
+Code
+~~~~
+
+The geometry table words use the (72,64) Hsiao code of the interface
+specification. ``ecc_check`` in ``bht_pkg`` gives the eight check bits of a
+64-bit word as the XOR of the columns of its set bits, from a column table
+that a constant function builds. ``bht_ecc_encode`` appends them to the word.
+``bht_ecc_decode`` forms the syndrome, compares it with every column in
+parallel, inverts the bit whose column matches and flags a corrected word or
+an uncorrectable one (a syndrome that is neither zero nor a column). Both are
+combinational.
+
+Three copies
+~~~~~~~~~~~~
+
+``bht_tmr_reg`` holds a register of ``Width`` bits in three copies with a
+common reset value (``ResetValue``). In every cycle each copy loads ``d_i``
+when ``we_i`` is high and the majority of the copies otherwise, so an upset of
+one copy is outvoted at once and repaired at the next edge. ``q_o`` is the
+majority and ``upset_o`` is high while the copies disagree. A unit that holds
+such registers ORs their ``upset_o`` into one flop and sends it to the
+register file, which counts one corrected upset in each cycle in which any of
+these flops is set. An upset of one copy therefore shows for one cycle and is
+counted once, with the same delay from every unit.
+
+The three copies have identical inputs, and synthesis would merge them into
+one flop. Each copy's process therefore carries a keep attribute. ``make
+synth`` counts the protected bits (the bits of every first copy) on a
+flattened copy of each unit before mapping and the kept flops in its netlist,
+and fails unless the netlist holds three flops for every protected bit.
+
+In the register file the staging set, the active set, ``COMMIT_PENDING``,
+``SCRUB``, the low-word holding register and the valid bit, direction, pair
+and index of a held table request are held in three copies. The write data of
+a held table request is a 72-bit code word, encoded when the access starts and
+corrected by the geometry unit before the write. The set handed to the
+schedule is reloaded in every cycle and is a single copy.
 
 Size parameters
 ---------------
