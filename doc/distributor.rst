@@ -2,7 +2,7 @@ Geometry transform and sector distributor
 =========================================
 
 Each of the nine link pairs has a geometry unit (``bht_geom``) that looks up
-the module of every stub in its own table and converts the stub to global r,
+the module of every stub in its own table, protected by a code, and converts the stub to global r,
 phi and z with a q/pt column range. The nine lanes then meet in the sector
 distributor (``bht_distributor``), which sends a copy of every stub to each
 sector that contains it, caps the copies at 72 per sector and event, and hands
@@ -65,14 +65,34 @@ Ports
        cycle its output would have appeared
    * - ``reg_geom_lut_i``
      - in
-     - table request, held by the register file until acknowledged
+     - table request, held by the register file until acknowledged, with the
+       write data as a 72-bit code word
+   * - ``reg_geom_scrub_i``
+     - in
+     - ``SCRUB.ENABLE``, scrub reads allowed while high
    * - ``geom_reg_lut_ack_o``
      - out
      - acknowledge, in the cycle after the table access
+   * - ``geom_reg_lut_error_o``
+     - out
+     - for a write, set in the acknowledge cycle when the held word was
+       uncorrectable. For a read, set with the read data when the entry was
+       uncorrectable. Held until the next table access of the pair.
    * - ``geom_reg_lut_rdata_o``
      - out
-     - entry of the last table read, registered, from the cycle after its
-       acknowledge until the next table read
+     - corrected entry of the last table read (zero when uncorrectable),
+       registered, from the cycle after its acknowledge until the next table
+       read
+   * - ``geom_reg_ecc_o``
+     - out
+     - one-cycle pulses, each from a flop: ``corrected`` when a write-back is
+       written, ``uncorrectable`` with ``index`` when any read finds an
+       uncorrectable entry (two cycles after its table cycle), ``drop`` for a
+       stub dropped on such an entry (in the cycle its output would have
+       appeared), ``sweep`` when entry 255 is scrubbed
+   * - ``geom_reg_upset_o``
+     - out
+     - registered disagreement of the write-back's copies
 
 The parameters are ``PairIndex``, ``LutDepth`` (256) and ``Latency``
 (``LatGeom``).
@@ -89,35 +109,65 @@ Pipeline
      - table read, address ``128 m + module`` taken straight from the lane
        flops
    * - t + 1
-     - strip, column and bend products
+     - decode and correction of the macro's word
    * - t + 2
-     - global phi and z, lower and upper column sums
+     - strip, column and bend products, or the stub dropped when its entry
+       was uncorrectable
    * - t + 3
+     - global phi and z, lower and upper column sums
+   * - t + 4
      - column clipping and bend filter
-   * - t + 4 to t + 7
+   * - t + 5 to t + 7
      - delay line
    * - t + 8
-     - stub or drop pulse on the outputs
+     - stub, bend-filter drop or table drop on the outputs
 
-The rounding constant 31 of the lower column is folded into its sum in cycle
-t + 2, so that cycle t + 3 holds only shifts, clips and one six-bit compare.
+The decoder took one of the four delay stages of release 1.0, so the latency
+to the distributor is unchanged. The rounding constant 31 of the lower column
+is folded into its sum in cycle t + 3, so that cycle t + 4 holds only shifts,
+clips and one six-bit compare.
 
 Table access
 ~~~~~~~~~~~~
 
-The table is a ``bht_ram_1p`` of 256 entries of 64 bits. A lookup uses it in
-the cycle its stub is on the lane. A request from the register file is served
-in a cycle whose lane slot is low, when its ``pair`` field equals
-``PairIndex``. These are the four cycles between the stub cycles of two events
-and every cycle while the timer is unlocked, so a request is served at most 32
-cycles after it is raised. A write stores the whole ``wdata`` word and a read
-takes the whole entry. The acknowledge follows one cycle after the access. The
-macro's read data are registered in the acknowledge cycle of a read and reach
-``geom_reg_lut_rdata_o`` one cycle later, because the macro's access time
-leaves too little of the period for the register file's read multiplexer. The
-register file completes a write in the acknowledge cycle and a read one cycle
-after it. The request is still held in the acknowledge cycle, so that cycle is
-never used for a second access.
+The table is a ``bht_ram_1p`` of 256 code words of 72 bits, the entry with
+its eight check bits. The RAM wrapper maps it to the 256 x 64 macro and the
+256 x 8 macro beside it. A lookup uses the table in the cycle its stub is on
+the lane. The other cycles of the pair, the four between the stub cycles of
+two events and every cycle while the timer is unlocked, are free, and each
+goes to the first of these that wants it:
+
+#. a request from the register file whose ``pair`` field equals
+   ``PairIndex``,
+#. the pending write-back,
+#. a scrub read, while ``reg_geom_scrub_i`` is high.
+
+A request is therefore served at most 32 cycles after it is raised. The
+acknowledge follows one cycle after the access. The request is still held in
+the acknowledge cycle, so that cycle is never used for a second access. A
+write decodes the held code word, writes the corrected entry with new check
+bits, and writes nothing when the word is uncorrectable. A read takes the
+whole code word. Its corrected entry is registered in the acknowledge cycle
+and reaches ``geom_reg_lut_rdata_o`` one cycle later, because the macro's
+access time and the decoder leave too little of the period for the register
+file's read multiplexer. The register file completes a write in the
+acknowledge cycle and a read two cycles after it.
+
+Every read, whether lookup, APB read or scrub read, goes through one decoder
+in the cycle after its table cycle, and its outcome is registered there. A
+single-bit error queues a write-back of the corrected code word unless one is
+pending, or unless the entry is written in either of the two cycles after its
+table cycle. A write of the pending entry by the register file cancels the
+write-back. The write-back's valid bit and index are held in ``bht_tmr_reg``
+copies and its code word in plain flops. When it takes its free cycle the held
+word is checked, and it is written only when its syndrome is zero, so an
+upset of the held word is dropped instead of written. The free cycle is used
+in either case.
+
+The scrub pointer steps through the 256 entries, wrapping from 255 to 0, with
+every scrub read, and stays where it is while scrubbing is off. It is reset
+to 0 and is a single copy, because an upset there only changes which entries
+the current sweep reads.
 
 A write served in a free cycle a completes at c = a + 1. The events whose stub
 cycles follow a are those with ``T0 + OfsLaneFirst > a``, which is
@@ -317,7 +367,9 @@ in the flush cycle what was decided in the cycle before, and they are low
 from the next cycle. The sector units drop such a pop, because they are
 flushed in the same cycle. The geometry units drop every stub in their
 pipelines in the same way, so a stub on the lane in the flush cycle or in the
-seven cycles before it never reaches the distributor.
+seven cycles before it never reaches the distributor, and its table drop pulse
+is dropped with it. A flush leaves the table reads, their finds, the pending
+write-back and the scrub pointer alone.
 
 Assertions
 ----------
@@ -328,14 +380,21 @@ Assertions
    * - Checker
      - Property
    * - ``bht_geom_chk``
-     - every looked-up stub leaves as a stub or a drop exactly ``Latency``
-       cycles later, and nothing else leaves
+     - every looked-up stub leaves as a stub, a bend-filter drop or a table
+       drop exactly ``Latency`` cycles later, as exactly one of them, and
+       nothing else leaves
    * - ``bht_geom_chk``
-     - table requests are served only in free cycles, never with a lookup, and
-       acknowledged exactly once, one cycle later
+     - at most one table access per cycle, requests, write-backs and scrub
+       reads only in free cycles and in that order of precedence, and every
+       request acknowledged exactly once, one cycle later
    * - ``bht_geom_chk``
-     - the read data are the macro output of a read's acknowledge cycle,
-       registered, and are held until the next read
+     - every word written has a zero syndrome. A request's held word is
+       written corrected, or not at all when uncorrectable, with the error in
+       the acknowledge cycle. A write-back is written only when its held word
+       is clean.
+   * - ``bht_geom_chk``
+     - the read data and error of a request are those of the corrected macro
+       word, and are held until the next read
    * - ``bht_sector_fifo_chk``
      - no overflow and no underflow, at most two pops per cycle
    * - ``bht_sector_fifo_chk``
