@@ -30,8 +30,9 @@ Units
      - flops, eight events
    * - ``bht_geom``
      - 9
-     - geometry lookup and bend filter
-     - one 256 x 64 single-port SRAM each
+     - geometry lookup and bend filter, table decoder, scrubber and
+       write-back
+     - one 256 x 72 single-port table each, a 256 x 64 and a 256 x 8 macro
    * - ``bht_distributor``
      - 1
      - sector membership, duplication, intake FIFOs (``bht_sector_fifo``),
@@ -124,7 +125,7 @@ at which a unit touches the state it hands on, not only where it starts.
    * - geometry lookup
      - 16 to 55
      - 8 per stub
-     - table read, three multiplies, range
+     - table read, decode, three multiplies, range
    * - distributor intake
      - 24 to 55
      - 32
@@ -289,6 +290,29 @@ parallel, inverts the bit whose column matches and flags a corrected word or
 an uncorrectable one (a syndrome that is neither zero nor a column). Both are
 combinational.
 
+Geometry tables
+~~~~~~~~~~~~~~~
+
+Each table holds 256 code words of 72 bits. ``bht_ram_1p`` maps a width of 64
+bits plus up to eight to the 64-bit macro with a narrow macro beside it, so the
+check bits take a 256 x 8 macro and not a second 256 x 64 one. Every read of a
+table goes through one decoder in the cycle after its table cycle. On the
+lookup path the decoder took one of the four stages that were pure delay, so
+the distributor sees every stub in the same cycle as in release 1.0. A stub
+whose entry is uncorrectable leaves the pipeline at the next stage and is
+reported as a table drop in the cycle its output would have appeared. On the
+APB path the corrected entry is registered after the decoder, and the
+register file takes it one cycle later, so a table read completes at f + 3,
+one cycle later than in release 1.0.
+
+A lookup corrects a single-bit error on the fly. Any read that finds one
+queues a write-back, which holds its valid bit and index in three copies and
+the corrected code word in plain flops, and takes the pair's next free cycle that no APB
+access takes. Its held word is checked before the write and dropped on any
+error. The scrubber reads one entry in every free cycle left over while
+``SCRUB.ENABLE`` is set. The geometry and distributor document gives the
+cycle rules.
+
 Three copies
 ~~~~~~~~~~~~
 
@@ -308,12 +332,24 @@ synth`` counts the protected bits (the bits of every first copy) on a
 flattened copy of each unit before mapping and the kept flops in its netlist,
 and fails unless the netlist holds three flops for every protected bit.
 
-In the register file the staging set, the active set, ``COMMIT_PENDING``,
-``SCRUB``, the low-word holding register and the valid bit, direction, pair
-and index of a held table request are held in three copies. The write data of
-a held table request is a 72-bit code word, encoded when the access starts and
-corrected by the geometry unit before the write. The set handed to the
-schedule is reloaded in every cycle and is a single copy.
+The registers held in three copies are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Registers in ``bht_tmr_reg``
+   * - ``bht_geom``
+     - pending write-back valid bit and index
+   * - ``bht_regfile``
+     - staging set, active set, ``COMMIT_PENDING``, ``SCRUB``, low-word
+       holding register, valid bit, direction, pair and index of the held
+       table request
+
+The write data of a held table request is a 72-bit code word, encoded when
+the access starts and corrected by the geometry unit before the write. The set
+that the register file hands to the schedule is reloaded in every cycle and is
+a single copy.
 
 Size parameters
 ---------------
@@ -1620,6 +1656,7 @@ Memories
 
 Arrays of more than 4,096 bits are SRAM macros of the IHP SG13G2 kit, reached
 through ``bht_ram_1p`` and ``bht_ram_1r1w``. The geometry tables use the
-256 x 64 single-port macro and each stub store lane two 256 x 32 two-port
+256 x 64 single-port macro for the entries and the 256 x 8 one beside it for
+the check bits, and each stub store lane two 256 x 32 two-port
 macros side by side. Everything else is in flops. The accumulators hold
 163,840 bits and the candidate-stub buffers 134,432.
