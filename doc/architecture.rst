@@ -328,9 +328,12 @@ counted once, with the same delay from every unit.
 
 The three copies have identical inputs, and synthesis would merge them into
 one flop. Each copy's process therefore carries a keep attribute. ``make
-synth`` counts the protected bits (the bits of every first copy) on a
-flattened copy of each unit before mapping and the kept flops in its netlist,
-and fails unless the netlist holds three flops for every protected bit.
+synth`` counts, on a flattened copy of each unit before mapping, the protected
+bits (the bits of every first copy) and the flops with the keep attribute, and
+counts the kept flops again in the unit's netlist. It fails unless there are
+at least three kept flops for every protected bit and the netlist still holds
+all of them. The kept flops include those of other redundant logic, such as
+the chains of the reset synchronizer.
 
 The registers held in three copies are these.
 
