@@ -332,8 +332,7 @@ synth`` counts, on a flattened copy of each unit before mapping, the protected
 bits (the bits of every first copy) and the flops with the keep attribute, and
 counts the kept flops again in the unit's netlist. It fails unless there are
 at least three kept flops for every protected bit and the netlist still holds
-all of them. The kept flops include those of other redundant logic, such as
-the chains of the reset synchronizer.
+all of them.
 
 The registers held in three copies are these.
 
