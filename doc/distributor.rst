@@ -151,7 +151,8 @@ whole code word. Its corrected entry is registered in the acknowledge cycle
 and reaches ``geom_reg_lut_rdata_o`` one cycle later, because the macro's
 access time and the decoder leave too little of the period for the register
 file's read multiplexer. The register file completes a write in the
-acknowledge cycle and a read two cycles after it.
+acknowledge cycle and a read two cycles after it. A write-back or a scrub
+read can take the acknowledge cycle.
 
 Every read, whether lookup, APB read or scrub read, goes through one decoder
 in the cycle after its table cycle, and its outcome is registered there. A
@@ -473,8 +474,11 @@ event is fully drained, the truncation flag at the last window cycle and the
 truncation counts of every event. The configuration input carries random
 values outside the cycles that promise it. The geometry testbench
 (``dv/unit/geom``) checks the lookup arithmetic against a model and against
-hand-computed cases, the cycle of every table access and acknowledge, and
-the read data in the cycle after each read's acknowledge.
+hand-computed cases, the cycle of every table access and acknowledge, the read
+data and error of each read, and every ``geom_reg_ecc_o`` pulse. Its model
+keeps the table as code words with the code of the interface specification,
+and the testbench upsets table words in the RAM model and one copy of the
+write-back's valid bit or index from outside the unit.
 
 .. list-table::
    :header-rows: 1
@@ -526,3 +530,24 @@ the read data in the cycle after each read's acknowledge.
    * - geometry reset
      - a reset in the stub cycles, a stub and a table read in the first cycle
        out of reset
+   * - single-bit upsets
+     - every bit of a few entries, found by two lookups of one event, by the
+       scrubber while unlocked and by APB reads, and scattered upsets all
+       corrected within one sweep
+   * - uncorrectable words
+     - two wrong bits found by a lookup, a scrub read and an APB read, and
+       APB write data with one and two wrong bits
+   * - requests that meet
+     - an APB write to the entry of a pending write-back, a refused write
+       beside one, an APB write one and two cycles after a read of its entry,
+       an APB access, a write-back and a scrub read in the same free cycles,
+       finds of one entry in stub cycles 29 and 31, 30 and 31, and 28 to 31,
+       a find while another write-back is pending
+   * - flush and reset with upsets
+     - a flush among finds, a pending write-back, an APB write and scrub reads,
+       and a reset while a write-back is pending and in the middle of a sweep
+   * - write-back copies
+     - one copy of the write-back's valid bit or index upset, idle and pending
+   * - random upsets
+     - random traffic with upsets of entries and copies, flushes, unlocked
+       stretches and a reset

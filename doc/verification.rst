@@ -1003,7 +1003,12 @@ specification. The mutants of a unit run against its testbench.
      - geometry unit with its table
      - Hand-computed entries (phi wrap, z below zero, clipped columns, bend
        filter), table requests inside the stub cycles, a reset and a flush in
-       mid-event, a table read in the first cycle out of reset
+       mid-event, a table read in the first cycle out of reset. Single-bit
+       and double-bit upsets of table words found by lookups, scrub reads and
+       APB reads, code errors in APB write data, the requests that meet of the
+       interface specification, a flush and a reset among finds and
+       write-backs, upsets of one copy of the write-back state, and random
+       traffic with upsets
    * - ``distributor``
      - sector distributor and intake FIFOs
      - 72 copies in the last eight stub cycles, 72 in the first eight of
@@ -1040,7 +1045,9 @@ specification. The mutants of a unit run against its testbench.
        against ownership, guard band edges), the duplicate rule, ranking,
        vertex result and output frames of random events, a flush in
        mid-frame, register accesses against a register model, with an
-       access pending when reset ends, and every register file counter run
+       access pending when reset ends, table accesses that fail on an
+       uncorrectable word or entry, upsets of the held code word and of one
+       copy of each protected register, and every register file counter run
        to saturation and cleared
    * - ``vertex_hist``
      - vertex histogrammer and egress
