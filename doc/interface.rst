@@ -1115,12 +1115,16 @@ An upset there affects the events in flight, and a pulse that starts an action
      - three chains, the internal reset is their majority
      - no effect
      -
-   * - event timer: lock state, period phase, live read state
+   * - event timer: lock state, period phase, live read state, cycles since
+       release, and its re-lock, lock and period start pulses
      - three copies
      - no effect
      -
-   * - event timer: lock-rule history (cycles since release, header rows and
-       windows)
+   * - aligner: expected event ID and first-event flag
+     - three copies
+     - no effect
+     -
+   * - event timer: lock-rule history (header rows and windows)
      - none
      - 0
      - No event while the timer is locked, because the history is used only
@@ -1145,20 +1149,14 @@ An upset there affects the events in flight, and a pulse that starts an action
      - 0
      - The status or stubs of that link in the event whose frame the word
        belongs to
-   * - aligner: expected event ID and first-event flag
-     - none
-     - 1 event with a majority ID
-     - The next event's ID and resynchronized flag, and the resynchronization
-       counter. An event without a majority ID takes the expected one, so the
-       wrong ID carries on until an event has a majority.
    * - sector intake FIFO entries (stub copies with their event parity) and
        head registers
      - none
      - 1
      - The stubs, votes and truncation of the event that the copy belongs to
        and of the next event
-   * - configuration and descriptor copies carried with each event (schedule
-       slots and unit copies), link enable of the aligner
+   * - configuration, descriptor and table error flag carried with each
+       event (schedule slots and unit copies), link enable of the aligner
      - rewritten every period
      - 0
      - The event that carries the copy

@@ -1074,11 +1074,11 @@ the truncation and bend-filter counters, and reads them before and after a
 clear. The second run comes after every other case, so the random draws of the
 earlier cases do not change. It raises all counter inputs by one in each of
 65,534 cycles, which is the fastest the per-link error, overflow, event,
-resynchronization and lock counters take, since each adds at most one per
-cycle. All 113 counters (the 90 per-link error counters, 8 truncation and 8
-overflow counters and the seven single counters) are then read at 65,534. One
-cycle of the largest increments (1, or 9 and 4 for the multi-increment
-counters) takes every counter to 65,535, and they still read 65,535 after 100
+resynchronization, lock and corrected-upset counters take, since each adds at
+most one per cycle. All 118 counters (the 90 per-link error counters, 8
+truncation and 8 overflow counters and the twelve single counters) are then
+read at 65,534. One cycle of the largest increments (1, or 9 and 4 for the
+multi-increment counters) takes every counter to 65,535, and they still read 65,535 after 100
 more such cycles. After a clear they read 0, and 2 after two more cycles of
 single increments. Every read is compared with the register model, and the
 model value with the expected count. The merger and egress clock is stopped
