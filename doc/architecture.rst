@@ -23,11 +23,13 @@ Units
      - link receivers (``bht_link_rx``, 18), event timer
        (``bht_event_timer``) and link aligner (``bht_link_align``), with the
        CRC check, lockstep read and link status
-     - flops, six words per link
+     - flops, six words per link, timer state and expected event ID in
+       three copies
    * - ``bht_schedule``
      - 1
-     - start pulses of every unit, per-event configuration and descriptor
-     - flops, eight events
+     - start pulses of every unit, per-event configuration, descriptor and
+       table error flag
+     - flops, eight events, phase, live slots and numbering in three copies
    * - ``bht_geom``
      - 9
      - geometry lookup and bend filter, table decoder, scrubber and
@@ -37,7 +39,8 @@ Units
      - 1
      - sector membership, duplication, intake FIFOs (``bht_sector_fifo``),
        truncation
-     - flops, 108 entries per sector
+     - flops, 108 entries per sector, FIFO positions and counts in three
+       copies
    * - ``bht_sector``
      - 8
      - stub store, accumulator, peak finder, associator
@@ -341,6 +344,15 @@ The registers held in three copies are these.
 
    * - Unit
      - Registers in ``bht_tmr_reg``
+   * - ``bht_event_timer``
+     - lock state, period phase, live read state, cycles since release, and
+       the re-lock, lock and period start pulses
+   * - ``bht_link_align``
+     - expected event ID and first-event flag
+   * - ``bht_schedule``
+     - phase of the newest event, live slots and event numbering
+   * - ``bht_sector_fifo``
+     - read and tail positions, fill and stored counts, head valid bits
    * - ``bht_geom``
      - pending write-back valid bit and index
    * - ``bht_regfile``
@@ -352,6 +364,34 @@ The write data of a held table request is a 72-bit code word, encoded when
 the access starts and corrected by the geometry unit before the write. The set
 that the register file hands to the schedule is reloaded in every cycle and is
 a single copy.
+
+The timer's pulses are loaded in every cycle, and they sit in copies because
+a single upset of the re-lock pulse would drop every event in flight and one
+of the period start pulse would throw the schedule out of step. The
+distributor ORs the disagreement of its eight FIFOs into its one upset flop,
+and the ingress that of the timer and the aligner.
+
+``bht_reset_sync`` has three chains of two flops, each process with the keep
+attribute, and the internal reset is the majority of the last flops. The
+chains can leave reset one cycle apart when ``rst_ni`` rises near a clock
+edge, so a disagreement is reported as an upset only when every chain was out
+of reset in the cycle before. The three-flop check of ``make synth`` counts
+these flops with the copies of ``bht_tmr_reg``.
+
+Link buffers and trailer flag
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The link receivers' buffers are single copies. At every header read the
+aligner flushes the buffer of an enabled link whose head is not a header.
+Without an upset such a buffer is empty, and after an upset of its pointers
+or frame state it is back in step from the link's next header.
+
+A stub dropped for an uncorrectable entry is reported by its geometry unit in
+the cycle the stub would have reached the distributor. ``bht_top`` ORs the
+nine pairs' drop pulses, and ``bht_schedule`` sets the table error flag of the
+event whose intake window holds that cycle. The flag travels with the event's
+descriptor to egress, which puts it in bit 48 of all four trailers. The output
+header is unchanged.
 
 Size parameters
 ---------------
