@@ -52,6 +52,9 @@ Ports
    * - ``align_reg_count_o``
      - out
      - counter increments, zero except in the cycles below
+   * - ``align_reg_upset_o``
+     - out
+     - registered disagreement of the timer's and the aligner's copies
 
 Timing
 ------
@@ -122,7 +125,12 @@ At each read time the aligner checks the link's buffer. An empty buffer is a
 timeout, and the aligner clears the buffer and returns the link to idle in the
 same cycle, so every later word of the frame is dropped. A misaligned header
 does the same when it is found at T0 + D + 6, which drops the words received
-since the header read together with the rest of the frame.
+since the header read together with the rest of the frame. At the header read
+the aligner also clears the buffer of an enabled link whose head is not a
+header, and the link is missing for the event. Without an upset that buffer
+is empty. After an upset of the buffer pointers or the frame state it holds
+words out of step, and the clear puts the link back in step from its next
+header.
 
 The buffer holds ``ElasticDepth`` words (6). Word k of a frame arrives no
 earlier than T0 + 2k and is read at T0 + D + 2k, so at most D/2 + 1 words wait
@@ -214,6 +222,18 @@ descriptor's flag and ``link_error[L][s - 1]`` is high for every link L whose
 status s is an error (missing 1, misaligned 2, timeout 3, framing 4, CRC
 error 5). ``lock`` is high for one cycle at each lock. All other bits are zero
 in all other cycles.
+
+Upset protection
+----------------
+
+The timer's lock state, period phase, live read flag and cycles since release
+are held in ``bht_tmr_reg`` copies, and so are its flush, lock and period start
+flops, which are loaded in every cycle. The aligner holds the expected event
+ID and the first-event flag in copies loaded at the ID selection and at each
+lock. The OR of their disagreement leaves on ``align_reg_upset_o`` from one
+flop. The receivers, the lock-rule history and the aligner's per-event state
+are single copies, and the interface specification gives the events within
+which an upset of each is gone.
 
 Verification
 ------------
