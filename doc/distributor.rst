@@ -217,6 +217,9 @@ Ports
      - out
      - copies truncated per sector, at T0 + ``OfsDistIn`` + u + 4 for the
        copies of stub cycle u
+   * - ``dist_reg_upset_o``
+     - out
+     - registered disagreement of the copies of the eight intake FIFOs
 
 The parameters are ``NumLanes`` (9), ``Cap`` (``SectorCap``, 72),
 ``FifoDepth`` (``SectorFifoDepth``, 108), ``IntakeCycles`` (32),
@@ -313,6 +316,12 @@ head registers, and the head registers always hold the oldest
 ``min(fill, 2)`` entries. A pop takes the head entries only while they carry
 the parity of the window's event, so the head of the next event waits behind
 until its own window.
+
+The read and tail positions, the fill and stored counts and the head valid
+bits outlive the event, because the FIFO holds the tail of one event and the
+head of the next. Each is held in a ``bht_tmr_reg`` loaded in every cycle, and
+the FIFO ORs their disagreement onto ``upset_o``. The entries and head
+registers are single copies.
 
 FIFO depth
 ~~~~~~~~~~
