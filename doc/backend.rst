@@ -368,6 +368,11 @@ progress is cut and the links are idle from the next cycle.
      - in
      - ``event_desc_t``
      - event ID, resynchronization flag and link statuses of the event
+   * - ``sched_egress_table_error_i``
+     - in
+     - 1
+     - a stub of the event was dropped for an uncorrectable table entry,
+       valid with ``sched_egress_desc_i``
    * - ``egress_merge_rd_parity_o``, ``egress_merge_rd_slot_o``
      - out
      - 1, 5
@@ -415,7 +420,8 @@ histogrammer, Vertex flag). With ``VertexEnable`` = 0 the result is ignored and
 the vertex fields and flags are zero. Each link keeps its own CRC state,
 which starts from ``0xFFFFFFFF`` with the header and takes each track word
 through ``bht_pkg::crc32_update`` as the word is loaded. The trailer carries the
-state after slot 31.
+state after slot 31, and bit 48 of all four trailers carries
+``sched_egress_table_error_i``.
 
 Register file
 -------------
