@@ -1083,7 +1083,7 @@ more such cycles. After a clear they read 0, and 2 after two more cycles of
 single increments. Every read is compared with the register model, and the
 model value with the expected count. The merger and egress clock is stopped
 for this run, because the two units are idle and their evaluation would take
-most of its simulation time. The run takes 67,681 cycles on each seed (``make
+most of its simulation time. The run takes 67,771 cycles on seed 1 (``make
 unit.backend.1``, whose log prints it).
 
 At the top level, the counters that take several increments per event are
@@ -1091,6 +1091,99 @@ saturated in a few hundred events by ``truncation_saturation``,
 ``counters``, ``saturation``, ``reject_saturation``, ``merger_removal_saturation`` and
 ``owner_drop_saturation``. The last takes 34,615 cycles on build 1-1 (its run
 in ``make test``).
+
+Upset tests
+~~~~~~~~~~~
+
+Upsets are made by the testbench from outside the design, never through a
+port, parameter or define of the block. A table word is flipped in the array
+of the RAM model, and one bit of one copy of a three-copy register, or one bit
+of a single-copy group, is inverted by hierarchical reference. The model keeps
+each table as code words and predicts every correction, find, table drop,
+trailer flag, sweep and corrected upset that the interface specification
+defines. Each test below checks every output word against the model, and the
+tests of single-copy state compare the events past the bound of the
+specification's table of state that outlives an event, while the events
+before it may differ only as that table says.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 28 12
+
+   * - Test
+     - Stimulus
+     - Own checks
+     - Review
+   * - ``table_upset_single``
+     - One to three single-bit upsets, a quarter of them in check bits, of
+       entries that each of 30 full events looks up
+     - No trailer flag, table counters, at least one write-back, the RAM
+       model's word after each write-back
+     -
+   * - ``table_upset_double``
+     - Two wrong bits in an entry that an event uses, in three events, each
+       with a different number of them in the check bits. Software reads
+       ``TABLE_ERROR``, reads the entry and rewrites it.
+     - ``TABLE_ERROR``, the failed table read, at least one flagged event,
+       the table counters before and after a clear
+     - U3
+   * - ``table_scrub_sweep``
+     - Single-bit upsets of unused entries, unlocked and locked, an
+       uncorrectable entry, ``SCRUB.ENABLE`` cleared and set again, a
+       re-lock
+     - Every upset corrected within one sweep, the uncorrectable entry found
+       on every sweep and never written back, the pointer kept while
+       scrubbing is off, the sweep counter
+     -
+   * - ``table_collisions``
+     - An APB write to the entry of a pending write-back, APB writes one and
+       two cycles after a lookup of their entry, an APB read, a write-back and
+       a scrub read in the same free cycles, a second find of a pending entry
+       and a find of another entry
+     - Table contents and counters as the requests that meet of the
+       interface specification give them
+     -
+   * - ``table_double_find``
+     - One upset entry looked up in stub cycles 29 and 31, and in 28 and 30
+     - One table correction for each upset
+     - U5
+   * - ``table_read_timing``
+     - Table writes and reads from every phase of a period, locked and
+       unlocked
+     - Completion cycle of every access, worked out from the access rules
+     - U6
+   * - ``table_hold_upset``
+     - Upsets of the pending write-back's valid bit, index and held word, and
+       of the held APB request's copies and code word
+     - The table read back and compared with the model
+     - U2
+   * - ``upset_reset_chain``
+     - One chain of the reset synchronizer upset under traffic
+     - No effect on any output or register but the corrected-upset counter
+     - U1
+   * - ``upset_fifo_pointers``
+     - One copy of each position, count and head valid bit of the intake
+       FIFOs upset under full traffic
+     - Every output unchanged, the corrected-upset counter
+     - U4
+   * - recovery tests
+     - One test for each single-copy group of the table of state that
+       outlives an event, with one bit of the group inverted under traffic
+     - Every event past the group's bound equal to the model, and the
+       events before it as the table allows
+     - U4
+
+The tests of the first six rows are written but not yet on the main branch,
+and the others are not yet written. None of them has run on the design yet.
+
+The upset tests are to reach these cover points, which ``bht_coverage`` does
+not collect yet: a single-bit and an uncorrectable find by each kind of read
+(lookup, scrub read and APB read), a write-back completed, cancelled by an
+APB write and dropped for an error in its held word, a find that queues
+nothing because a write-back is pending, a table write refused for two wrong
+bits, a sweep completed while locked and while unlocked, a trailer with the
+table error set, and an upset of one copy of every three-copy group of the
+table.
 
 Bound checkers
 --------------
@@ -2377,6 +2470,12 @@ synthesis rule, and a unit whose synthesis fails fails ``make gate``.
 cell functions, the time and peak memory of the Verilator and compiler steps
 and both results, and fails unless every unit has passed both checks.
 ``make gate`` runs outside ``make ci``.
+
+A third check is planned and not yet written: a gate-level upset test that
+inverts one copy of a three-copy register, and one chain of the reset
+synchronizer, in a unit's netlist under traffic and sees it repaired, with no
+output word differing from the model and one corrected upset counted. It is
+the gate-level run that review case U1 asks for.
 
 Results
 ~~~~~~~
