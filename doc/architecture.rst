@@ -1323,9 +1323,9 @@ A unit with SRAM macros reads the macros' LEF, GDS and Liberty views at the
 slow, typical and fast corners, which ``syn/sram.mk`` names in the PDK. The
 geometry unit has one 256 x 64 single-port macro of 784 x 119 um and, for the
 check bits, one 256 x 8 macro 237 um wide, which set a fixed floorplan of
-920 x 420 um with the core 20 um inside the die. The geometry unit of the
-results below was laid out with the table macro alone on a die of 920 x 330
-um, and the unit with both macros has not been laid out yet. The stock macro
+920 x 420 um with the core 20 um inside the die. The geometry unit's results
+below are those of the release tree, laid out with the table macro alone on a
+die of 920 x 330 um. The stock macro
 placer places each macro with a 10 um halo. The power grid
 (``syn/pnr/pdn.tcl``) adds to the platform grid a grid over each macro.
 Metal5 stripes, 2.0 um wide at an 8.0 um pitch, cross the Metal4 supply pins
