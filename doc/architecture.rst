@@ -279,7 +279,9 @@ State that lives for one event is not protected, because the next event
 rewrites it. State that outlives an event is held under a code or in three
 copies, or recovers by itself within a stated number of events. The interface
 specification lists every such group with its protection or its bound (State
-that outlives an event).
+that outlives an event). Two upsets in the copies of one bit, or in two bits
+of one table word, before the first is repaired are not covered, because the
+layout does not place the copies or the bits of a word apart.
 
 Code
 ~~~~
@@ -309,10 +311,10 @@ register file takes it one cycle later, so a table read completes at f + 3,
 one cycle later than in release 1.0.
 
 A lookup corrects a single-bit error on the fly. Any read that finds one
-queues a write-back, which holds its valid bit and index in three copies and
-the corrected code word in plain flops, and takes the pair's next free cycle that no APB
-access takes. Its held word is checked before the write and dropped on any
-error. The scrubber reads one entry in every free cycle left over while
+queues a write-back unless one is pending. The write-back holds its valid bit
+and index in three copies and the corrected code word in plain flops, and
+takes the pair's next free cycle that no APB access takes. Its held word is
+checked before the write and dropped on any error. The scrubber reads one entry in every free cycle left over while
 ``SCRUB.ENABLE`` is set. The geometry and distributor document gives the
 cycle rules.
 
@@ -325,8 +327,8 @@ when ``we_i`` is high and the majority of the copies otherwise, so an upset of
 one copy is outvoted at once and repaired at the next edge. ``q_o`` is the
 majority and ``upset_o`` is high while the copies disagree. A unit that holds
 such registers ORs their ``upset_o`` into one flop and sends it to the
-register file, which counts one corrected upset in each cycle in which any of
-these flops is set. An upset of one copy therefore shows for one cycle and is
+register file, which adds one to the corrected-upset counter in each cycle in
+which any of these flops is set. An upset of one copy therefore shows for one cycle and is
 counted once, with the same delay from every unit.
 
 The three copies have identical inputs, and synthesis would merge them into
