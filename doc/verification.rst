@@ -38,15 +38,20 @@ checkers of ``dv/sva`` are bound through ``dv/tb/files.f``.
        Idle cycles carry random data.
    * - APB master (``bht_apb_master``)
      - Setup and access phases with random ``PPROT``, any ``PSTRB``, back-to-back
-       or spaced transfers, wait states and ``PSLVERR`` checks.
+       or spaced transfers, wait states and ``PSLVERR`` checks. The cycle loop
+       checks that every table access completes at the cycle the model gives
+       from its table cycle f (f + 1 for a write, f + 3 for a read).
    * - Output monitor (``bht_out_monitor``)
      - Decodes the four output links with its own serial CRC-32, checks framing,
-       empty slots, trailer counts, the spread of ranks over the links and the
-       ranking order (quality, then sector).
+       empty slots, trailer counts, the reserved trailer bits, the table error
+       bit (the same on all four links), the spread of ranks over the links
+       and the ranking order (quality, then sector).
    * - Scoreboard (``bht_scoreboard``)
      - Compares every output word of every link with the model's frames cycle
        by cycle. A word on a link where the model expects none, or a missing
-       word, is an error.
+       word, is an error. A test of an upset of single-copy state can name a
+       window of period starts whose events are not compared, and their frame
+       slots are then neither checked nor counted as missing or extra words.
    * - Latency checker (``bht_env``)
      - Measures every event from its period start T0, taken from the
        testbench's own schedule, to the cycle of its trailer. The figure must
@@ -1131,9 +1136,9 @@ before it may differ only as that table says.
      - Single-bit upsets of unused entries, unlocked and locked, an
        uncorrectable entry, ``SCRUB.ENABLE`` cleared and set again, a
        re-lock
-     - Every upset corrected within one sweep, the uncorrectable entry found
-       on every sweep and never written back, the pointer kept while
-       scrubbing is off, the sweep counter
+     - Every upset corrected within 264 cycles unlocked and 65 periods
+       locked, ``TABLE_ERROR`` for the uncorrectable entry, no sweep counted
+       while scrubbing is off, the RAM model's words against the model's
      -
    * - ``table_collisions``
      - An APB write to the entry of a pending write-back, APB writes one and
@@ -1149,8 +1154,10 @@ before it may differ only as that table says.
      - U5
    * - ``table_read_timing``
      - Table writes and reads from every phase of a period, locked and
-       unlocked
-     - Completion cycle of every access, worked out from the access rules
+       unlocked, some of the reads of an entry with one wrong bit and some
+       with two
+     - Completion cycle and read data of every access, the cycle worked out
+       from the access rules
      - U6
    * - ``table_hold_upset``
      - Upsets of the pending write-back's valid bit, index and held word, and
