@@ -1196,7 +1196,7 @@ Bound checkers
 --------------
 
 Each file of ``dv/sva`` holds one checker module and the ``bind`` that places
-it in every instance of its unit. The top-level testbench reads all nineteen
+it in every instance of its unit. The top-level testbench reads all 21
 through ``dv/tb/files.f``. The unit testbenches read the checkers of the units
 they drive, and the proofs read those of the units they cover, as the second
 column lists. A failing assertion ends the run with an error. The assertions
@@ -1257,17 +1257,28 @@ their checkers start after the first three clock edges.
        ``newest_number``, ``due_numbers_consecutive``, ``event_numbers``,
        ``slot_matches_starts``). The next period start comes one period
        after the newest live one (``start_at_period_end``,
-       ``no_live_slot_past_period``).
+       ``no_live_slot_past_period``). The table error flag at egress is set
+       exactly when a table drop came in the event's intake window
+       (``table_error_of_event``).
    * - ``bht_geom_chk``
      - unit ``geom``
-     - Every looked-up stub leaves as a stub or as a bend-filter drop, never
-       both, exactly ``Latency`` cycles later (``fixed_latency``,
-       ``kept_or_dropped``). A table access takes a free cycle, never one
-       with a lookup, and is acknowledged once, one cycle later
-       (``config_in_free_cycle``, ``one_table_access``, ``ack_after_access``,
-       ``single_ack``). A table read is acknowledged, its read data are the
-       macro output of the acknowledge cycle, registered, and are held until
-       the next read (``read_acknowledged``, ``read_data_registered``,
+     - Every looked-up stub leaves as a stub, a bend-filter drop or a table
+       drop, as exactly one of them, exactly ``Latency`` cycles later
+       (``fixed_latency``, ``one_outcome``). At most one table access takes a
+       cycle, requests, write-backs and scrub reads take only free cycles,
+       and a free cycle goes to a request, then the write-back, then a scrub
+       read (``one_table_access``, ``config_in_free_cycle``,
+       ``writeback_in_free_cycle``, ``scrub_in_free_cycle``,
+       ``config_first``, ``writeback_second``, ``scrub_last``). Every word
+       written has a zero syndrome, a write-back is written only from a clean
+       held word and dropped otherwise, and a request's held word is written
+       corrected or, when uncorrectable, not at all (``table_write_clean``,
+       ``writeback_word_clean``, ``writeback_dropped``,
+       ``config_write_corrected``, ``config_write_refused``). A request is
+       acknowledged once, one cycle after its access, a write's error comes
+       with the acknowledge, and a read's data and error are the corrected
+       macro word, held until the next read (``ack_after_access``,
+       ``single_ack``, ``write_error_with_ack``, ``read_data_after_ack``,
        ``read_data_held``).
    * - ``bht_distributor_chk``
      - unit ``distributor``, ``dist_conservation`` (without
@@ -1395,6 +1406,8 @@ their checkers start after the first three clock edges.
        ``control_timing``, ``idle_is_zero``, ``start_after_frame``). The
        header and trailer carry their kinds and empty slots are null words
        (``header_kind``, ``trailer_kind``, ``empty_slot_is_zero``). The
+       trailer's reserved bits are zero and bit 48 is the event's table error
+       flag (``trailer_table_error``). The
        trailer reads the summary that the header read
        (``summary_held_to_trailer``), and slot i of the merger is read i + 1
        cycles after the start (``read_slot_in_step``). The header carries the event's vertex
@@ -1413,10 +1426,18 @@ their checkers start after the first three clock edges.
        waiting access (``request_of_access``), is raised once, in the first
        access cycle (``request_once``), stays unchanged while ``PREADY`` is
        low (``request_stable_while_waiting``) and is zero while idle
-       (``request_idle_zero``). A table write completes in its acknowledge
-       cycle and a table read one cycle later with the registered data
+       (``request_idle_zero``). Its code word is the code of ``PWDATA`` and
+       the held low word (``request_code``). A table write completes in its
+       acknowledge cycle and a table read two cycles later with the pair's
+       data, and no request is raised while a read is in the decoder
        (``write_done_at_ack``, ``read_waits_for_data``,
-       ``read_done_after_ack``). An access in the first cycle out of reset
+       ``read_done_two_after_ack``, ``read_done_only_after_ack``,
+       ``no_request_while_decoding``). ``SCRUB`` takes effect in the cycle
+       after its write and changes only by a write, the holding register only
+       by a low-word write, and the upset flop follows the copies'
+       disagreement one cycle later (``scrub_from_next_cycle``,
+       ``scrub_only_by_write``, ``hold_only_by_low_write``,
+       ``upset_registered_once``). An access in the first cycle out of reset
        completes or raises its table request
        (``register_access_after_reset``, ``table_access_after_reset``). The
        re-lock pulse lasts one cycle (``relock_single_cycle``), the active
@@ -1424,6 +1445,18 @@ their checkers start after the first three clock edges.
        (``commit_at_boundary``), and ``reg_cfg_o`` is the committed choice at
        every period start and the active set while unlocked
        (``cfg_at_period_start``, ``cfg_while_unlocked``).
+   * - ``bht_tmr_reg_chk``
+     - units ``ingress``, ``distributor``, ``geom`` and ``backend``
+     - From the first reset on, the majority equals a plain register with the same
+       inputs, and the upset output is high exactly while the copies differ
+       (``q_matches_plain``, ``upset_when_copies_differ``).
+   * - ``bht_ecc_decode_chk``
+     - unit ``geom``
+     - A zero syndrome leaves the word unchanged and flags nothing, a nonzero
+       one flags exactly one outcome, a corrected word is the code word one
+       bit away, and an uncorrectable flag never meets a single-bit error
+       (``no_error_unchanged``, ``one_outcome_per_error``,
+       ``corrected_to_nearest``, ``uncorrectable_without_single``).
    * - ``bht_ram_1p_chk``
      - none
      - Every access lies inside the array (``address_in_range``).
