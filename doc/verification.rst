@@ -1159,38 +1159,89 @@ before it may differ only as that table says.
      - Completion cycle and read data of every access, the cycle worked out
        from the access rules
      - U6
-   * - ``table_hold_upset``
-     - Upsets of the pending write-back's valid bit, index and held word, and
-       of the held APB request's copies and code word
-     - The table read back and compared with the model
-     - U2
+   * - ``upset_config``
+     - One copy of the staging and active sets upset under full traffic, a
+       staging copy upset around the period start that takes a pending
+       commit and in the cycle a staging write completes
+     - No register but the counters changed, the corrected-upset counter
+     -
+   * - ``upset_control``
+     - ``SCRUB`` on and off, ``COMMIT_PENDING`` with and without a commit
+       waiting, the holding register between the low and the high word with
+       the table busy and free, and every bit of the event timer's and the
+       schedule's copies in turn
+     - As above, and the table entry written
+     -
+   * - ``upset_fifo_pointers``
+     - Every bit of every position, count and head valid bit of the eight
+       intake FIFOs, one copy at a time, at every phase of the period under
+       full traffic
+     - As above
+     - U4
    * - ``upset_reset_chain``
-     - One chain of the reset synchronizer upset under traffic
+     - Each flop of each reset synchronizer chain, under traffic
      - No effect on any output or register but the corrected-upset counter
      - U1
-   * - ``upset_fifo_pointers``
-     - One copy of each position, count and head valid bit of the intake
-       FIFOs upset under full traffic
-     - Every output unchanged, the corrected-upset counter
+   * - ``table_hold_upset``
+     - Each field of the pending write-back (valid bit, index, held word)
+       after a lookup has found an entry with one wrong bit, and each field
+       of an APB table access held until its free cycle
+     - Every table word compared with the entries written, with the check
+       bits of the specification
+     - U2
+   * - ``upset_counter``
+     - One upset of each three-copy group, two upsets in one cycle, upsets in
+       consecutive cycles, a read at each distance from 0 to 7 cycles after an
+       upset, saturation and a clear
+     - One count per cycle with a copy upset, the read distance of the
+       specification, 65535 at saturation and zero after the clear
+     -
+   * - ``upset_recover_link``
+     - Receiver buffer and frame state, buffer words and CRC register, and the
+       aligner's per-link read state, 24 upsets with link faults around them
+     - Events past the bound (2, 0 and 2 events) equal to the model
      - U4
-   * - recovery tests
-     - One test for each single-copy group of the table of state that
-       outlives an event, with one bit of the group inverted under traffic
-     - Every event past the group's bound equal to the model, and the
-       events before it as the table allows
+   * - ``upset_recover_event_id``
+     - Expected event ID and first-event flag, all three copies at once, and
+       ``STATUS.EVENT_ID``
+     - As above, bound 1
+     - U4
+   * - ``upset_recover_idle``
+     - Lock-rule history, cycles since release (all three copies) and the
+       scrub pointer, with the scrubber on
+     - No output changed, registers and counters read back
+     - U4
+   * - ``upset_recover_fifo``
+     - Intake FIFO entries and head registers
+     - Events past the bound (1 event) equal to the model
+     - U4
+   * - ``upset_recover_copies``
+     - Configuration, descriptor and table error flag carried with each event
+     - As above, bound 0
+     - U4
+   * - ``upset_recover_data``
+     - Stub stores, accumulator banks, peak lists, candidate-stub buffers,
+       merger buffers and output frame CRC
+     - As above, bound 0
+     - U4
+   * - ``upset_recover_control``
+     - Per-event control of the sector units and of the other units
+     - As above, bound 1
+     - U4
+   * - ``upset_recover_counters``
+     - Every counter, then a clear under traffic
+     - No output changed, every counter exact after the clear
      - U4
 
-The tests of the first six rows are written but not yet on the main branch,
-and the others are not yet written. None of them has run on the design yet.
+A recovery test upsets one bit of a single-copy group, or all three copies of
+a group that the specification's table lists with a bound, so that the bound
+is what is tested. It lets through the frames of the events that the bound
+allows to differ, turns the design's own assertions off from the upset until
+the last of those events has left, and compares every later event word by
+word. The upsets are spaced so that four events with the assertions on come
+between the last allowed event of one upset and the next upset.
 
-The upset tests are to reach these cover points, which ``bht_coverage`` does
-not collect yet: a single-bit and an uncorrectable find by each kind of read
-(lookup, scrub read and APB read), a write-back completed, cancelled by an
-APB write and dropped for an error in its held word, a find that queues
-nothing because a write-back is pending, a table write refused for two wrong
-bits, a sweep completed while locked and while unlocked, a trailer with the
-table error set, and an upset of one copy of every three-copy group of the
-table.
+The cover points of the upset tests are in the Cover points section.
 
 Bound checkers
 --------------
@@ -1606,6 +1657,35 @@ coverage``.
    * - ``cg_first_header.cp_header``: ``header``
      - Header word in the first cycle out of reset
      - ``reset``, ``cover_reset``, ``lock``
+   * - ``cg_table_read.cp_reader``: ``lookup``, ``scrub``, ``apb``, and
+       ``cp_outcome``: ``clean``, ``single``, ``uncorrectable``, crossed
+     - Table read by its kind and outcome, as the model sees it
+     - ``table_upset_single`` (lookups with one wrong bit),
+       ``table_upset_double`` (lookups and an APB read of an uncorrectable
+       entry), ``table_scrub_sweep`` (scrub reads of both), and
+       ``table_read_timing`` (APB reads of both)
+   * - ``cg_table_collision.cp_case``: ``apb_write_cancels_write_back``,
+       ``apb_write_after_read``, ``apb_over_write_back``, ``apb_over_scrub``,
+       ``write_back_over_scrub``, ``second_find``, ``find_before_write_back``,
+       ``find_while_other_pending``, ``write_back_dropped``,
+       ``apb_write_failed``
+     - Requests that meet on a table, as the model resolves them
+     - ``table_collisions``, ``table_double_find`` (``second_find``,
+       ``find_before_write_back``), ``table_hold_upset``
+       (``write_back_dropped``). No test is written to reach
+       ``apb_write_failed``.
+   * - ``cg_table_flip.cp_bits``: ``single``, ``double``, ``more``, and
+       ``cp_check``: ``entry``, ``check_bits``, crossed
+     - Bits inverted by one table upset, and whether they include check bits
+     - ``table_upset_single``, ``table_upset_double``,
+       ``table_scrub_sweep``. No test inverts three or more bits, so
+       ``more`` is not reached.
+   * - ``cg_upset.cp_group``: ``staging``, ``active``, ``commit_pending``,
+       ``scrub_enable``, ``hold``, ``table_request``, ``write_back``,
+       ``timer``, ``schedule``, ``fifo_pointers``, ``reset_chains``
+     - Three-copy group of which one copy was upset
+     - ``upset_config``, ``upset_control``, ``upset_fifo_pointers``,
+       ``upset_reset_chain``, ``table_hold_upset``, ``upset_counter``
 
 The three ``cover_`` tests exist for the points that the other tests missed.
 ``cover_control`` commits in 36 consecutive periods, each one cycle later in
