@@ -144,15 +144,14 @@ goes to the first of these that wants it:
 
 A request is therefore served at most 32 cycles after it is raised. The
 acknowledge follows one cycle after the access. The request is still held in
-the acknowledge cycle, so that cycle is never used for a second access. A
-write decodes the held code word, writes the corrected entry with new check
+the acknowledge cycle, so the unit ignores it there to avoid serving it twice,
+and a write-back or a scrub read can take that cycle. A write decodes the held code word, writes the corrected entry with new check
 bits, and writes nothing when the word is uncorrectable. A read takes the
 whole code word. Its corrected entry is registered in the acknowledge cycle
 and reaches ``geom_reg_lut_rdata_o`` one cycle later, because the macro's
 access time and the decoder leave too little of the period for the register
 file's read multiplexer. The register file completes a write in the
-acknowledge cycle and a read two cycles after it. A write-back or a scrub
-read can take the acknowledge cycle.
+acknowledge cycle and a read two cycles after it.
 
 Every read, whether lookup, APB read or scrub read, goes through one decoder
 in the cycle after its table cycle, and its outcome is registered there. A
