@@ -23,20 +23,24 @@ Units
      - link receivers (``bht_link_rx``, 18), event timer
        (``bht_event_timer``) and link aligner (``bht_link_align``), with the
        CRC check, lockstep read and link status
-     - flops, six words per link
+     - flops, six words per link, timer state and expected event ID in
+       three copies
    * - ``bht_schedule``
      - 1
-     - start pulses of every unit, per-event configuration and descriptor
-     - flops, eight events
+     - start pulses of every unit, per-event configuration, descriptor and
+       table error flag
+     - flops, eight events, phase, live slots and numbering in three copies
    * - ``bht_geom``
      - 9
-     - geometry lookup and bend filter
-     - one 256 x 64 single-port SRAM each
+     - geometry lookup and bend filter, table decoder, scrubber and
+       write-back
+     - one 256 x 72 single-port table each, a 256 x 64 and a 256 x 8 macro
    * - ``bht_distributor``
      - 1
      - sector membership, duplication, intake FIFOs (``bht_sector_fifo``),
        truncation
-     - flops, 108 entries per sector
+     - flops, 108 entries per sector, FIFO positions and counts in three
+       copies
    * - ``bht_sector``
      - 8
      - stub store, accumulator, peak finder, associator
@@ -88,8 +92,9 @@ Units
      - flops
    * - ``bht_regfile``
      - 1
-     - APB4 slave, staging and active sets, table access, counters
-     - flops
+     - APB4 slave, staging and active sets, table access, counters and
+       ``TABLE_ERROR`` (``bht_regfile_counters``)
+     - flops, sets, control bits and table request in three copies
 
 The column-bin function is one module, ``bht_bin_rows``, used by both the
 accumulator and the associator, so the two cannot disagree on a stub's bins.
@@ -123,7 +128,7 @@ at which a unit touches the state it hands on, not only where it starts.
    * - geometry lookup
      - 16 to 55
      - 8 per stub
-     - table read, three multiplies, range
+     - table read, decode, three multiplies, range
    * - distributor intake
      - 24 to 55
      - 32
@@ -266,6 +271,129 @@ start pulse, held for one period, and its other fields read as zero. A unit
 whose work on one event runs past the next start pulse carries the fields it
 needs down its pipeline. A re-lock or a reset drops every event in flight. The
 schedule stops issuing their pulses and every unit clears its control state.
+
+Upset protection
+----------------
+
+State that lives for one event is not protected, because the next event
+rewrites it. State that outlives an event is held under a code or in three
+copies, or recovers by itself within a stated number of events. The interface
+specification lists every such group with its protection or its bound (State
+that outlives an event). Two upsets in the copies of one bit, or in two bits
+of one table word, before the first is repaired are not covered, because the
+layout does not place the copies or the bits of a word apart.
+
+Code
+~~~~
+
+The geometry table words use the (72,64) Hsiao code of the interface
+specification. ``ecc_check`` in ``bht_pkg`` gives the eight check bits of a
+64-bit word as the XOR of the columns of its set bits, from a column table
+that a constant function builds. ``bht_ecc_encode`` appends them to the word.
+``bht_ecc_decode`` forms the syndrome, compares it with every column in
+parallel, inverts the bit whose column matches and flags a corrected word or
+an uncorrectable one (a syndrome that is neither zero nor a column). Both are
+combinational.
+
+Geometry tables
+~~~~~~~~~~~~~~~
+
+Each table holds 256 code words of 72 bits. ``bht_ram_1p`` maps a width of 64
+bits plus up to eight to the 64-bit macro with a narrow macro beside it, so the
+check bits take a 256 x 8 macro and not a second 256 x 64 one. Every read of a
+table goes through one decoder in the cycle after its table cycle. On the
+lookup path the decoder took one of the four stages that were pure delay, so
+the distributor sees every stub in the same cycle as in release 1.0. A stub
+whose entry is uncorrectable leaves the pipeline at the next stage and is
+reported as a table drop in the cycle its output would have appeared. On the
+APB path the corrected entry is registered after the decoder, and the
+register file takes it one cycle later, so a table read completes at f + 3,
+one cycle later than in release 1.0.
+
+A lookup corrects a single-bit error on the fly. Any read that finds one
+queues a write-back unless one is pending. The write-back holds its valid bit
+and index in three copies and the corrected code word in plain flops, and
+takes the pair's next free cycle that no APB access takes. Its held word is
+checked before the write and dropped on any error. The scrubber reads one entry in every free cycle left over while
+``SCRUB.ENABLE`` is set. The geometry and distributor document gives the
+cycle rules.
+
+Three copies
+~~~~~~~~~~~~
+
+``bht_tmr_reg`` holds a register of ``Width`` bits in three copies with a
+common reset value (``ResetValue``). In every cycle each copy loads ``d_i``
+when ``we_i`` is high and the majority of the copies otherwise, so an upset of
+one copy is outvoted at once and repaired at the next edge. ``q_o`` is the
+majority and ``upset_o`` is high while the copies disagree. A unit that holds
+such registers ORs their ``upset_o`` into one flop and sends it to the
+register file, which adds one to the corrected-upset counter in each cycle in
+which any of these flops is set. An upset of one copy therefore shows for one cycle and is
+counted once, with the same delay from every unit.
+
+The three copies have identical inputs, and synthesis would merge them into
+one flop. Each copy's process therefore carries a keep attribute. ``make
+synth`` counts, on a flattened copy of each unit before mapping, the protected
+bits (the bits of every first copy) and the flops with the keep attribute, and
+counts the kept flops again in the unit's netlist. It fails unless there are
+at least three kept flops for every protected bit and the netlist still holds
+all of them.
+
+The registers held in three copies are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Registers in ``bht_tmr_reg``
+   * - ``bht_event_timer``
+     - lock state, period phase, live read state, cycles since release, and
+       the re-lock, lock and period start pulses
+   * - ``bht_link_align``
+     - expected event ID and first-event flag
+   * - ``bht_schedule``
+     - phase of the newest event, live slots and event numbering
+   * - ``bht_sector_fifo``
+     - read and tail positions, fill and stored counts, head valid bits
+   * - ``bht_geom``
+     - pending write-back valid bit and index
+   * - ``bht_regfile``
+     - staging set, active set, ``COMMIT_PENDING``, ``SCRUB``, low-word
+       holding register, valid bit, direction, pair and index of the held
+       table request
+
+The write data of a held table request is a 72-bit code word, encoded when
+the access starts and corrected by the geometry unit before the write. The set
+that the register file hands to the schedule is reloaded in every cycle and is
+a single copy.
+
+The timer's pulses are loaded in every cycle, and they sit in copies because
+a single upset of the re-lock pulse would drop every event in flight and one
+of the period start pulse would throw the schedule out of step. The
+distributor ORs the disagreement of its eight FIFOs into its one upset flop,
+and the ingress that of the timer and the aligner.
+
+``bht_reset_sync`` has three chains of two flops, each process with the keep
+attribute, and the internal reset is the majority of the last flops. The
+chains can leave reset one cycle apart when ``rst_ni`` rises near a clock
+edge, so a disagreement is reported as an upset only when every chain was out
+of reset in the cycle before. The three-flop check of ``make synth`` counts
+these flops with the copies of ``bht_tmr_reg``.
+
+Link buffers and trailer flag
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The link receivers' buffers are single copies. At every header read the
+aligner flushes the buffer of an enabled link whose head is not a header.
+Without an upset such a buffer is empty, and after an upset of its pointers
+or frame state it is back in step from the link's next header.
+
+A stub dropped for an uncorrectable entry is reported by its geometry unit in
+the cycle the stub would have reached the distributor. ``bht_top`` ORs the
+nine pairs' drop pulses, and ``bht_schedule`` sets the table error flag of the
+event whose intake window holds that cycle. The flag travels with the event's
+descriptor to egress, which puts it in bit 48 of all four trailers. The output
+header is unchanged.
 
 Size parameters
 ---------------
@@ -1195,9 +1323,12 @@ that, so this repair runs without the limit.
 
 A unit with SRAM macros reads the macros' LEF, GDS and Liberty views at the
 slow, typical and fast corners, which ``syn/sram.mk`` names in the PDK. The
-geometry unit has one 256 x 64 single-port macro of 784 x 119 um, which sets
-a fixed floorplan of 920 x 330 um with the core 20 um inside the die. The
-stock macro placer places the macro with a 10 um halo. The power grid
+geometry unit has one 256 x 64 single-port macro of 784 x 119 um and, for the
+check bits, one 256 x 8 macro 237 um wide, which set a fixed floorplan of
+920 x 420 um with the core 20 um inside the die. The geometry unit's results
+below are those of the release tree, laid out with the table macro alone on a
+die of 920 x 330 um. The stock macro
+placer places each macro with a 10 um halo. The power grid
 (``syn/pnr/pdn.tcl``) adds to the platform grid a grid over each macro.
 Metal5 stripes, 2.0 um wide at an 8.0 um pitch, cross the Metal4 supply pins
 of the macro and meet the TopMetal1 stripes of the core grid. ``VDD!`` and
@@ -1572,6 +1703,7 @@ Memories
 
 Arrays of more than 4,096 bits are SRAM macros of the IHP SG13G2 kit, reached
 through ``bht_ram_1p`` and ``bht_ram_1r1w``. The geometry tables use the
-256 x 64 single-port macro and each stub store lane two 256 x 32 two-port
+256 x 64 single-port macro for the entries and the 256 x 8 one beside it for
+the check bits, and each stub store lane two 256 x 32 two-port
 macros side by side. Everything else is in flops. The accumulators hold
 163,840 bits and the candidate-stub buffers 134,432.

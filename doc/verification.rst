@@ -38,15 +38,20 @@ checkers of ``dv/sva`` are bound through ``dv/tb/files.f``.
        Idle cycles carry random data.
    * - APB master (``bht_apb_master``)
      - Setup and access phases with random ``PPROT``, any ``PSTRB``, back-to-back
-       or spaced transfers, wait states and ``PSLVERR`` checks.
+       or spaced transfers, wait states and ``PSLVERR`` checks. The cycle loop
+       checks that every table access completes at the cycle the model gives
+       from its table cycle f (f + 1 for a write, f + 3 for a read).
    * - Output monitor (``bht_out_monitor``)
      - Decodes the four output links with its own serial CRC-32, checks framing,
-       empty slots, trailer counts, the spread of ranks over the links and the
-       ranking order (quality, then sector).
+       empty slots, trailer counts, the reserved trailer bits, the table error
+       bit (the same on all four links), the spread of ranks over the links
+       and the ranking order (quality, then sector).
    * - Scoreboard (``bht_scoreboard``)
      - Compares every output word of every link with the model's frames cycle
        by cycle. A word on a link where the model expects none, or a missing
-       word, is an error.
+       word, is an error. A test of an upset of single-copy state can name a
+       window of period starts whose events are not compared, and their frame
+       slots are then neither checked nor counted as missing or extra words.
    * - Latency checker (``bht_env``)
      - Measures every event from its period start T0, taken from the
        testbench's own schedule, to the cycle of its trailer. The figure must
@@ -1003,7 +1008,12 @@ specification. The mutants of a unit run against its testbench.
      - geometry unit with its table
      - Hand-computed entries (phi wrap, z below zero, clipped columns, bend
        filter), table requests inside the stub cycles, a reset and a flush in
-       mid-event, a table read in the first cycle out of reset
+       mid-event, a table read in the first cycle out of reset. Single-bit
+       and double-bit upsets of table words found by lookups, scrub reads and
+       APB reads, code errors in APB write data, the requests that meet of the
+       interface specification, a flush and a reset among finds and
+       write-backs, upsets of one copy of the write-back state, and random
+       traffic with upsets
    * - ``distributor``
      - sector distributor and intake FIFOs
      - 72 copies in the last eight stub cycles, 72 in the first eight of
@@ -1040,7 +1050,9 @@ specification. The mutants of a unit run against its testbench.
        against ownership, guard band edges), the duplicate rule, ranking,
        vertex result and output frames of random events, a flush in
        mid-frame, register accesses against a register model, with an
-       access pending when reset ends, and every register file counter run
+       access pending when reset ends, table accesses that fail on an
+       uncorrectable word or entry, upsets of the held code word and of one
+       copy of each protected register, and every register file counter run
        to saturation and cleared
    * - ``vertex_hist``
      - vertex histogrammer and egress
@@ -1067,16 +1079,16 @@ the truncation and bend-filter counters, and reads them before and after a
 clear. The second run comes after every other case, so the random draws of the
 earlier cases do not change. It raises all counter inputs by one in each of
 65,534 cycles, which is the fastest the per-link error, overflow, event,
-resynchronization and lock counters take, since each adds at most one per
-cycle. All 113 counters (the 90 per-link error counters, 8 truncation and 8
-overflow counters and the seven single counters) are then read at 65,534. One
-cycle of the largest increments (1, or 9 and 4 for the multi-increment
-counters) takes every counter to 65,535, and they still read 65,535 after 100
+resynchronization, lock and corrected-upset counters take, since each adds at
+most one per cycle. All 118 counters (the 90 per-link error counters, 8
+truncation and 8 overflow counters and the twelve single counters) are then
+read at 65,534. One cycle of the largest increments (1, or 9 and 4 for the
+multi-increment counters) takes every counter to 65,535, and they still read 65,535 after 100
 more such cycles. After a clear they read 0, and 2 after two more cycles of
 single increments. Every read is compared with the register model, and the
 model value with the expected count. The merger and egress clock is stopped
 for this run, because the two units are idle and their evaluation would take
-most of its simulation time. The run takes 67,681 cycles on each seed (``make
+most of its simulation time. The run takes 67,771 cycles on seed 1 (``make
 unit.backend.1``, whose log prints it).
 
 At the top level, the counters that take several increments per event are
@@ -1085,11 +1097,157 @@ saturated in a few hundred events by ``truncation_saturation``,
 ``owner_drop_saturation``. The last takes 34,615 cycles on build 1-1 (its run
 in ``make test``).
 
+Upset tests
+~~~~~~~~~~~
+
+Upsets are made by the testbench from outside the design, never through a
+port, parameter or define of the block. A table word is flipped in the array
+of the RAM model, and one bit of one copy of a three-copy register, or one bit
+of a single-copy group, is inverted by hierarchical reference. The model keeps
+each table as code words and predicts every correction, find, table drop,
+trailer flag, sweep and corrected upset that the interface specification
+defines. Each test below checks every output word against the model, and the
+tests of single-copy state compare the events past the bound of the
+specification's table of state that outlives an event, while the events
+before it may differ only as that table says.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 28 12
+
+   * - Test
+     - Stimulus
+     - Own checks
+     - Review
+   * - ``table_upset_single``
+     - One to three single-bit upsets, a quarter of them in check bits, of
+       entries that each of 30 full events looks up
+     - No trailer flag, table counters, at least one write-back, the RAM
+       model's word after each write-back
+     -
+   * - ``table_upset_double``
+     - Two wrong bits in an entry that an event uses, in three events, each
+       with a different number of them in the check bits. Software reads
+       ``TABLE_ERROR``, reads the entry and rewrites it.
+     - ``TABLE_ERROR``, the failed table read, at least one flagged event,
+       the table counters before and after a clear
+     - U3
+   * - ``table_scrub_sweep``
+     - Single-bit upsets of unused entries, unlocked and locked, an
+       uncorrectable entry, ``SCRUB.ENABLE`` cleared and set again, a
+       re-lock
+     - Every upset corrected within 264 cycles unlocked and 65 periods
+       locked, ``TABLE_ERROR`` for the uncorrectable entry, no sweep counted
+       while scrubbing is off, the RAM model's words against the model's
+     -
+   * - ``table_collisions``
+     - An APB write to the entry of a pending write-back, APB writes one and
+       two cycles after a lookup of their entry, an APB read, a write-back and
+       a scrub read in the same free cycles, a second find of a pending entry
+       and a find of another entry
+     - Table contents and counters as the requests that meet of the
+       interface specification give them
+     -
+   * - ``table_double_find``
+     - One upset entry looked up in stub cycles 29 and 31, and in 28 and 30
+     - One table correction for each upset
+     - U5
+   * - ``table_read_timing``
+     - Table writes and reads from every phase of a period, locked and
+       unlocked, some of the reads of an entry with one wrong bit and some
+       with two
+     - Completion cycle and read data of every access, the cycle worked out
+       from the access rules
+     - U6
+   * - ``upset_config``
+     - One copy of the staging and active sets upset under full traffic, a
+       staging copy upset around the period start that takes a pending
+       commit and in the cycle a staging write completes
+     - No register but the counters changed, the corrected-upset counter
+     -
+   * - ``upset_control``
+     - ``SCRUB`` on and off, ``COMMIT_PENDING`` with and without a commit
+       waiting, the holding register between the low and the high word with
+       the table busy and free, and every bit of the event timer's and the
+       schedule's copies in turn
+     - As above, and the table entry written
+     -
+   * - ``upset_fifo_pointers``
+     - Every bit of every position, count and head valid bit of the eight
+       intake FIFOs, one copy at a time, at every phase of the period under
+       full traffic
+     - As above
+     - U4
+   * - ``upset_reset_chain``
+     - Each flop of each reset synchronizer chain, under traffic
+     - No effect on any output or register but the corrected-upset counter
+     - U1
+   * - ``table_hold_upset``
+     - Each field of the pending write-back (valid bit, index, held word)
+       after a lookup has found an entry with one wrong bit, and each field
+       of an APB table access held until its free cycle
+     - Every table word compared with the entries written, with the check
+       bits of the specification
+     - U2
+   * - ``upset_counter``
+     - One upset of each three-copy group, two upsets in one cycle, upsets in
+       consecutive cycles, a read at each distance from 0 to 7 cycles after an
+       upset, saturation and a clear
+     - One count per cycle with a copy upset, the read distance of the
+       specification, 65535 at saturation and zero after the clear
+     -
+   * - ``upset_recover_link``
+     - Receiver buffer and frame state, buffer words and CRC register, and the
+       aligner's per-link read state, 24 upsets with link faults around them
+     - Events past the bound (2, 0 and 2 events) equal to the model
+     - U4
+   * - ``upset_recover_event_id``
+     - Expected event ID and first-event flag, all three copies at once, and
+       ``STATUS.EVENT_ID``
+     - As above, bound 1
+     - U4
+   * - ``upset_recover_idle``
+     - Lock-rule history, cycles since release (all three copies) and the
+       scrub pointer, with the scrubber on
+     - No output changed, registers and counters read back
+     - U4
+   * - ``upset_recover_fifo``
+     - Intake FIFO entries and head registers
+     - Events past the bound (1 event) equal to the model
+     - U4
+   * - ``upset_recover_copies``
+     - Configuration, descriptor and table error flag carried with each event
+     - As above, bound 0
+     - U4
+   * - ``upset_recover_data``
+     - Stub stores, accumulator banks, peak lists, candidate-stub buffers,
+       merger buffers and output frame CRC
+     - As above, bound 0
+     - U4
+   * - ``upset_recover_control``
+     - Per-event control of the sector units and of the other units
+     - As above, bound 1
+     - U4
+   * - ``upset_recover_counters``
+     - Every counter, then a clear under traffic
+     - No output changed, every counter exact after the clear
+     - U4
+
+A recovery test upsets one bit of a single-copy group, or all three copies of
+a group that the specification's table lists with a bound, so that the bound
+is what is tested. It lets through the frames of the events that the bound
+allows to differ, turns the design's own assertions off from the upset until
+the last of those events has left, and compares every later event word by
+word. The upsets are spaced so that four events with the assertions on come
+between the last allowed event of one upset and the next upset.
+
+The cover points of the upset tests are in the Cover points section.
+
 Bound checkers
 --------------
 
 Each file of ``dv/sva`` holds one checker module and the ``bind`` that places
-it in every instance of its unit. The top-level testbench reads all nineteen
+it in every instance of its unit. The top-level testbench reads all 21
 through ``dv/tb/files.f``. The unit testbenches read the checkers of the units
 they drive, and the proofs read those of the units they cover, as the second
 column lists. A failing assertion ends the run with an error. The assertions
@@ -1150,17 +1308,28 @@ their checkers start after the first three clock edges.
        ``newest_number``, ``due_numbers_consecutive``, ``event_numbers``,
        ``slot_matches_starts``). The next period start comes one period
        after the newest live one (``start_at_period_end``,
-       ``no_live_slot_past_period``).
+       ``no_live_slot_past_period``). The table error flag at egress is set
+       exactly when a table drop came in the event's intake window
+       (``table_error_of_event``).
    * - ``bht_geom_chk``
      - unit ``geom``
-     - Every looked-up stub leaves as a stub or as a bend-filter drop, never
-       both, exactly ``Latency`` cycles later (``fixed_latency``,
-       ``kept_or_dropped``). A table access takes a free cycle, never one
-       with a lookup, and is acknowledged once, one cycle later
-       (``config_in_free_cycle``, ``one_table_access``, ``ack_after_access``,
-       ``single_ack``). A table read is acknowledged, its read data are the
-       macro output of the acknowledge cycle, registered, and are held until
-       the next read (``read_acknowledged``, ``read_data_registered``,
+     - Every looked-up stub leaves as a stub, a bend-filter drop or a table
+       drop, as exactly one of them, exactly ``Latency`` cycles later
+       (``fixed_latency``, ``one_outcome``). At most one table access takes a
+       cycle, requests, write-backs and scrub reads take only free cycles,
+       and a free cycle goes to a request, then the write-back, then a scrub
+       read (``one_table_access``, ``config_in_free_cycle``,
+       ``writeback_in_free_cycle``, ``scrub_in_free_cycle``,
+       ``config_first``, ``writeback_second``, ``scrub_last``). Every word
+       written has a zero syndrome, a write-back is written only from a clean
+       held word and dropped otherwise, and a request's held word is written
+       corrected or, when uncorrectable, not at all (``table_write_clean``,
+       ``writeback_word_clean``, ``writeback_dropped``,
+       ``config_write_corrected``, ``config_write_refused``). A request is
+       acknowledged once, one cycle after its access, a write's error comes
+       with the acknowledge, and a read's data and error are the corrected
+       macro word, held until the next read (``ack_after_access``,
+       ``single_ack``, ``write_error_with_ack``, ``read_data_after_ack``,
        ``read_data_held``).
    * - ``bht_distributor_chk``
      - unit ``distributor``, ``dist_conservation`` (without
@@ -1288,6 +1457,8 @@ their checkers start after the first three clock edges.
        ``control_timing``, ``idle_is_zero``, ``start_after_frame``). The
        header and trailer carry their kinds and empty slots are null words
        (``header_kind``, ``trailer_kind``, ``empty_slot_is_zero``). The
+       trailer's reserved bits are zero and bit 48 is the event's table error
+       flag (``trailer_table_error``). The
        trailer reads the summary that the header read
        (``summary_held_to_trailer``), and slot i of the merger is read i + 1
        cycles after the start (``read_slot_in_step``). The header carries the event's vertex
@@ -1306,10 +1477,18 @@ their checkers start after the first three clock edges.
        waiting access (``request_of_access``), is raised once, in the first
        access cycle (``request_once``), stays unchanged while ``PREADY`` is
        low (``request_stable_while_waiting``) and is zero while idle
-       (``request_idle_zero``). A table write completes in its acknowledge
-       cycle and a table read one cycle later with the registered data
+       (``request_idle_zero``). Its code word is the code of ``PWDATA`` and
+       the held low word (``request_code``). A table write completes in its
+       acknowledge cycle and a table read two cycles later with the pair's
+       data, and no request is raised while a read is in the decoder
        (``write_done_at_ack``, ``read_waits_for_data``,
-       ``read_done_after_ack``). An access in the first cycle out of reset
+       ``read_done_two_after_ack``, ``read_done_only_after_ack``,
+       ``no_request_while_decoding``). ``SCRUB`` takes effect in the cycle
+       after its write and changes only by a write, the holding register only
+       by a low-word write, and the upset flop follows the copies'
+       disagreement one cycle later (``scrub_from_next_cycle``,
+       ``scrub_only_by_write``, ``hold_only_by_low_write``,
+       ``upset_registered_once``). An access in the first cycle out of reset
        completes or raises its table request
        (``register_access_after_reset``, ``table_access_after_reset``). The
        re-lock pulse lasts one cycle (``relock_single_cycle``), the active
@@ -1317,6 +1496,18 @@ their checkers start after the first three clock edges.
        (``commit_at_boundary``), and ``reg_cfg_o`` is the committed choice at
        every period start and the active set while unlocked
        (``cfg_at_period_start``, ``cfg_while_unlocked``).
+   * - ``bht_tmr_reg_chk``
+     - units ``ingress``, ``distributor``, ``geom`` and ``backend``
+     - From the first reset on, the majority equals a plain register with the same
+       inputs, and the upset output is high exactly while the copies differ
+       (``q_matches_plain``, ``upset_when_copies_differ``).
+   * - ``bht_ecc_decode_chk``
+     - unit ``geom``
+     - A zero syndrome leaves the word unchanged and flags nothing, a nonzero
+       one flags exactly one outcome, a corrected word is the code word one
+       bit away, and an uncorrectable flag never meets a single-bit error
+       (``no_error_unchanged``, ``one_outcome_per_error``,
+       ``corrected_to_nearest``, ``uncorrectable_without_single``).
    * - ``bht_ram_1p_chk``
      - none
      - Every access lies inside the array (``address_in_range``).
@@ -1466,6 +1657,35 @@ coverage``.
    * - ``cg_first_header.cp_header``: ``header``
      - Header word in the first cycle out of reset
      - ``reset``, ``cover_reset``, ``lock``
+   * - ``cg_table_read.cp_reader``: ``lookup``, ``scrub``, ``apb``, and
+       ``cp_outcome``: ``clean``, ``single``, ``uncorrectable``, crossed
+     - Table read by its kind and outcome, as the model sees it
+     - ``table_upset_single`` (lookups with one wrong bit),
+       ``table_upset_double`` (lookups and an APB read of an uncorrectable
+       entry), ``table_scrub_sweep`` (scrub reads of both), and
+       ``table_read_timing`` (APB reads of both)
+   * - ``cg_table_collision.cp_case``: ``apb_write_cancels_write_back``,
+       ``apb_write_after_read``, ``apb_over_write_back``, ``apb_over_scrub``,
+       ``write_back_over_scrub``, ``second_find``, ``find_before_write_back``,
+       ``find_while_other_pending``, ``write_back_dropped``,
+       ``apb_write_failed``
+     - Requests that meet on a table, as the model resolves them
+     - ``table_collisions``, ``table_double_find`` (``second_find``,
+       ``find_before_write_back``), ``table_hold_upset``
+       (``write_back_dropped``). No test is written to reach
+       ``apb_write_failed``.
+   * - ``cg_table_flip.cp_bits``: ``single``, ``double``, ``more``, and
+       ``cp_check``: ``entry``, ``check_bits``, crossed
+     - Bits inverted by one table upset, and whether they include check bits
+     - ``table_upset_single``, ``table_upset_double``,
+       ``table_scrub_sweep``. No test inverts three or more bits, so
+       ``more`` is not reached.
+   * - ``cg_upset.cp_group``: ``staging``, ``active``, ``commit_pending``,
+       ``scrub_enable``, ``hold``, ``table_request``, ``write_back``,
+       ``timer``, ``schedule``, ``fifo_pointers``, ``reset_chains``
+     - Three-copy group of which one copy was upset
+     - ``upset_config``, ``upset_control``, ``upset_fifo_pointers``,
+       ``upset_reset_chain``, ``table_hold_upset``, ``upset_counter``
 
 The three ``cover_`` tests exist for the points that the other tests missed.
 ``cover_control`` commits in 36 consecutive periods, each one cycle later in
@@ -2549,6 +2769,12 @@ synthesis rule, and a unit whose synthesis fails fails ``make gate``.
 cell functions, the time and peak memory of the Verilator and compiler steps
 and both results, and fails unless every unit has passed both checks.
 ``make gate`` runs outside ``make ci``.
+
+A third check is planned and not yet written: a gate-level upset test that
+inverts one copy of a three-copy register, and one chain of the reset
+synchronizer, in a unit's netlist under traffic and sees it repaired, with no
+output word differing from the model and one corrected upset counted. It is
+the gate-level run that review case U1 asks for.
 
 Results
 ~~~~~~~
