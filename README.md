@@ -12,7 +12,7 @@ four output links, with no dead time and a fixed latency.
    |
  link aligner ---------- event timer, lockstep read, link status
    |  9 lanes
- geometry x9 ----------- SRAM lookup table, bend filter
+ geometry x9 ----------- SRAM lookup table with check bits and scrubber, bend filter
    |
  sector distributor ---- 2 x 4 sectors, overlap copies, intake FIFOs
    |  2 stubs per cycle per sector
@@ -27,6 +27,7 @@ four output links, with no dead time and a fixed latency.
  egress ---------------- 4 output links, framing, CRC-32, vertex tags
 
  APB4 register file: staging and active configuration, tables, counters
+ configuration, timer, schedule, FIFO pointers and reset: three copies each
 ```
 
 ## Release 1.0
@@ -124,6 +125,97 @@ the whole set takes longer than the machine was available for in one
 stretch. Each layout row comes from `make pnr-<unit>`, the step that
 `make pnr` runs for every unit, and Layout says which rows were laid out
 again from the release tree and what the others read.
+
+## Upset protection
+
+The first feature after release 1.0 protects the state that outlives an event
+against single-event upsets. It is built, tested at the top level and in the
+geometry unit testbench, proved, synthesized and partly laid out. Release 1.1
+is not declared yet, because the layouts and the gate-level checks of some
+changed units, one `make synth` over all units after the last change and the
+release timings of `.ci/run` are still to be run (see Known issues).
+
+- Every geometry table entry is stored as 72 bits, the 64-bit entry and 8
+  check bits of a (72,64) Hsiao code, in the 256x64 SRAM macro and a 256x8
+  macro beside it. One wrong bit is corrected on every read and two are
+  detected. The decoder sits in an existing stage of the lookup, so the
+  latency (315 and 298 cycles) and every output word of an event without an
+  upset are as in release 1.0. An APB table read completes one cycle later
+  than before.
+- A corrected entry is written back in a free table cycle, one pending
+  write-back per pair. A scrubber per pair reads one entry in every free
+  cycle that no APB access or write-back takes, so a table is swept every 64
+  event periods. Scrubbing is switched on by `SCRUB.ENABLE`.
+- A lookup of an uncorrectable entry drops the stub, counts it and sets bit 48
+  of every output trailer of its event. `TABLE_ERROR` holds the pair and index
+  of the latest uncorrectable find, and an APB read of such an entry ends with
+  `PSLVERR`.
+- The staging and active configuration sets, the persistent control bits, the
+  low-word holding register, the held table access, each pair's pending
+  write-back, the event timer's lock and phase state, the schedule's phase and
+  live state and the intake FIFO pointers are held in three copies by
+  `bht_tmr_reg`, which uses their majority and repairs a copy in the next
+  cycle. The reset synchronizer has three chains and the internal reset is
+  their majority.
+- Each intake FIFO entry carries its event's schedule index, and a fill
+  window drops entries of the two events before its own, so an upset that
+  leaves copies behind costs at most the next event.
+- Counters of table corrections, uncorrectable finds, table drops, scrub
+  sweeps and corrected upsets, and the registers above, are in
+  `doc/interface.rst` and `sw/bht_regs.h`.
+
+The specification (section Upset protection of `doc/interface.rst`) gives the
+rules, the requests that meet and the table of every group of state that
+outlives an event with its protection or recovery bound. The architecture and
+the design review cases U1 to U6 are in `doc/architecture.rst` and
+`doc/design_review.rst`.
+
+### Checks of the feature
+
+| Check | Result | Make target |
+|---|---|---|
+| Top-level tests of the table code, scrubber, write-back, collisions, double find and table access timing, and of upsets of every protected group, the reset chains, the held table write and the recovery of every unprotected group | in `dv/tb/tests.list` (lines 73 to 78 and 82 to 95), run by `make test` in `make ci` | `make test` |
+| Geometry unit testbench with its own model of the code, scrubber, write-back and every collision, about 930 table upsets and 130 copy upsets a seed | seeds 1 to 3 passed | `make test` (`unit.geom.*`) |
+| Code proof: every single-bit error of a 72-bit word corrected, every double-bit error detected, an error-free word unchanged | proved, smtbmc bitwuzla, complete (no state) | `make formal` (`formal.ecc_code`) |
+| Wrapper proof: with one copy of a bit upset at a time, the output equals a plain register's | proved by k-induction, depth 4, at 3 and 64 bits | `make formal` (`formal.tmr_reg`, `formal.tmr_reg_wide`) |
+| Deliberate test bugs F12 and F13 | each fails its proof | `make formal` |
+| Mutants M047 to M056, drawn over the new and changed lines of the geometry unit, register file, event timer and sector FIFO | all ten killed | `make ci` (mutants) |
+| Three flops for every protected bit in each unit's netlist | a check of `make synth`, met by every unit that ran | `make synth` |
+
+### Synthesis and layout of the changed units
+
+`make synth-unit` on the changed units gave these figures at the slow corner
+before placement (RTL before the intake FIFO's event tags for the
+distributor). Protected bits are counted in the elaborated design and every
+one kept three flops.
+
+| Unit | Cells | Flops | Protected bits | Setup slack (ns) |
+|---|---|---|---|---|
+| `bht_geom` (one of nine) | 3,929 | 783 | 9 | 2.425 |
+| `bht_regfile` | 24,980 | 5,339 | 956 | 1.968 |
+| `bht_ingress` | 70,764 | 13,597 | 32 | 1.537 |
+| `bht_schedule` | 8,129 | 3,994 | 16 | 2.274 |
+| `bht_distributor` | 311,761 | 63,330 | 320 | 2.448 |
+| `bht_reset_sync` | 16 | 8 | three chains, 6 kept flops | 2.166 |
+
+`make pnr-<unit>` and `make pnr-report` gave these clean layouts, with every
+net routed, no DRC violation and no negative slack at either corner. Each row
+names the commit its RTL came from, and the RTL of each unit is unchanged
+since.
+
+| Unit | Size | Cells | Util % | Setup slow / fast (ns) | Hold slow / fast (ns) | RTL commit |
+|---|---|---|---|---|---|---|
+| `bht_geom` (two SRAM macros) | full | 7,040 | 67.3 | 1.025 / 2.138 | 0.021 / 0.070 | `d60a9bc` |
+| `bht_event_timer` | full | 1,818 | 49.4 | 0.276 / 1.707 | 0.414 / 0.182 | `e542696` |
+| `bht_schedule` | full | 23,133 | 42.6 | 1.495 / 2.216 | 0.389 / 0.125 | `e542696` |
+| `bht_regfile` | full | 31,830 | 40.8 | 0.585 / 1.849 | 0.339 / 0.113 | `64b7db1` |
+| `bht_egress` | full | 6,523 | 43.3 | 1.516 / 2.234 | 0.415 / 0.181 | `ada1ff2` |
+
+The layouts of `bht_link_align`, `bht_dist_intake`, `bht_dist_pop`,
+`bht_dist_accept` and `bht_sector_fifo`, whose RTL changed, have not
+finished or not been run, so their release 1.0 rows in Layout below do not
+describe the present RTL. The rows of every other unit are those of
+release 1.0, whose RTL is unchanged.
 
 ## Layout of the repository
 
@@ -351,6 +443,28 @@ beside layout runs. The largest step was the distributor's Verilator build
 The Gate level section of `doc/verification.rst` has the table.
 
 ## Known issues
+
+- Release 1.1 is not declared. Still to run for it: the layouts of the
+  changed units `bht_link_align`, `bht_dist_intake`, `bht_dist_pop`,
+  `bht_dist_accept` and `bht_sector_fifo` (the last took over three hours at
+  the reduced size for release 1.0), one `make synth` over every unit after
+  the intake FIFO's event tags, the gate-level checks of the changed units on
+  those netlists, and the `.ci/run` timings on two and eight cores.
+- The upset protection assumes one upset at a time. Two upsets in the copies
+  of one bit, or in two bits of one table word, before the first is repaired
+  are not covered, because the layout does not place the copies or the bits
+  of a word apart.
+- Outputs of the register file (the held table access and `SCRUB.ENABLE`, 15
+  bits) and of the ingress (period start, flush, locked and the lock count, 4
+  bits) now leave through a three-input majority gate after their flops
+  instead of from a flop.
+- No mutant was drawn on `bht_schedule.sv`, `bht_reset_sync.sv`,
+  `bht_link_align.sv`, `bht_regfile_counters.sv` or `bht_ram_1p.sv`, because
+  only the top-level testbench compiles the schedule and the draw took the
+  files that a unit testbench runs. Mutant M003 is gone, because its line
+  moved into the timer's three-copy lock state.
+- The write-back's held code word is upset only at the top level
+  (`table_hold_upset`), not in the geometry unit testbench.
 
 - In a chain of four tracks W, X, Y and Z in which each beats the next and
   only neighbours are duplicates, W, Y and Z are kept, so Y and Z leave as
