@@ -217,7 +217,8 @@ interface bht_upset_if (
       @(posedge clk);
       #2;
       for (int n = 0; n < flips_waiting; n++) begin
-        flip_t item = flip_slots[n];
+        flip_t item;
+        item = flip_slots[n];
         case (item.kind)
           FlipTable: apply_table(int'(item.unit), int'(item.index), item.mask);
           FlipState: apply_state(group_names[item.group], int'(item.unit), int'(item.index));

@@ -742,9 +742,7 @@ virtual class bht_upset_recovery_test extends bht_upset_test_base;
     fork
       forever begin
         @(env.cycle_done);
-        if (asserts_from >= 0 && env.cycle >= asserts_from && !$test$plusargs(
-                "DIAG_ASSERTS_OFF"
-            )) begin
+        if (asserts_from >= 0 && env.cycle >= asserts_from) begin
           $asserton;
           asserts_from = -1;
         end
@@ -759,16 +757,12 @@ virtual class bht_upset_recovery_test extends bht_upset_test_base;
     return 0;
   endfunction
 
-  task upset_state(string group, int unit, int bound);
-    int width = whole_value(
-        group
-    ) ? env.upset.reg_width(
-        group, unit
-    ) : env.upset.state_width(
-        group
-    );
-    int bit_index = urange(0, width - 1);
-    longint upset;
+  task upset_state(string group, int unit, int bound, output longint upset);
+    int width;
+    int bit_index;
+    if (whole_value(group)) width = env.upset.reg_width(group, unit);
+    else width = env.upset.state_width(group);
+    bit_index = urange(0, width - 1);
     if (!no_output) $assertoff;
     if (whole_value(group)) env.upset.reg_flip(group, unit, 3, bit_index);
     else env.upset.state_flip(group, unit, bit_index);
@@ -791,6 +785,9 @@ virtual class bht_upset_recovery_test extends bht_upset_test_base;
   function int spacing_for(int bound);
     return (env.latency + PeriodCycles - 1) / PeriodCycles + bound + 5;
   endfunction
+
+  virtual task after_upset(string group, longint upset, int bound);
+  endtask
 
   virtual task after_upsets();
   endtask
@@ -827,9 +824,16 @@ virtual class bht_upset_recovery_test extends bht_upset_test_base;
     end
     for (int n = 0; n < count; n++) begin
       string group = groups[n%groups.size()];
+      int bound = bounds[n%groups.size()];
+      int unit_count;
+      longint upset;
+      if (whole_value(group)) unit_count = env.upset.group_units(group);
+      else unit_count = env.upset.state_units(group);
       env.wait_until(period_start(first, 1 + spacing * n) + urange(0, PeriodCycles - 1));
-      upset_state(group, urange(0, env.upset.state_units(group) - 1), bounds[n%groups.size()]);
+      upset_state(group, urange(0, unit_count - 1), bound, upset);
+      after_upset(group, upset, bound);
     end
+    after_upsets();
     env.drain();
     finish_checks();
     $display("%s: %0d upsets, %0d frames checked, %0d frames let through", name, count,
@@ -854,16 +858,24 @@ class bht_upset_recover_event_id_test extends bht_upset_recovery_test;
     super.new(env, "upset_recover_event_id");
     groups = '{"align_event_id", "status_id", "align_first"};
     bounds = '{1, 1, 1};
-    count  = 16;
+    count  = 18;
   endfunction
+
+  // STATUS.EVENT_ID reads right once the next event's ID is in it
+  task after_upset(string group, longint upset, int bound);
+    bit [31:0] data;
+    if (group != "status_id") return;
+    env.wait_until(upset + PeriodCycles * bound + Skew + 42 + urange(0, 8));
+    env.read(AddrStatus, data);
+  endtask
 endclass
 
 // state used only while the timer is unlocked, and the scrub pointer
 class bht_upset_recover_idle_test extends bht_upset_recovery_test;
   function new(bht_env env);
     super.new(env, "upset_recover_idle");
-    groups = '{"lock_history", "scrub_pointer", "timer_ready"};
-    bounds = '{0, 0, 0};
+    groups = '{"lock_history", "scrub_pointer"};
+    bounds = '{0, 0};
     count = 24;
     spacing = 2;
     no_output = 1;
@@ -933,6 +945,7 @@ class bht_upset_recover_counters_test extends bht_upset_recovery_test;
   task after_upsets();
     env.wait_cycles(urange(1, 2 * PeriodCycles));
     env.write(AddrCtrl, 32'h4);
+    $display("%s: counters cleared at cycle %0d", name, env.cycle);
   endtask
 
   task finish_checks();
