@@ -354,7 +354,8 @@ The registers held in three copies are these.
    * - ``bht_schedule``
      - phase of the newest event, live slots and event numbering
    * - ``bht_sector_fifo``
-     - read and tail positions, fill and stored counts, head valid bits
+     - read and tail positions, end-of-window mark, fill and stored counts,
+       head valid bits
    * - ``bht_geom``
      - pending write-back valid bit and index
    * - ``bht_regfile``
@@ -380,13 +381,24 @@ edge, so a disagreement is reported as an upset only when every chain was out
 of reset in the cycle before. The three-flop check of ``make synth`` counts
 these flops with the copies of ``bht_tmr_reg``.
 
-Link buffers and trailer flag
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Single copies that recover
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The link receivers' buffers are single copies. At every header read the
 aligner flushes the buffer of an enabled link whose head is not a header.
 Without an upset such a buffer is empty, and after an upset of its pointers
 or frame state it is back in step from the link's next header.
+
+The intake FIFO entries are single copies too, but each carries its event's
+two-bit schedule index instead of a parity bit. A window forwards the entries
+of its own event, drops those of the two events before it and stops at one of
+the next event, and in its last cycle the FIFO drops whatever the window has
+left apart from the next event's copies. An upset of a tag therefore changes
+only the copy's own event, where a parity bit would have stopped every later
+window behind the stale copy.
+
+Trailer flag
+~~~~~~~~~~~~
 
 A stub dropped for an uncorrectable entry is reported by its geometry unit in
 the cycle the stub would have reached the distributor. ``bht_top`` ORs the

@@ -250,8 +250,8 @@ Intake pipeline
 
 The configuration is read only in the first stage and travels with the stubs
 as the boundary sums, so a new configuration can arrive with the next event's
-first stub. The event parity and an event-start marker travel down the same
-stages.
+first stub. The event's schedule index and an event-start marker travel down
+the same stages.
 
 Sequencing
 ~~~~~~~~~~
@@ -260,8 +260,9 @@ The intake and the fill window each count their cycles with a
 ``bht_event_seq``. The start pulse is step 0 and carries the event parity,
 and the sequencer then runs one step per cycle up to its last step, 31 for
 the intake and 35 for the window. A start pulse during a run restarts it. The
-intake sequencer starts with ``sched_dist_in_i``, admits stubs into the first
-stage while it is live and gives the parity that each entry carries.
+intake sequencer starts with ``sched_dist_in_i`` and admits stubs into the
+first stage while it is live. A register beside it keeps the event's schedule
+index, which tags each entry.
 
 The pops are decided from the FIFO head registers and leave through
 registers, so the sectors see each decision one cycle later. The window
@@ -269,8 +270,9 @@ sequencer must therefore start one cycle before ``sched_fill_i``. It is
 started by the intake start delayed by ``FillDelay - 1`` cycles in a shift
 register, which also carries the event index. A flush clears the shift
 register, as the schedule drops the pulses of the events in flight. The
-window sequencer gives the window cycle and the parity that the pops compare,
-and ``bht_dist_pop`` keeps the window's event index in a register of its own.
+window sequencer gives the window cycle and the parity that selects the
+truncation flag, and ``bht_dist_pop`` keeps the window's event index, which
+the pops compare with the tags, in a register of its own.
 
 Between windows ``dist_sector_pop_valid_o`` is low, the pop address holds the
 count reached after the last window cycle and the pop index holds the index of
@@ -296,15 +298,15 @@ intake, which is after the window that reads it.
 Intake FIFO
 ~~~~~~~~~~~
 
-Every entry holds a copy in the sector's local frame and the parity of its
-event (64 bits). The FIFO has nine write ports and two read ports. Its
+Every entry holds a copy in the sector's local frame and a tag, the two-bit
+schedule index of its event (65 bits). The FIFO has nine write ports and two read ports. Its
 positions are interleaved over nine banks of 12 rows, and a head and a tail
 pointer step through them. The accepted copies of a cycle take consecutive
 positions behind the tail in lane order, so each falls into a bank of its own
 and every entry is written through its bank's one port.
 
 The two oldest entries are held in head registers, with a valid bit each, so
-that the pop decision and its parity compare start from flops. After a pop
+that the pop decision and its tag compare start from flops. After a pop
 the remaining head entry moves down, and the free head registers are refilled
 in the same cycle, first from the banks at the read pointer, through a row
 and then a bank multiplexer, and then from the cycle's writes when the banks
@@ -312,15 +314,31 @@ hold fewer entries than are free. Every write also goes into the banks, and
 the read pointer skips the writes that went straight into a head register. A
 copy written in one cycle can therefore be popped in the next, as without the
 head registers, and the head registers always hold the oldest
-``min(fill, 2)`` entries. A pop takes the head entries only while they carry
-the parity of the window's event, so the head of the next event waits behind
-until its own window.
+``min(fill, 2)`` entries.
 
-The read and tail positions, the fill and stored counts and the head valid
-bits outlive the event, because the FIFO holds the tail of one event and the
-head of the next. Each is held in a ``bht_tmr_reg`` loaded in every cycle, and
-the FIFO ORs their disagreement onto ``upset_o``. The entries and head
-registers are single copies.
+The pop decision compares each head entry's tag with the window's index, in
+head order. An entry of the window's event is popped and forwarded, and an
+entry of one of the two events before it is popped and dropped without
+reaching the sector. An entry of the next event stops the pops, so the head
+of the next event waits behind until its own window. In the last window
+cycle the FIFO drops whatever the window has left and keeps only the copies
+of the next event. For that it marks the tail position when the next event's
+first copies are written, and keeps the entries from the mark on when the
+next event's intake has begun, or none when it has not. The heads then refill
+from the banks at the kept position.
+
+Without an upset every copy of an event leaves in its own window and nothing
+is dropped. After an upset of a tag, a copy can carry the index of the next
+event, which stops its own window, and the end-of-window drop then removes it
+and the copies behind it. A copy tagged as an earlier event is dropped by its
+own window. Either way only the copy's own event changes, and no later window
+waits on what an upset left behind.
+
+The read and tail positions, the mark, the fill and stored counts and the
+head valid bits outlive the event, because the FIFO holds the tail of one
+event and the head of the next. Each is held in a ``bht_tmr_reg`` loaded in
+every cycle, and the FIFO ORs their disagreement onto ``upset_o``. The entries
+and head registers are single copies.
 
 FIFO depth
 ~~~~~~~~~~
@@ -416,6 +434,9 @@ Assertions
    * - ``bht_distributor_chk``
      - pops only in the window, only of the window's event, in order, and never
        more than were accepted
+   * - ``bht_distributor_chk``
+     - without an upset, no entry of an earlier event is ever dropped, and the
+       end-of-window drop finds only the next event's copies written so far
    * - ``bht_distributor_chk``
      - the pop ports show the window and the pops decided in the cycle before,
        and window cycle 0 meets ``sched_fill_i`` with its index
@@ -514,6 +535,12 @@ write-back's valid bit or index from outside the unit.
        stub cycle, in the decision and the port cycle of its window cycle 0,
        when the next event's first copies are written, and in the last two
        window cycles, then new events
+   * - tag upsets
+     - one bit of the tag of one stored copy of sector 3 inverted early in the
+       window of its event under traffic that fills every window, turning it
+       into a copy of the next event or of the event two back. Only that
+       event's copies change, and every later event is compared as without the
+       upset.
    * - FIFO corners
      - copies to one sector that arrive as they are popped, heads of the next
        event waiting through a window, and a last copy popped alone beside

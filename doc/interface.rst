@@ -1133,7 +1133,8 @@ An upset there affects the events in flight, and a pulse that starts an action
      - three copies
      - no effect
      -
-   * - sector intake FIFOs: pointers, fill counts and head valid bits
+   * - sector intake FIFOs: pointers, end-of-window mark, fill counts and
+       head valid bits
      - three copies
      - no effect
      -
@@ -1149,8 +1150,8 @@ An upset there affects the events in flight, and a pulse that starts an action
      - 0
      - The status or stubs of that link in the event whose frame the word
        belongs to
-   * - sector intake FIFO entries (stub copies with their event parity) and
-       head registers
+   * - sector intake FIFO entries (stub copies with their event tag) and head
+       registers
      - none
      - 1
      - The stubs, votes and truncation of the event that the copy belongs to

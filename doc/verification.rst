@@ -1019,7 +1019,8 @@ specification. The mutants of a unit run against its testbench.
      - 72 copies in the last eight stub cycles, 72 in the first eight of
        the next event and 73, also with every copy going to four sectors,
        truncation in mid-event, random traffic, bursts to one sector,
-       flushes and resets in mid-traffic
+       flushes and resets in mid-traffic, and upsets of the event tag of a
+       stored copy
    * - ``accumulator``
      - accumulator and peak finder
      - Directed plateaus in consecutive events, the last pops of a window
@@ -1345,7 +1346,10 @@ their checkers start after the first three clock edges.
        accepted copy has left by the end of the window
        (``accepted_within_cap``, ``conservation``,
        ``truncation_only_beyond_cap``, ``truncation_flag``,
-       ``window_drained``, ``nothing_left_behind``). Copies go to the sectors
+       ``window_drained``, ``nothing_left_behind``). Without an upset no
+       entry of an earlier event is dropped, and the end-of-window drop finds
+       only the next event's copies written so far (``no_discard``,
+       ``nothing_dropped``). Copies go to the sectors
        of the membership rule (``membership_rule``), the truncation counter
        reports exactly the refused copies (``truncation_counted``), and a
        watched stub leaves each of its sectors once, unchanged and in order
@@ -2770,11 +2774,31 @@ cell functions, the time and peak memory of the Verilator and compiler steps
 and both results, and fails unless every unit has passed both checks.
 ``make gate`` runs outside ``make ci``.
 
-A third check is planned and not yet written: a gate-level upset test that
-inverts one copy of a three-copy register, and one chain of the reset
-synchronizer, in a unit's netlist under traffic and sees it repaired, with no
-output word differing from the model and one corrected upset counted. It is
-the gate-level run that review case U1 asks for.
+``make gate-upset.<unit>`` checks the protection in gates. It runs two
+copies of the unit's netlist in Icarus from reset with the same inputs, and in
+the second forces one net to its opposite value over one rising edge. A case
+upsets one copy of a protected register and must leave every output of the
+two copies equal, with the upset counted as often as the unit's file in
+``dv/gate`` says. A control upsets the vote that feeds all three copies, as a
+register without copies would be upset, and must change an output, which
+shows that the comparison sees an upset. ``GATE_UPSET_UNITS`` names the units
+with a case file, and ``make gate`` runs them after the other two checks.
+
+.. list-table:: Gate-level upset cases
+   :header-rows: 1
+
+   * - Unit
+     - Cases
+     - Controls
+   * - ``bht_regfile``
+     - one copy of a bit of the staging set, the active set, ``SCRUB``,
+       ``COMMIT_PENDING``, the holding register and the table request's
+       valid bit, under random APB traffic and table answers
+     - the vote of the staging set, the active set and ``SCRUB``
+   * - ``bht_reset_sync``
+     - each flop of each chain, counted once, and a last flop in a second
+       reset and a flop over the edge that releases it, not counted
+     - the vote, in normal operation and over the release
 
 Results
 ~~~~~~~
