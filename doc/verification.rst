@@ -2948,6 +2948,17 @@ copy 0 only in the index that they compare or forward, and the sectors not at
 all. The builds without the estimator or the histogrammer and the timing of
 the netlists are not part of ``make gate`` and were not run.
 
+The results above are those of the release tree. On the tree of the upset
+protection, ``make gate-upset.bht_reset_sync`` and ``make
+gate-upset.bht_regfile`` were run once each on a netlist of ``make synth``,
+and every case and control passed. In the reset synchronizer the six flop
+upsets were each counted once, the three upsets in a second reset or over its
+release were not counted, and both upsets of the vote changed an output, in
+402 cycles each. In the register file the six copy upsets left every output
+equal and were each counted once, and the three upsets of a vote changed 5,
+1,614 and 1,615 cycles of output, in 3,116 cycles each. The smoke and reset
+checks of ``make gate`` were not run again on this tree.
+
 Runs
 ----
 
