@@ -1242,6 +1242,19 @@ the last of those events has left, and compares every later event word by
 word. The upsets are spaced so that four events with the assertions on come
 between the last allowed event of one upset and the next upset.
 
+Each of these 20 tests was run once on build 1-1, with ``make
+top.1-1.N``, on the tree of the upset protection before the intake FIFO took
+event tags. Five passed (``upset_recover_link``, ``upset_recover_idle``,
+``upset_recover_fifo``, ``upset_recover_data`` and ``upset_recover_control``)
+and fifteen failed. Every failure comes from the upset interface of the
+testbench, whose process makes a flip of another kind, group or unit than the
+test asked for (a table flip is made as a copy flip of no group, and a copy
+flip as a table flip of a pair above 8), or from a table upset that therefore
+never reached the RAM model. ``table_upset_single``, ``table_double_find`` and
+``upset_reset_chain`` failed the same way when run again after the tags came
+in. The passes do not show recovery while the interface is at fault, and no
+upset test has yet checked the design.
+
 The cover points of the upset tests are in the Cover points section.
 
 Bound checkers
