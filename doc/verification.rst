@@ -1691,12 +1691,11 @@ coverage``.
        ``find_before_write_back``), ``table_hold_upset``
        (``write_back_dropped``). No test is written to reach
        ``apb_write_failed``.
-   * - ``cg_table_flip.cp_bits``: ``single``, ``double``, ``more``, and
+   * - ``cg_table_flip.cp_bits``: ``single``, ``double``, and
        ``cp_check``: ``entry``, ``check_bits``, crossed
      - Bits inverted by one table upset, and whether they include check bits
      - ``table_upset_single``, ``table_upset_double``,
-       ``table_scrub_sweep``. No test inverts three or more bits, so
-       ``more`` is not reached.
+       ``table_scrub_sweep``
    * - ``cg_upset.cp_group``: ``staging``, ``active``, ``commit_pending``,
        ``scrub_enable``, ``hold``, ``table_request``, ``write_back``,
        ``timer``, ``schedule``, ``fifo_pointers``, ``reset_chains``
