@@ -1019,7 +1019,8 @@ specification. The mutants of a unit run against its testbench.
      - 72 copies in the last eight stub cycles, 72 in the first eight of
        the next event and 73, also with every copy going to four sectors,
        truncation in mid-event, random traffic, bursts to one sector,
-       flushes and resets in mid-traffic
+       flushes and resets in mid-traffic, and upsets of the event tag of a
+       stored copy
    * - ``accumulator``
      - accumulator and peak finder
      - Directed plateaus in consecutive events, the last pops of a window
@@ -1241,6 +1242,19 @@ the last of those events has left, and compares every later event word by
 word. The upsets are spaced so that four events with the assertions on come
 between the last allowed event of one upset and the next upset.
 
+Each of these 20 tests was run once on build 1-1, with ``make
+top.1-1.N``, on the tree of the upset protection before the intake FIFO took
+event tags. Five passed (``upset_recover_link``, ``upset_recover_idle``,
+``upset_recover_fifo``, ``upset_recover_data`` and ``upset_recover_control``)
+and fifteen failed. Every failure comes from the upset interface of the
+testbench, whose process makes a flip of another kind, group or unit than the
+test asked for (a table flip is made as a copy flip of no group, and a copy
+flip as a table flip of a pair above 8), or from a table upset that therefore
+never reached the RAM model. ``table_upset_single``, ``table_double_find`` and
+``upset_reset_chain`` failed the same way when run again after the tags came
+in. The passes do not show recovery while the interface is at fault, and no
+upset test has yet checked the design.
+
 The cover points of the upset tests are in the Cover points section.
 
 Bound checkers
@@ -1345,7 +1359,10 @@ their checkers start after the first three clock edges.
        accepted copy has left by the end of the window
        (``accepted_within_cap``, ``conservation``,
        ``truncation_only_beyond_cap``, ``truncation_flag``,
-       ``window_drained``, ``nothing_left_behind``). Copies go to the sectors
+       ``window_drained``, ``nothing_left_behind``). Without an upset no
+       entry of an earlier event is dropped, and the end-of-window drop finds
+       only the next event's copies written so far (``no_discard``,
+       ``nothing_dropped``). Copies go to the sectors
        of the membership rule (``membership_rule``), the truncation counter
        reports exactly the refused copies (``truncation_counted``), and a
        watched stub leaves each of its sectors once, unchanged and in order
@@ -1674,12 +1691,11 @@ coverage``.
        ``find_before_write_back``), ``table_hold_upset``
        (``write_back_dropped``). No test is written to reach
        ``apb_write_failed``.
-   * - ``cg_table_flip.cp_bits``: ``single``, ``double``, ``more``, and
+   * - ``cg_table_flip.cp_bits``: ``single``, ``double``, and
        ``cp_check``: ``entry``, ``check_bits``, crossed
      - Bits inverted by one table upset, and whether they include check bits
      - ``table_upset_single``, ``table_upset_double``,
-       ``table_scrub_sweep``. No test inverts three or more bits, so
-       ``more`` is not reached.
+       ``table_scrub_sweep``
    * - ``cg_upset.cp_group``: ``staging``, ``active``, ``commit_pending``,
        ``scrub_enable``, ``hold``, ``table_request``, ``write_back``,
        ``timer``, ``schedule``, ``fifo_pointers``, ``reset_chains``
@@ -2770,11 +2786,31 @@ cell functions, the time and peak memory of the Verilator and compiler steps
 and both results, and fails unless every unit has passed both checks.
 ``make gate`` runs outside ``make ci``.
 
-A third check is planned and not yet written: a gate-level upset test that
-inverts one copy of a three-copy register, and one chain of the reset
-synchronizer, in a unit's netlist under traffic and sees it repaired, with no
-output word differing from the model and one corrected upset counted. It is
-the gate-level run that review case U1 asks for.
+``make gate-upset.<unit>`` checks the protection in gates. It runs two
+copies of the unit's netlist in Icarus from reset with the same inputs, and in
+the second forces one net to its opposite value over one rising edge. A case
+upsets one copy of a protected register and must leave every output of the
+two copies equal, with the upset counted as often as the unit's file in
+``dv/gate`` says. A control upsets the vote that feeds all three copies, as a
+register without copies would be upset, and must change an output, which
+shows that the comparison sees an upset. ``GATE_UPSET_UNITS`` names the units
+with a case file, and ``make gate`` runs them after the other two checks.
+
+.. list-table:: Gate-level upset cases
+   :header-rows: 1
+
+   * - Unit
+     - Cases
+     - Controls
+   * - ``bht_regfile``
+     - one copy of a bit of the staging set, the active set, ``SCRUB``,
+       ``COMMIT_PENDING``, the holding register and the table request's
+       valid bit, under random APB traffic and table answers
+     - the vote of the staging set, the active set and ``SCRUB``
+   * - ``bht_reset_sync``
+     - each flop of each chain, counted once, and a last flop in a second
+       reset and a flop over the edge that releases it, not counted
+     - the vote, in normal operation and over the release
 
 Results
 ~~~~~~~
@@ -2923,6 +2959,17 @@ The other eight pairs of ``bht_geom``, the other three pipes of
 copy 0 only in the index that they compare or forward, and the sectors not at
 all. The builds without the estimator or the histogrammer and the timing of
 the netlists are not part of ``make gate`` and were not run.
+
+The results above are those of the release tree. On the tree of the upset
+protection, ``make gate-upset.bht_reset_sync`` and ``make
+gate-upset.bht_regfile`` were run once each on a netlist of ``make synth``,
+and every case and control passed. In the reset synchronizer the six flop
+upsets were each counted once, the three upsets in a second reset or over its
+release were not counted, and both upsets of the vote changed an output, in
+402 cycles each. In the register file the six copy upsets left every output
+equal and were each counted once, and the three upsets of a vote changed 5,
+1,614 and 1,615 cycles of output, in 3,116 cycles each. The smoke and reset
+checks of ``make gate`` were not run again on this tree.
 
 Runs
 ----
