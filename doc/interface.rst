@@ -1046,13 +1046,17 @@ write-back, the scrub pointer and ``SCRUB``.
 The staging and active sets, ``COMMIT_PENDING``, ``SCRUB``, the low-word
 holding register, the pending APB table access (its valid bit, direction, pair
 and index) and each pair's pending write-back (valid bit and index), the event
-timer's lock and phase state, the schedule's phase and live state, the
-pointers of the sector intake FIFOs and the reset synchronizer are held in
-three copies. The value used is their majority, so an upset of one copy has no
+timer's lock and phase state, its cycles since release and its re-lock, lock
+and period start pulses, the aligner's expected event ID and first-event flag,
+the schedule's phase, live slots and event numbering, the positions,
+end-of-window mark, counts and head valid bits of the sector intake FIFOs and
+the reset synchronizer are held in three copies. The value used is their majority, so an upset of one copy has no
 effect, and it is repaired in the next cycle. The data of a pending table
 access or write-back is held as a 72-bit code word. The corrected-upset
 counter counts every cycle in which a copy of at least one protected register
-differs from the other two, so one upset is counted once.
+differs from the other two, so one upset is counted once. The chains of the
+reset synchronizer can leave reset one cycle apart when ``rst_ni`` rises near
+a clock edge, and that is not counted.
 
 A count of the table corrections, uncorrectable finds, table drops and scrub
 sweeps, and ``TABLE_ERROR``, includes every table read and write-back at cycle

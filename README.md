@@ -463,6 +463,15 @@ The Gate level section of `doc/verification.rst` has the table.
   only the top-level testbench compiles the schedule and the draw took the
   files that a unit testbench runs. Mutant M003 is gone, because its line
   moved into the timer's three-copy lock state.
+- An upset that raises a link receiver's fill count is not repaired by the
+  aligner's flush at the header read, which repairs its pointers and frame
+  state. It lasts until that link's next late word, which is then read from a
+  stale buffer slot, so the two-event bound of the specification's state
+  table does not hold for it (found by reading the RTL, not reproduced). The
+  fill count should be derived from the pointers or held in three copies.
+- The re-lock request from the register file to the timer is a one-cycle
+  pulse in a single flop, so an upset there re-locks the block and drops the
+  events in flight, as a software re-lock does.
 - The write-back's held code word is upset only at the top level
   (`table_hold_upset`), not in the geometry unit testbench.
 
