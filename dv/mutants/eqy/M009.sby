@@ -1,8 +1,11 @@
-# the changed reset value only reaches flops that are reset as well, or that are
-# written only while the copies agree, so the unit and its changed copy are
-# compared at their outputs, each popped stub only while it is valid; the miter
-# resets both in the first cycle and starts the flops without a reset at zero,
-# at the reduced sizes of distributor_miter.sv
+# the changed reset value makes the acceptance stage enable its counters for
+# one cycle in which no lane offers a copy, so the intake, lanes and acceptance
+# of the unit and of its changed copy are compared at what they hand to the
+# FIFOs and the pop stage, offsets and entries only with their writes; the rest
+# of the unit is the same in both and sees only these signals, and leaving it
+# out keeps the FIFO state out of the proof; the miter resets both in the first
+# cycle and starts the flops without a reset at zero, at the reduced sizes of
+# dist_intake_miter.sv
 
 [options]
 mode prove
@@ -11,28 +14,20 @@ mode prove
 abc scorr; pdr
 
 [script]
-read_slang bht_pkg.sv bht_tmr_reg.sv bht_event_seq.sv bht_sector_fifo.sv bht_dist_intake.sv bht_dist_lane.sv bht_dist_accept.sv bht_dist_pop.sv bht_distributor.sv gate_bht_pkg.sv gate_bht_tmr_reg.sv gate_bht_event_seq.sv gate_bht_sector_fifo.sv gate_bht_dist_intake.sv gate_bht_dist_lane.sv gate_bht_dist_accept.sv gate_bht_dist_pop.sv gate_bht_distributor.sv distributor_miter.sv --top distributor_miter
-prep -top distributor_miter
+read_slang bht_pkg.sv bht_event_seq.sv bht_dist_intake.sv bht_dist_lane.sv bht_dist_accept.sv gate_bht_pkg.sv gate_bht_event_seq.sv gate_bht_dist_intake.sv gate_bht_dist_lane.sv gate_bht_dist_accept.sv dist_intake_miter.sv --top dist_intake_miter
+prep -top dist_intake_miter
 flatten
 setundef -zero -init
 
 [files]
 gold/rtl/bht_pkg.sv
-gold/rtl/bht_tmr_reg.sv
 gold/rtl/bht_event_seq.sv
-gold/rtl/bht_sector_fifo.sv
 gold/rtl/bht_dist_intake.sv
 gold/rtl/bht_dist_lane.sv
 gold/rtl/bht_dist_accept.sv
-gold/rtl/bht_dist_pop.sv
-gold/rtl/bht_distributor.sv
 gate_bht_pkg.sv gate/rtl/bht_pkg.sv
-gate_bht_tmr_reg.sv gate/rtl/bht_tmr_reg.sv
 gate_bht_event_seq.sv gate/rtl/bht_event_seq.sv
-gate_bht_sector_fifo.sv gate/rtl/bht_sector_fifo.sv
 gate_bht_dist_intake.sv gate/rtl/bht_dist_intake.sv
 gate_bht_dist_lane.sv gate/rtl/bht_dist_lane.sv
 gate_bht_dist_accept.sv gate/rtl/bht_dist_accept.sv
-gate_bht_dist_pop.sv gate/rtl/bht_dist_pop.sv
-gate_bht_distributor.sv gate/rtl/bht_distributor.sv
-eqy/distributor_miter.sv
+eqy/dist_intake_miter.sv
