@@ -2,7 +2,7 @@ Geometry transform and sector distributor
 =========================================
 
 Each of the nine link pairs has a geometry unit (``bht_geom``) that looks up
-the module of every stub in its own table and converts the stub to global r,
+the module of every stub in its own table, protected by a code, and converts the stub to global r,
 phi and z with a q/pt column range. The nine lanes then meet in the sector
 distributor (``bht_distributor``), which sends a copy of every stub to each
 sector that contains it, caps the copies at 72 per sector and event, and hands
@@ -65,14 +65,34 @@ Ports
        cycle its output would have appeared
    * - ``reg_geom_lut_i``
      - in
-     - table request, held by the register file until acknowledged
+     - table request, held by the register file until acknowledged, with the
+       write data as a 72-bit code word
+   * - ``reg_geom_scrub_i``
+     - in
+     - ``SCRUB.ENABLE``, scrub reads allowed while high
    * - ``geom_reg_lut_ack_o``
      - out
      - acknowledge, in the cycle after the table access
+   * - ``geom_reg_lut_error_o``
+     - out
+     - for a write, set in the acknowledge cycle when the held word was
+       uncorrectable. For a read, set with the read data when the entry was
+       uncorrectable. Held until the next table access of the pair.
    * - ``geom_reg_lut_rdata_o``
      - out
-     - entry of the last table read, registered, from the cycle after its
-       acknowledge until the next table read
+     - corrected entry of the last table read (zero when uncorrectable),
+       registered, from the cycle after its acknowledge until the next table
+       read
+   * - ``geom_reg_ecc_o``
+     - out
+     - one-cycle pulses, each from a flop: ``corrected`` when a write-back is
+       written, ``uncorrectable`` with ``index`` when any read finds an
+       uncorrectable entry (two cycles after its table cycle), ``drop`` for a
+       stub dropped on such an entry (in the cycle its output would have
+       appeared), ``sweep`` when entry 255 is scrubbed
+   * - ``geom_reg_upset_o``
+     - out
+     - registered disagreement of the write-back's copies
 
 The parameters are ``PairIndex``, ``LutDepth`` (256) and ``Latency``
 (``LatGeom``).
@@ -89,35 +109,65 @@ Pipeline
      - table read, address ``128 m + module`` taken straight from the lane
        flops
    * - t + 1
-     - strip, column and bend products
+     - decode and correction of the macro's word
    * - t + 2
-     - global phi and z, lower and upper column sums
+     - strip, column and bend products, or the stub dropped when its entry
+       was uncorrectable
    * - t + 3
+     - global phi and z, lower and upper column sums
+   * - t + 4
      - column clipping and bend filter
-   * - t + 4 to t + 7
+   * - t + 5 to t + 7
      - delay line
    * - t + 8
-     - stub or drop pulse on the outputs
+     - stub, bend-filter drop or table drop on the outputs
 
-The rounding constant 31 of the lower column is folded into its sum in cycle
-t + 2, so that cycle t + 3 holds only shifts, clips and one six-bit compare.
+The decoder took one of the four delay stages of release 1.0, so the latency
+to the distributor is unchanged. The rounding constant 31 of the lower column
+is folded into its sum in cycle t + 3, so that cycle t + 4 holds only shifts,
+clips and one six-bit compare.
 
 Table access
 ~~~~~~~~~~~~
 
-The table is a ``bht_ram_1p`` of 256 entries of 64 bits. A lookup uses it in
-the cycle its stub is on the lane. A request from the register file is served
-in a cycle whose lane slot is low, when its ``pair`` field equals
-``PairIndex``. These are the four cycles between the stub cycles of two events
-and every cycle while the timer is unlocked, so a request is served at most 32
-cycles after it is raised. A write stores the whole ``wdata`` word and a read
-takes the whole entry. The acknowledge follows one cycle after the access. The
-macro's read data are registered in the acknowledge cycle of a read and reach
-``geom_reg_lut_rdata_o`` one cycle later, because the macro's access time
-leaves too little of the period for the register file's read multiplexer. The
-register file completes a write in the acknowledge cycle and a read one cycle
-after it. The request is still held in the acknowledge cycle, so that cycle is
-never used for a second access.
+The table is a ``bht_ram_1p`` of 256 code words of 72 bits, the entry with
+its eight check bits. The RAM wrapper maps it to the 256 x 64 macro and the
+256 x 8 macro beside it. A lookup uses the table in the cycle its stub is on
+the lane. The other cycles of the pair, the four between the stub cycles of
+two events and every cycle while the timer is unlocked, are free, and each
+goes to the first of these that wants it:
+
+#. a request from the register file whose ``pair`` field equals
+   ``PairIndex``,
+#. the pending write-back,
+#. a scrub read, while ``reg_geom_scrub_i`` is high.
+
+A request is therefore served at most 32 cycles after it is raised. The
+acknowledge follows one cycle after the access. The request is still held in
+the acknowledge cycle, so the unit ignores it there to avoid serving it twice,
+and a write-back or a scrub read can take that cycle. A write decodes the held code word, writes the corrected entry with new check
+bits, and writes nothing when the word is uncorrectable. A read takes the
+whole code word. Its corrected entry is registered in the acknowledge cycle
+and reaches ``geom_reg_lut_rdata_o`` one cycle later, because the macro's
+access time and the decoder leave too little of the period for the register
+file's read multiplexer. The register file completes a write in the
+acknowledge cycle and a read two cycles after it.
+
+Every read, whether lookup, APB read or scrub read, goes through one decoder
+in the cycle after its table cycle, and its outcome is registered there. A
+single-bit error queues a write-back of the corrected code word unless one is
+pending, or unless the entry is written in either of the two cycles after its
+table cycle. A write of the pending entry by the register file cancels the
+write-back. The write-back's valid bit and index are held in ``bht_tmr_reg``
+copies and its code word in plain flops. When it takes its free cycle the held
+word is checked, and it is written only when its syndrome is zero, so an
+upset of the held word is dropped instead of written. The free cycle is used
+in either case.
+
+The scrub pointer steps through the 256 entries, wrapping from 255 to 0, with
+every scrub read, and stays where it is while scrubbing is off. It is reset
+to 0 and is a single copy, because an upset there only changes which entries
+the current sweep reads.
 
 A write served in a free cycle a completes at c = a + 1. The events whose stub
 cycles follow a are those with ``T0 + OfsLaneFirst > a``, which is
@@ -166,6 +216,9 @@ Ports
      - out
      - copies truncated per sector, at T0 + ``OfsDistIn`` + u + 4 for the
        copies of stub cycle u
+   * - ``dist_reg_upset_o``
+     - out
+     - registered disagreement of the copies of the eight intake FIFOs
 
 The parameters are ``NumLanes`` (9), ``Cap`` (``SectorCap``, 72),
 ``FifoDepth`` (``SectorFifoDepth``, 108), ``IntakeCycles`` (32),
@@ -197,8 +250,8 @@ Intake pipeline
 
 The configuration is read only in the first stage and travels with the stubs
 as the boundary sums, so a new configuration can arrive with the next event's
-first stub. The event parity and an event-start marker travel down the same
-stages.
+first stub. The event's schedule index and an event-start marker travel down
+the same stages.
 
 Sequencing
 ~~~~~~~~~~
@@ -207,8 +260,9 @@ The intake and the fill window each count their cycles with a
 ``bht_event_seq``. The start pulse is step 0 and carries the event parity,
 and the sequencer then runs one step per cycle up to its last step, 31 for
 the intake and 35 for the window. A start pulse during a run restarts it. The
-intake sequencer starts with ``sched_dist_in_i``, admits stubs into the first
-stage while it is live and gives the parity that each entry carries.
+intake sequencer starts with ``sched_dist_in_i`` and admits stubs into the
+first stage while it is live. A register beside it keeps the event's schedule
+index, which tags each entry.
 
 The pops are decided from the FIFO head registers and leave through
 registers, so the sectors see each decision one cycle later. The window
@@ -216,8 +270,9 @@ sequencer must therefore start one cycle before ``sched_fill_i``. It is
 started by the intake start delayed by ``FillDelay - 1`` cycles in a shift
 register, which also carries the event index. A flush clears the shift
 register, as the schedule drops the pulses of the events in flight. The
-window sequencer gives the window cycle and the parity that the pops compare,
-and ``bht_dist_pop`` keeps the window's event index in a register of its own.
+window sequencer gives the window cycle and the parity that selects the
+truncation flag, and ``bht_dist_pop`` keeps the window's event index, which
+the pops compare with the tags, in a register of its own.
 
 Between windows ``dist_sector_pop_valid_o`` is low, the pop address holds the
 count reached after the last window cycle and the pop index holds the index of
@@ -243,15 +298,15 @@ intake, which is after the window that reads it.
 Intake FIFO
 ~~~~~~~~~~~
 
-Every entry holds a copy in the sector's local frame and the parity of its
-event (64 bits). The FIFO has nine write ports and two read ports. Its
+Every entry holds a copy in the sector's local frame and a tag, the two-bit
+schedule index of its event (65 bits). The FIFO has nine write ports and two read ports. Its
 positions are interleaved over nine banks of 12 rows, and a head and a tail
 pointer step through them. The accepted copies of a cycle take consecutive
 positions behind the tail in lane order, so each falls into a bank of its own
 and every entry is written through its bank's one port.
 
 The two oldest entries are held in head registers, with a valid bit each, so
-that the pop decision and its parity compare start from flops. After a pop
+that the pop decision and its tag compare start from flops. After a pop
 the remaining head entry moves down, and the free head registers are refilled
 in the same cycle, first from the banks at the read pointer, through a row
 and then a bank multiplexer, and then from the cycle's writes when the banks
@@ -259,9 +314,31 @@ hold fewer entries than are free. Every write also goes into the banks, and
 the read pointer skips the writes that went straight into a head register. A
 copy written in one cycle can therefore be popped in the next, as without the
 head registers, and the head registers always hold the oldest
-``min(fill, 2)`` entries. A pop takes the head entries only while they carry
-the parity of the window's event, so the head of the next event waits behind
-until its own window.
+``min(fill, 2)`` entries.
+
+The pop decision compares each head entry's tag with the window's index, in
+head order. An entry of the window's event is popped and forwarded, and an
+entry of one of the two events before it is popped and dropped without
+reaching the sector. An entry of the next event stops the pops, so the head
+of the next event waits behind until its own window. In the last window
+cycle the FIFO drops whatever the window has left and keeps only the copies
+of the next event. For that it marks the tail position when the next event's
+first copies are written, and keeps the entries from the mark on when the
+next event's intake has begun, or none when it has not. The heads then refill
+from the banks at the kept position.
+
+Without an upset every copy of an event leaves in its own window and nothing
+is dropped. After an upset of a tag, a copy can carry the index of the next
+event, which stops its own window, and the end-of-window drop then removes it
+and the copies behind it. A copy tagged as an earlier event is dropped by its
+own window. Either way only the copy's own event changes, and no later window
+waits on what an upset left behind.
+
+The read and tail positions, the mark, the fill and stored counts and the
+head valid bits outlive the event, because the FIFO holds the tail of one
+event and the head of the next. Each is held in a ``bht_tmr_reg`` loaded in
+every cycle, and the FIFO ORs their disagreement onto ``upset_o``. The entries
+and head registers are single copies.
 
 FIFO depth
 ~~~~~~~~~~
@@ -317,7 +394,9 @@ in the flush cycle what was decided in the cycle before, and they are low
 from the next cycle. The sector units drop such a pop, because they are
 flushed in the same cycle. The geometry units drop every stub in their
 pipelines in the same way, so a stub on the lane in the flush cycle or in the
-seven cycles before it never reaches the distributor.
+seven cycles before it never reaches the distributor, and its table drop pulse
+is dropped with it. A flush leaves the table reads, their finds, the pending
+write-back and the scrub pointer alone.
 
 Assertions
 ----------
@@ -328,14 +407,21 @@ Assertions
    * - Checker
      - Property
    * - ``bht_geom_chk``
-     - every looked-up stub leaves as a stub or a drop exactly ``Latency``
-       cycles later, and nothing else leaves
+     - every looked-up stub leaves as a stub, a bend-filter drop or a table
+       drop exactly ``Latency`` cycles later, as exactly one of them, and
+       nothing else leaves
    * - ``bht_geom_chk``
-     - table requests are served only in free cycles, never with a lookup, and
-       acknowledged exactly once, one cycle later
+     - at most one table access per cycle, requests, write-backs and scrub
+       reads only in free cycles and in that order of precedence, and every
+       request acknowledged exactly once, one cycle later
    * - ``bht_geom_chk``
-     - the read data are the macro output of a read's acknowledge cycle,
-       registered, and are held until the next read
+     - every word written has a zero syndrome. A request's held word is
+       written corrected, or not at all when uncorrectable, with the error in
+       the acknowledge cycle. A write-back is written only when its held word
+       is clean.
+   * - ``bht_geom_chk``
+     - the read data and error of a request are those of the corrected macro
+       word, and are held until the next read
    * - ``bht_sector_fifo_chk``
      - no overflow and no underflow, at most two pops per cycle
    * - ``bht_sector_fifo_chk``
@@ -348,6 +434,9 @@ Assertions
    * - ``bht_distributor_chk``
      - pops only in the window, only of the window's event, in order, and never
        more than were accepted
+   * - ``bht_distributor_chk``
+     - without an upset, no entry of an earlier event is ever dropped, and the
+       end-of-window drop finds only the next event's copies written so far
    * - ``bht_distributor_chk``
      - the pop ports show the window and the pops decided in the cycle before,
        and window cycle 0 meets ``sched_fill_i`` with its index
@@ -414,8 +503,11 @@ event is fully drained, the truncation flag at the last window cycle and the
 truncation counts of every event. The configuration input carries random
 values outside the cycles that promise it. The geometry testbench
 (``dv/unit/geom``) checks the lookup arithmetic against a model and against
-hand-computed cases, the cycle of every table access and acknowledge, and
-the read data in the cycle after each read's acknowledge.
+hand-computed cases, the cycle of every table access and acknowledge, the read
+data and error of each read, and every ``geom_reg_ecc_o`` pulse. Its model
+keeps the table as code words with the code of the interface specification,
+and the testbench upsets table words in the RAM model and one copy of the
+write-back's valid bit or index from outside the unit.
 
 .. list-table::
    :header-rows: 1
@@ -443,6 +535,12 @@ the read data in the cycle after each read's acknowledge.
        stub cycle, in the decision and the port cycle of its window cycle 0,
        when the next event's first copies are written, and in the last two
        window cycles, then new events
+   * - tag upsets
+     - one bit of the tag of one stored copy of sector 3 inverted early in the
+       window of its event under traffic that fills every window, turning it
+       into a copy of the next event or of the event two back. Only that
+       event's copies change, and every later event is compared as without the
+       upset.
    * - FIFO corners
      - copies to one sector that arrive as they are popped, heads of the next
        event waiting through a window, and a last copy popped alone beside
@@ -467,3 +565,24 @@ the read data in the cycle after each read's acknowledge.
    * - geometry reset
      - a reset in the stub cycles, a stub and a table read in the first cycle
        out of reset
+   * - single-bit upsets
+     - every bit of a few entries, found by two lookups of one event, by the
+       scrubber while unlocked and by APB reads, and scattered upsets all
+       corrected within one sweep
+   * - uncorrectable words
+     - two wrong bits found by a lookup, a scrub read and an APB read, and
+       APB write data with one and two wrong bits
+   * - requests that meet
+     - an APB write to the entry of a pending write-back, a refused write
+       beside one, an APB write one and two cycles after a read of its entry,
+       an APB access, a write-back and a scrub read in the same free cycles,
+       finds of one entry in stub cycles 29 and 31, 30 and 31, and 28 to 31,
+       a find while another write-back is pending
+   * - flush and reset with upsets
+     - a flush among finds, a pending write-back, an APB write and scrub reads,
+       and a reset while a write-back is pending and in the middle of a sweep
+   * - write-back copies
+     - one copy of the write-back's valid bit or index upset, idle and pending
+   * - random upsets
+     - random traffic with upsets of entries and copies, flushes, unlocked
+       stretches and a reset
