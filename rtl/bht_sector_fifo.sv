@@ -137,19 +137,23 @@ module bht_sector_fifo
 
   // pointers and counts, in three copies
   always_comb begin
+    mark_d = mark_i ? tail_q : mark_q;
     if (flush_i) begin
       read_d   = '0;
       tail_d   = '0;
       fill_d   = '0;
       stored_d = '0;
       mark_d   = '0;
+    end else if (drop_i) begin
+      read_d   = advance(keep_from, StepWidth'(taken) + StepWidth'(bypassed));
+      tail_d   = advance(tail_q, StepWidth'(write_count));
+      fill_d   = kept + FillWidth'(write_count);
+      stored_d = kept + FillWidth'(write_count) - FillWidth'(taken) - FillWidth'(bypassed);
     end else begin
-      read_d = advance(read_from, StepWidth'(taken) + StepWidth'(bypassed));
-      tail_d = advance(tail_q, StepWidth'(write_count));
-      fill_d = drop_i ? kept + FillWidth'(write_count) :
-          fill_q - FillWidth'(pop_count_i) + FillWidth'(write_count);
-      stored_d = stored_from + FillWidth'(write_count) - FillWidth'(taken) - FillWidth'(bypassed);
-      mark_d = mark_i ? tail_q : mark_q;
+      read_d   = advance(read_q, StepWidth'(taken) + StepWidth'(bypassed));
+      tail_d   = advance(tail_q, StepWidth'(write_count));
+      fill_d   = fill_q - FillWidth'(pop_count_i) + FillWidth'(write_count);
+      stored_d = stored_q + FillWidth'(write_count) - FillWidth'(taken) - FillWidth'(bypassed);
     end
   end
 
