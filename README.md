@@ -180,14 +180,18 @@ the design review cases U1 to U6 are in `doc/architecture.rst` and
 | Wrapper proof: with one copy of a bit upset at a time, the output equals a plain register's | proved by k-induction, depth 4, at 3 and 64 bits | `make formal` (`formal.tmr_reg`, `formal.tmr_reg_wide`) |
 | Deliberate test bugs F12 and F13 | each fails its proof | `make formal` |
 | Mutants M047 to M056, drawn over the new and changed lines of the geometry unit, register file, event timer and sector FIFO | all ten killed | `make ci` (mutants) |
-| Three flops for every protected bit in each unit's netlist | a check of `make synth`, met by every unit that ran | `make synth` |
+| Three flops for every protected bit in each unit's netlist | a check of `make synth`, met by every unit of build 1-1 in one run before the last change of the FIFO's pointer update | `make synth` |
+| Gate level: two copies of a netlist, one copy of a protected register (staging, active, scrub, pending, hold and table request bits) or one reset-chain flop upset in the second | outputs equal, every upset counted once, on the register file (6 cases, seeds 1 to 3) and the reset synchronizer (9 cases); forcing the voted output instead changes an output | `make gate-upset.<unit>` |
+| Gate level: reset from X in Icarus | passed by all seven changed units | `make gate-reset.<unit>` |
 
 ### Synthesis and layout of the changed units
 
-`make synth-unit` on the changed units gave these figures at the slow corner
-before placement (RTL before the intake FIFO's event tags for the
-distributor). Protected bits are counted in the elaborated design and every
-one kept three flops.
+One `make -j2 synth` over every unit of build 1-1 passed in 21 minutes, with
+every unit meeting setup at the slow corner before placement, on the RTL
+before the last change of the intake FIFO's pointer update. The changed units
+gave these figures. Protected bits are counted in the elaborated design and
+every one kept three flops. The whole design is 3,055,953 cells and 568,457
+flops.
 
 | Unit | Cells | Flops | Protected bits | Setup slack (ns) |
 |---|---|---|---|---|
@@ -195,7 +199,7 @@ one kept three flops.
 | `bht_regfile` | 24,980 | 5,339 | 956 | 1.968 |
 | `bht_ingress` | 70,764 | 13,597 | 32 | 1.537 |
 | `bht_schedule` | 8,129 | 3,994 | 16 | 2.274 |
-| `bht_distributor` | 311,761 | 63,330 | 320 | 2.448 |
+| `bht_distributor` | 311,761 | 63,330 | 320 | 2.323 |
 | `bht_reset_sync` | 16 | 8 | three chains, 6 kept flops | 2.166 |
 
 `make pnr-<unit>` and `make pnr-report` gave these clean layouts, with every
@@ -210,11 +214,12 @@ since.
 | `bht_schedule` | full | 23,133 | 42.6 | 1.495 / 2.216 | 0.389 / 0.125 | `e542696` |
 | `bht_regfile` | full | 31,830 | 40.8 | 0.585 / 1.849 | 0.339 / 0.113 | `64b7db1` |
 | `bht_egress` | full | 6,523 | 43.3 | 1.516 / 2.234 | 0.415 / 0.181 | `ada1ff2` |
+| `bht_link_align` | full | 29,675 | 55.2 | 0.298 / 1.741 | 0.397 / 0.126 | `e542696` |
+| `bht_dist_intake` | full | 1,603 | 55.6 | 1.341 / 2.186 | 0.421 / 0.192 | `34eb7d1` |
 
-The layouts of `bht_link_align`, `bht_dist_intake`, `bht_dist_pop`,
-`bht_dist_accept` and `bht_sector_fifo`, whose RTL changed, have not
-finished or not been run, so their release 1.0 rows in Layout below do not
-describe the present RTL. The rows of every other unit are those of
+The layouts of `bht_dist_pop`, `bht_dist_accept` and `bht_sector_fifo`,
+whose RTL changed, have not finished or not been run, so their release 1.0
+rows in Layout below do not describe the present RTL. The rows of every other unit are those of
 release 1.0, whose RTL is unchanged.
 
 ## Layout of the repository
@@ -445,11 +450,17 @@ The Gate level section of `doc/verification.rst` has the table.
 ## Known issues
 
 - Release 1.1 is not declared. Still to run for it: the layouts of the
-  changed units `bht_link_align`, `bht_dist_intake`, `bht_dist_pop`,
-  `bht_dist_accept` and `bht_sector_fifo` (the last took over three hours at
-  the reduced size for release 1.0), one `make synth` over every unit after
-  the intake FIFO's event tags, the gate-level checks of the changed units on
-  those netlists, and the `.ci/run` timings on two and eight cores.
+  changed units `bht_dist_pop`, `bht_dist_accept` and `bht_sector_fifo` (the
+  last took over three hours at the reduced size for release 1.0), one
+  `make synth` after the last change of the intake FIFO's pointer update, the
+  gate-level checks of the changed units on those netlists, and the
+  `.ci/run` timings on two and eight cores.
+- `make gate-test.<unit>` does not build on this tree, because the
+  testbench's upset interface refers to unit internals that a netlist does
+  not have. The references need a guard of `BHT_GATE_<unit>`, which the
+  gate-level build should define. `make gate-reset` and `make gate-upset`
+  are not affected. Smoke in gates passed for all seven changed units on
+  earlier trees of this feature, before that interface was added.
 - The upset protection assumes one upset at a time. Two upsets in the copies
   of one bit, or in two bits of one table word, before the first is repaired
   are not covered, because the layout does not place the copies or the bits
