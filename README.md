@@ -216,10 +216,11 @@ since.
 | `bht_egress` | full | 6,523 | 43.3 | 1.516 / 2.234 | 0.415 / 0.181 | `ada1ff2` |
 | `bht_link_align` | full | 29,675 | 55.2 | 0.298 / 1.741 | 0.397 / 0.126 | `e542696` |
 | `bht_dist_intake` | full | 1,603 | 55.6 | 1.341 / 2.186 | 0.421 / 0.192 | `34eb7d1` |
+| `bht_dist_pop` | full | 8,119 | 52.2 | 0.222 / 1.745 | 0.385 / 0.139 | `34eb7d1` |
 
-The layouts of `bht_dist_pop`, `bht_dist_accept` and `bht_sector_fifo`,
-whose RTL changed, have not finished or not been run, so their release 1.0
-rows in Layout below do not describe the present RTL. The rows of every other unit are those of
+The layouts of `bht_dist_accept` and `bht_sector_fifo`, whose RTL changed,
+have not finished or not been run, so their release 1.0 rows in Layout below
+do not describe the present RTL. The rows of every other unit are those of
 release 1.0, whose RTL is unchanged.
 
 ## Layout of the repository
@@ -450,8 +451,8 @@ The Gate level section of `doc/verification.rst` has the table.
 ## Known issues
 
 - Release 1.1 is not declared. Still to run for it: the layouts of the
-  changed units `bht_dist_pop`, `bht_dist_accept` and `bht_sector_fifo` (the
-  last took over three hours at the reduced size for release 1.0), one
+  changed units `bht_dist_accept` and `bht_sector_fifo` (the last took over
+  three hours at the reduced size for release 1.0), one
   `make synth` after the last change of the intake FIFO's pointer update, the
   gate-level checks of the changed units on those netlists, and the
   `.ci/run` timings on two and eight cores.
