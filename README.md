@@ -484,6 +484,11 @@ The Gate level section of `doc/verification.rst` has the table.
 - The re-lock request from the register file to the timer is a one-cycle
   pulse in a single flop, so an upset there re-locks the block and drops the
   events in flight, as a software re-lock does.
+- The cover point of a table write refused for two wrong bits in its held
+  word (`cg_table_collision.cp_case.apb_write_failed`) is waived in
+  `dv/coverage/points.waive`, because no top-level test upsets two bits of a
+  held table write yet. The geometry unit and backend unit testbenches check
+  that refusal.
 - The write-back's held code word is upset only at the top level
   (`table_hold_upset`), not in the geometry unit testbench.
 
