@@ -662,4 +662,11 @@ package bht_pkg;
     logic [CandIndexWidth-1:0] cand;
   } merge_ranked_t;
 
+  // how a three-copy register takes the reset
+  typedef enum logic [1:0] {
+    ResetAsync = 2'd0,
+    ResetSync = 2'd1,
+    ResetNone = 2'd2
+  } reset_mode_e;
+
 endpackage
