@@ -205,9 +205,11 @@ While the timer is unlocked, a configuration commit applies at once (see
 Configuration), so software can mask links that keep the timer from locking.
 A re-lock request is a write of ``CTRL.RELOCK``. When its access completes at
 cycle c, the timer is unlocked from cycle c + 3, t_ready is c + 3 + D, and
-every event in flight is dropped as in a reset. Output words up to cycle c + 2
-are sent as they would have been, and the output links are idle from cycle
-c + 3, so a frame in progress is cut there. Input link words that arrive up to
+every event in flight is dropped as in a reset. A lock decision at cycle c + 1
+is still taken and counted, and ``STATUS.LOCKED`` then reads 1 at c + 2 and 0
+from c + 3. No decision is taken at c + 2. Output words up to cycle c + 2 are
+sent as they would have been, and the output links are idle from cycle c + 3,
+so a frame in progress is cut there. Input link words that arrive up to
 cycle c + 2 belong to the dropped events and are never used, even a header
 inside its window, and every link is idle from cycle c + 3. Registers, tables
 and counters keep their values.
@@ -632,13 +634,14 @@ event T0 end with the trailer at cycle T0 + L.
    * - 42:35
      - Vertex bin, 0 when untagged
    * - 34:27
-     - Overflow flag per sector
+     - Overflow flag of sector s in bit 27 + s
    * - 26:19
-     - Truncation flag per sector
+     - Truncation flag of sector s in bit 19 + s
    * - 18
      - Resynchronized
    * - 17:0
-     - Link error per link, set when the status is neither good nor disabled
+     - Link error of link L in bit L, set when its status is neither good nor
+       disabled
 
 .. list-table:: Track word (ctrl = 0)
    :header-rows: 1
@@ -731,7 +734,8 @@ All registers are 32 bits wide. Reserved bits read as zero and ignore writes.
 Access rules
 ~~~~~~~~~~~~
 
-* An access to a register completes in its first access cycle.
+* An access to a register or to an unmapped address, and a table write
+  refused for its ``PSTRB``, complete in their first access cycle.
 * A table access waits, with ``PREADY`` low, for a free table cycle (below).
   Let a be its first access cycle and f the first free cycle of its pair
   after a. A table write completes at f + 1 and a table read at f + 3. The
@@ -948,6 +952,15 @@ and applies at the first period start after the next lock. A commit written
 while unlocked does not cancel it, so ``COMMIT_PENDING`` stays set and the
 staging set is copied again at that period start.
 
+The reset values are no operating point for track finding. A stub votes at the
+column centres only, so for a track between two centres the votes of layers 0
+and 6 lie up to (P_6 - P_0) / 16 phi units apart, where P_l is P at the
+nominal radius of layer l. That is 84 phi units at K = 3140 and 188 at the
+reset K of 7000, against a row of 256, so the efficiency falls as K grows. A
+track at the edge of the array (column value 31 or -31) bends by
+31 x 2160 K / 2^16 phi units at layer 6, which a ``phi_margin`` can cover only
+for K up to 4007.
+
 Geometry table access
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -1037,11 +1050,12 @@ A table write whose held data word has a single-bit error writes the corrected
 entry. One with an uncorrectable error writes nothing and completes with
 ``PSLVERR``. It is not counted as a find.
 
-A re-lock drops the lookups in flight, and with them their table drops and
-trailer flags, but not their finds, which are counted, recorded and queue a
-write-back as for any read. The scrubber, a pending write-back and a pending
-table access are not affected by a re-lock. A reset clears the pending
-write-back, the scrub pointer and ``SCRUB``.
+A re-lock whose access completes at cycle c makes no lookup from cycle c + 2
+on. Lookups up to c + 1 are made, and the re-lock drops those in flight with
+their table drops and trailer flags, but not their finds, which are counted,
+recorded and queue a write-back as for any read. The scrubber, a pending
+write-back and a pending table access are not affected by a re-lock. A reset
+clears the pending write-back, the scrub pointer and ``SCRUB``.
 
 The staging and active sets, ``COMMIT_PENDING``, ``SCRUB``, the low-word
 holding register, the pending APB table access (its valid bit, direction, pair
@@ -1202,7 +1216,9 @@ Requests that meet
    * - Counter clear and an increment in the same cycle
      - the clear wins and the increment is lost
    * - Re-lock request during an event
-     - the event and all others in flight are dropped
+     - the event and all others in flight are dropped. The counter increments
+       that they made before the drop are kept, and which of them were made
+       by then is free
    * - Staging write and a commit taking effect in the same cycle
      - the write is not included, it applies with the next commit
    * - Register read in the cycle a commit takes effect

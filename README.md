@@ -91,7 +91,7 @@ the release tree described under Release checks and Results.
 |---|---|---|---|
 | Consecutive full-occupancy events with no lost word and no skipped event | 2,000 | 2,000 events of 288 stubs in every build, 272,336 words compared with the model in builds 1-1 and 0-1 | `make test` (`full_occupancy`) |
 | Latency over sparse and full events | constant, at most 320 cycles | 315 cycles (builds 1-1 and 1-0) and 298 cycles (0-1 and 0-0) for every event | `make test` (`latency`, `full_occupancy`) |
-| Efficiency, 5 or more of 7 layers, 200 noise stubs | at least 95% | 98.9% in build 1-1, 98.8% in build 0-1 | `make test` (`efficiency`) |
+| Efficiency, 5 or more of 7 layers, 200 noise stubs | at least 95% | 98.9% in build 1-1, 98.8% in build 0-1, on the detector of `doc/verification.rst` with K 3140, `qpt_gain` 5343, bend tolerance 40, phi margin 2200, eta margin 128 and the reset values elsewhere | `make test` (`efficiency`) |
 | Primary-vertex bin within 2 bins of truth, 20-track vertex | 95% of events | 98% in build 1-1, 92% in build 0-1 (missed, see Known issues) | `make test` (`vertex`) |
 | Distributor conservation | proved at a small size | proved, bounded at 16 cycles from reset | `make formal` (`formal.dist_conservation`) |
 | Bank never voted and scanned in one cycle | proved at a small size | proved by k-induction, unbounded | `make formal` (`formal.bank_exclusive`) |
@@ -304,7 +304,7 @@ fixed seeds of `dv/tb/tests.list`, measured by `make test` in `make ci`.
 |---|---|---|---|
 | Consecutive full-occupancy events with no lost word and no skipped event (`full_occupancy`) | 2,000 | 2,000 events of 288 stubs, 8,008 frames and 272,336 words compared with the model, none lost or skipped | 2,000 events of 288 stubs, 8,008 frames and 272,336 words compared with the model, none lost or skipped |
 | Latency from the first input header to the last output word (`latency`, `full_occupancy`) | constant, at most 320 cycles | 315 cycles for every event | 298 cycles for every event |
-| Efficiency for tracks with 5 or more of 7 layers, 200 noise stubs, drawn over the whole phi and eta range (`efficiency`) | at least 95% | 98.9% (564 of 570, 6 lost, none duplicated) | 98.8% (563 of 570, 7 lost, none duplicated) |
+| Efficiency for tracks with 5 or more of 7 layers, 200 noise stubs, drawn over the whole phi and eta range, on the detector of `doc/verification.rst` with K 3140, `qpt_gain` 5343, bend tolerance 40, phi margin 2200, eta margin 128 and the reset values elsewhere (`efficiency`) | at least 95% | 98.9% (564 of 570, 6 lost, none duplicated) | 98.8% (563 of 570, 7 lost, none duplicated) |
 | Primary-vertex bin within 2 bins of truth, 20-track vertex (`vertex`) | 95% of events | 98% (98 of 100) | 92% (92 of 100), missed |
 
 Builds 1-0 and 0-0 give 315 and 298 cycles. The model holds the
