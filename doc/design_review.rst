@@ -22,7 +22,13 @@ schedule offsets and the access rules of the interface specification. A
 re-lock case of the ingress unit testbench, written from the specification,
 added X6. A review of the upset protection, which read the requirements, the
 architecture with its section on the protection and the released interface
-specification, added U1 to U6. Each row
+specification, added U1 to U6. A review of the change that keeps the inputs
+of the geometry table macros off the asynchronous reset and times the
+synchronized reset in every unit run added A1 to A6. It read the same
+documents and the plan of that change, and worked a reset through every held
+table write, read and lookup cycle by cycle from the edge at which it can race
+(E0) to the next edge (E1). Its fixes are those the plan must take, and none of
+its cases is covered yet. Each row
 gives the failing case, its severity, the fix now in the
 specification or the reason for none, and the test or run that covers it.
 Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
@@ -632,3 +638,110 @@ that relies on the model's words alone, the row says so.
        completion checked by the APB master against the access rules), which
        has run and fails on reads of upset entries, whose upsets do not reach
        the table, so the case is open.
+   * - A1
+     - A high-word write of entry i has its first access cycle end at E0, and
+       the reset reaches the low-word holding register just before E0. The
+       plan leaves that register with its asynchronous clear, so the held code
+       word, loaded at E0 from the holding register and ``PWDATA``, captures a
+       mix of the new entry and of the entry with a zero low word, while the
+       request's valid bit escapes the reset. At E1 the mix can be written,
+       and a mix within one bit of another code word is corrected into it and
+       stored with valid check bits. With the clear a little earlier, the entry with
+       a zero low word is written whole. A write-back loaded from read data or
+       decoder registers that keep a reset fails in the same way. A check of
+       the fan-in of the macro inputs finds neither, because the held code
+       word lies between.
+     - data corruption
+     - The holding register becomes a three-copy register with a synchronous
+       reset. No flop with an asynchronous clear reaches the data input or the
+       load enable of a held table write (valid bit, direction, pair, index
+       and code word of the APB request and of the write-back).
+     - Not yet covered. The check in ``make elab`` must follow the fan-in of
+       these flops as well as that of the macro inputs, across
+       ``bht_regfile``, ``bht_geom`` and the RAM wrapper, and must fail before
+       the change.
+   * - A2
+     - A reset of the block alone arrives while a high-word write waits for
+       its free cycle. The master holds the transfer while ``PREADY`` is low,
+       and the access takes the first cycle out of reset as its first access
+       cycle. The holding register has been cleared, so the new high word is
+       written over a zero low word and the access completes without
+       ``PSLVERR``. The pending write is repeated with other data, against the
+       plan's claim, and the entry holds a valid code word that software never
+       wrote.
+     - data corruption
+     - A flag in three copies with a synchronous reset records a low-word
+       write since reset. A high-word write without it writes nothing and
+       completes with ``PSLVERR``, and the specification states this.
+     - Not yet covered. A case of ``reset_words`` with a reset during a held
+       high-word write, the response and the entry read back compared with
+       the model.
+   * - A3
+     - A synchronous reset written inside a load enable acts only when the
+       flop loads (Yosys keeps it as ``$sdffce``). The scrub pointer steps
+       only with a scrub read, so a reset while ``SCRUB.ENABLE`` is 0 leaves it
+       where it was and the first sweep after reset is counted early. A lane
+       register that loads only in stub cycles keeps a valid lookup through a
+       reset that stops them, and every later cycle of its pair carries that
+       lookup, so a table access after reset never gets a free cycle or meets
+       the stale lookup. Find flops reset this way are not cleared at E1,
+       which the plan relies on.
+     - lesser, or a hang
+     - Every synchronous reset acts in every cycle, ahead of the load enable,
+       and no such flop sits behind a clock gate. ``make elab`` fails on any
+       flop whose synchronous reset waits for its enable.
+     - Not yet covered. That check, and a test that resets with the scrubber
+       stopped mid-sweep and with lookups in flight, then counts a sweep and
+       completes a table write after the lock.
+   * - A4
+     - The direction, pair and index of a held table write have three copies
+       without a reset, and a disagreement among them is counted as a
+       corrected upset. Started from X, as in ``make gate-reset``, the copies
+       stay unknown until the first table access, because the majority of
+       three unknown copies is unknown, so the disagreement and the
+       corrected-upset counter are unknown in every cycle after reset. In
+       silicon the copies agree after the first edge in reset, so only the
+       check fails.
+     - lesser
+     - Copies without a reset are compared only while their valid bit is set,
+       because their value is unused otherwise. The specification states that
+       an upset of an idle request's direction, pair or index is not counted.
+     - Not yet covered. ``make gate-reset.bht_regfile``,
+       ``make gate-reset.bht_geom``, a read of the corrected-upset counter
+       after reset at gate level, and a case of ``table_hold_upset`` that
+       upsets an idle index.
+   * - A5
+     - A low pulse of ``rst_ni`` narrower than the minimum pulse width of the
+       synchronizer's clear pins can clear the last flop of two chains and
+       not their first. The internal reset then ends at the next edge, which
+       it may race, so no edge sees it stable. Those last flops leave reset
+       with their input high close to that edge and can go metastable, which
+       carries an unresolved reset to every unit. The specification promises
+       two edges of reset for any low pulse.
+     - lesser
+     - The specification gives a minimum low time of ``rst_ni`` (one clock
+       period) for which its reset rules hold, and states shorter pulses as a
+       limit.
+     - A limit, which no simulation shows. The testbench's resets keep to the
+       minimum.
+   * - A6
+     - The plan gives the synchronized reset no figures. With 0.2 ns and
+       5.0 ns after the clock edge at a unit input, a unit keeps 7.5 ns, less
+       recovery time, for its own tree, and the register file keeps 3.5 ns
+       from its reset input to ``PREADY`` (12.5 ns less the 4.0 ns that the
+       outside keeps and the 5.0 ns). Both are plausible. The 5.0 ns must also
+       cover the synchronizer's clock-to-output, its voter, the top-level tree
+       to every unit across the die and the clock skew between the
+       synchronizer and the unit. Layout runs unit by unit and ``make synth``
+       times units one by one, so no run times that side of the figure.
+     - missed requirement
+     - The synchronizer's run gets minimum and maximum output delays on its
+       reset output, and the README states the share of the top-level tree
+       as a budget that the unit flow does not time. The input delays apply
+       to both edges, because the stable E1 of the table rules rests on the
+       assertion meeting setup at every synchronous-reset flop. Only the
+       block's own ``rst_ni`` stays a false path. ``make synth`` fails while a
+       unit's reset has no input delay.
+     - Not yet covered. ``make synth-unit`` and ``make pnr-report`` of every
+       unit, whose reports must show recovery, removal and the path to
+       ``PREADY``, and ``make synth-unit UNIT=bht_reset_sync``.
