@@ -33,11 +33,12 @@ set pin_output_names {
 
 set pin_inputs {}
 set unit_inputs {}
+set reset_inputs {}
 foreach port [all_inputs -no_clocks] {
   set name [get_name $port]
   regsub {\[.*} $name {} base
-  if {$name in {rst_ni}} {
-    continue
+  if {$name eq "rst_ni"} {
+    lappend reset_inputs $port
   } elseif {$base in $pin_input_names} {
     lappend pin_inputs $port
   } else {
@@ -83,7 +84,15 @@ foreach port [concat $unit_inputs $unit_outputs] {
   }
 }
 
-# rst_ni of the block is asynchronous and reaches only the two synchronizer
-# flops. The synchronized reset of a unit is not timed before placement,
-# because its buffer tree does not exist yet.
-set_false_path -from [get_ports rst_ni]
+# rst_ni of bht_top and of the synchronizer is the block's asynchronous pin,
+# and reaches only the synchronizer's flops. Every other unit takes the
+# synchronized reset, which leaves the synchronizer by 3.0 ns like any unit
+# output and is given 2.0 ns more for the block's reset tree, so it is timed
+# between 0.2 and 5.0 ns after the clock edge.
+if {[current_design] in {bht_top bht_reset_sync}} {
+  set_false_path -from $reset_inputs
+} elseif {[llength $reset_inputs]} {
+  set_input_delay -clock clk {*}$port_reference -max [expr {$boundary + 2.0}] $reset_inputs
+  set_input_delay -clock clk {*}$port_reference -min 0.2 $reset_inputs
+  set_driving_cell -lib_cell sg13g2_buf_4 -pin X $reset_inputs
+}
