@@ -25,7 +25,7 @@ repair_design -pre_placement
 set report [open $out_dir/timing.txt w]
 
 # ports wired to the block's pins, as in the sdc
-set pin_ports {^(rst_ni|rx_(valid|ctrl|data)_i|tx_(valid|ctrl|data)_o|p[a-z]+_[io])(\[|$)}
+set pin_ports {^(rx_(valid|ctrl|data)_i|tx_(valid|ctrl|data)_o|p[a-z]+_[io])(\[|$)}
 set unit_outputs [lsearch -all -inline -not -regexp [lmap port [all_outputs] {get_full_name $port}] $pin_ports]
 
 # each unit output by where its worst path starts, and the cells on the way
@@ -45,7 +45,8 @@ foreach port $unit_outputs {
     {get_property $pin direction}] output]]
   if {[$start is_top_level_port]} {
     incr through
-    set input_delay [expr {[regexp $pin_ports [get_full_name $start]] ? 4.0 : 3.0}]
+    set input_delay [expr {[get_full_name $start] eq "rst_ni" ? 5.0
+      : [regexp $pin_ports [get_full_name $start]] ? 4.0 : 3.0}]
     set delay [expr {[$path_end data_arrival_time] * 1e9 - $input_delay}]
     set through_worst [expr {max($through_worst, $delay)}]
   } elseif {$depth <= 2} {
@@ -109,6 +110,28 @@ foreach name [lsort -unique [lmap port $pin_outputs {regsub {\[.*} $port {}}]] {
   if {$path_end ne ""} {
     puts $report "pin $name [format %.3f [get_property $path_end slack]]\
       [get_full_name [get_property $path_end startpoint]]"
+  }
+}
+
+# worst recovery and removal check, and the worst path from the reset to the
+# APB outputs, which the outside captures
+set reset_port [get_ports -quiet rst_ni]
+set apb_outputs [get_ports -quiet {pready_o prdata_o* pslverr_o}]
+puts $report "reset input [expr {$reset_port eq "" ? "none" : "rst_ni"}]"
+foreach {check args} [list \
+  recovery {-path_group asynchronous -path_delay max} \
+  removal {-path_group asynchronous -path_delay min} \
+  apb [list -from $reset_port -to $apb_outputs -path_delay max]] {
+  if {$check eq "apb" && ($reset_port eq "" || $apb_outputs eq "")} {
+    continue
+  }
+  set path_end [lindex [find_timing_paths {*}$args] 0]
+  if {$path_end eq ""} {
+    puts $report "reset $check none"
+  } else {
+    puts $report "reset $check [format %.3f [get_property $path_end slack]]\
+      [get_full_name [get_property $path_end startpoint]]\
+      [get_full_name [get_property $path_end endpoint]]"
   }
 }
 close $report

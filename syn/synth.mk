@@ -63,6 +63,9 @@ $(SYNTH_OUT)/%/timing.txt: $(SYNTH_OUT)/%/netlist.v syn/sta.tcl syn/bht.sdc
 	  openroad -no_init -no_splash -exit syn/sta.tcl > $(@D)/sta.log 2>&1 \
 	  || { rm -f $@; tail -n 25 $(@D)/sta.log; echo "error: timing $* failed, log in $(@D)/sta.log"; exit 1; }
 
+# the netlist stays for later timing runs
+.PRECIOUS: $(SYNTH_OUT)/%/netlist.v
+
 $(SYNTH_UNITS:%=synth.%): synth.%: $(SYNTH_OUT)/%/timing.txt
 
 # make synth-unit UNIT=<module> maps and times any module with its defaults
@@ -113,5 +116,20 @@ synth-report:
 	      if (setup < 0) { print "error: timing " unit ": setup is not met"; exit 1 } }' \
 	    $$dir/synth.time $$dir/sta.time $$dir/timing.txt \
 	    || status=1; \
+	done; \
+	printf '\n%-20s %9s %9s %9s\n' unit recovery removal "reset apb"; \
+	for unit in $(SYNTH_UNITS); do \
+	  awk -v unit=$$unit 'function slack(value) { return value ~ /^-?[0-9.]+$$/ } \
+	    $$1 == "reset" { reset[$$2] = $$3 } \
+	    END { if (!("input" in reset)) { print "error: timing " unit ": no reset lines"; exit 1 } \
+	      printf "%-20s %9s %9s %9s\n", unit, reset["recovery"], reset["removal"], \
+	        ("apb" in reset) ? reset["apb"] : "-"; \
+	      if (reset["input"] == "rst_ni" && unit != "bht_reset_sync" \
+	          && !(slack(reset["recovery"]) && slack(reset["removal"]))) { \
+	        print "error: timing " unit ": rst_ni has no recovery or removal check"; exit 1 } \
+	      if (reset["apb"] == "none") { print "error: timing " unit ": no path from rst_ni to the APB outputs"; exit 1 } \
+	      for (check in reset) if (slack(reset[check]) && reset[check] < 0) { \
+	        print "error: timing " unit ": negative " check " slack of the reset"; exit 1 } }' \
+	    $(SYNTH_OUT)/$$unit/timing.txt || status=1; \
 	done; \
 	exit $$status
