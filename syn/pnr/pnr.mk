@@ -28,10 +28,12 @@ $(PNR_UNITS:%=pnr-%): pnr-%:
 	  WORK_HOME=$(abspath $(PNR_DIR)/$*) NUM_CORES=$(PNR_CORES) > $(PNR_DIR)/$*/flow.log 2>&1 \
 	  || { tail -n 20 $(PNR_DIR)/$*/flow.log; echo "error: pnr $* failed"; exit 1; }
 
-# cells, area, utilization, worst setup and hold slack at each corner, DRC count, unrouted nets
+# cells, area, utilization, worst setup and hold slack and worst recovery and
+# removal slack at each corner, DRC count, unrouted nets
 pnr-report:
-	@printf '%-18s %8s %12s %6s %8s %8s %8s %8s %6s %6s %6s %-7s\n' unit cells "area um2" "util%" \
-	  "slow su" "slow hd" "fast su" "fast hd" drc open macros size
+	@printf '%-18s %8s %12s %6s %8s %8s %8s %8s %8s %8s %8s %8s %6s %6s %6s %-7s\n' unit cells \
+	  "area um2" "util%" "slow su" "slow hd" "fast su" "fast hd" "slow rc" "slow rm" "fast rc" \
+	  "fast rm" drc open macros size
 	@status=0; for unit in $(PNR_UNITS); do \
 	  size=full; [[ " $(PNR_REDUCED) " == *" $$unit "* ]] && size=reduced; \
 	  UNIT=$$unit PNR_UNIT_DIR=$(abspath $(PNR_DIR)/$$unit) PNR_SIZE=$$size \
@@ -39,10 +41,11 @@ pnr-report:
 	    FAST_LIBS="$(PNR_LIB_DIR)/sg13g2_stdcell_fast_1p32V_m40C.lib $(SRAM_LIB_FAST)" \
 	    openroad -no_splash -exit syn/pnr/report.tcl > $(PNR_DIR)/$$unit.report.log 2>&1 || true; \
 	  tail -n 1 $(PNR_DIR)/$$unit.report.log > $(PNR_DIR)/$$unit.row; \
-	  if awk -v unit=$$unit 'NF != 12 || $$1 != unit { exit 1 } \
-	      { for (i = 2; i <= 11; i++) if ($$i !~ /^-?[0-9.]+$$/) exit 1 }' $(PNR_DIR)/$$unit.row; then \
+	  if awk -v unit=$$unit 'NF != 16 || $$1 != unit { exit 1 } \
+	      { for (i = 2; i <= 15; i++) if ($$i !~ /^-?[0-9.]+$$/) exit 1 }' $(PNR_DIR)/$$unit.row; then \
 	    cat $(PNR_DIR)/$$unit.row; \
-	    awk '$$5 < 0 || $$6 < 0 || $$7 < 0 || $$8 < 0 || $$9 > 0 || $$10 > 0 { exit 1 }' $(PNR_DIR)/$$unit.row \
+	    awk '{ for (i = 5; i <= 12; i++) if ($$i < 0) exit 1 } $$13 > 0 || $$14 > 0 { exit 1 }' \
+	      $(PNR_DIR)/$$unit.row \
 	      || { echo "error: pnr $$unit: negative slack, DRC violation or unrouted net"; status=1; }; \
 	  else echo "error: pnr $$unit: no report, see $(PNR_DIR)/$$unit.report.log"; status=1; fi; \
 	done; exit $$status

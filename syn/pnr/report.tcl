@@ -54,6 +54,18 @@ foreach corner {slow fast} {
   }
 }
 
+# recovery and removal at the asynchronous clear pins
+foreach corner {slow fast} {
+  foreach {check kind} {recovery max removal min} {
+    set path_end [lindex [find_timing_paths -path_group asynchronous -path_delay $kind \
+      -scenes $corner] 0]
+    if {$path_end eq ""} {
+      error "pnr $unit: no $check check at the $corner corner"
+    }
+    lappend slacks [format %.3f [get_property $path_end slack]]
+  }
+}
+
 # a signal net with two or more pins and no wire is unrouted
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {
