@@ -561,10 +561,8 @@ slow-corner Liberty files, applies ``syn/bht.sdc`` and runs the stock resizer
 (``repair_design -pre_placement``), which buffers every net past the
 library's fanout, slew and load limits. Nets take the wire load of the cell
 library. Placement, the clock tree and routed wires are left to the layout
-flow, and so is every further repair of fanout. The synchronized reset is not
-timed here, because its buffer tree does not exist before placement. The
-resizer's buffers add 10 to 15 percent to the area of a unit and are not in
-the area table.
+flow, and so is every further repair of fanout. The resizer's buffers add 10
+to 15 percent to the area of a unit and are not in the area table.
 
 .. list-table:: Constraints
    :header-rows: 1
@@ -585,8 +583,10 @@ the area table.
      - period less boundary maximum, 0.0 ns minimum, 20 fF load
    * - boundary
      - 3.0 ns
+   * - synchronized reset at a unit's ``rst_ni``
+     - 5.0 ns maximum, 0.2 ns minimum, driven by ``sg13g2_buf_4``
    * - false paths
-     - from ``rst_ni`` of the block and of each unit
+     - from ``rst_ni`` of ``bht_top`` and ``bht_reset_sync``
 
 The block's pins are the link, egress and APB ports, and a unit run gives
 the unit ports wired to them the same delays. A path between two units is
@@ -597,6 +597,16 @@ one of its unit outputs would continue in the next unit and could not meet
 both boundaries, so it is not timed in a unit's run. The timing report counts
 these outputs with their worst delay through the unit, and build 1-1 has
 none (Results).
+
+The block's ``rst_ni`` pin reaches only the flops of the synchronizer, whose
+clear is asynchronous, so it is a false path in ``bht_top`` and
+``bht_reset_sync``. In every other unit ``rst_ni`` is the synchronized reset.
+It leaves the synchronizer by the boundary like any unit output, and the
+block-level reset tree, which no unit run contains, is given 2.0 ns more. The
+unit's run therefore times its recovery and removal checks, its synchronous
+resets and the paths from the reset to ``PREADY`` and ``PRDATA`` against an
+arrival between 0.2 and 5.0 ns. The tree's 2.0 ns is a budget that no run
+checks. The assertion of the reset is asynchronous by design and is not timed.
 
 Results
 ~~~~~~~
@@ -1087,10 +1097,14 @@ unit, measured while other jobs shared the machine. The Yosys runs add up to
 Not covered
 ~~~~~~~~~~~
 
-Placement, the clock tree, routed wires, the fast corner and the synchronized
-reset are not covered by ``make synth``. Hold is reported but does not fail
-the target, because the clocks are ideal and the SRAM macros need 1.0 ns of
-hold at the slow corner. The layout flow checks all of these.
+Placement, the clock tree, routed wires and the fast corner are not covered
+by ``make synth``. Hold is reported but does not fail the target, because the
+clocks are ideal and the SRAM macros need 1.0 ns of hold at the slow corner.
+The layout flow checks all of these. The recovery and removal checks of the
+synchronized reset are timed here against the library's wire load, and the
+report fails when a unit with a ``rst_ni`` input other than the synchronizer
+has none of them, when the register file has no path from ``rst_ni`` to its
+APB outputs, or when any of these slacks is negative.
 
 Layout
 ------
@@ -1396,13 +1410,17 @@ Report
 ``syn/pnr/report.tcl`` in OpenROAD on each unit of ``PNR_UNITS``. It reads
 the flow's metrics, the final database, its constraints and parasitics, and
 prints one row per unit: cells, area, utilization, the worst setup and hold
-slack at each corner, the router's DRC count, the unrouted nets, the number
-of macros and the size. A signal net with two or more pins and no wire
+slack at each corner, the worst recovery and removal slack at each corner,
+the router's DRC count, the unrouted nets, the number of macros and the
+size. The synchronized reset takes the port delays of every other unit
+input, so the flow repairs and times its buffer tree like any input's. A signal net with two or more pins and no wire
 counts as unrouted. Every supply pin of a macro must be connected, and the
 power grid of ``VDD`` and ``VSS`` must reach every instance. The target fails
 when a file, metric or figure is missing or not a number, a slack is
-negative, or a DRC violation or an unrouted net is left. A unit without a
-finished run has no metrics, so it fails the target.
+negative, or a DRC violation or an unrouted net is left. It also fails when
+a corner has no recovery or removal check, so a unit whose reset is left
+untimed cannot pass. A unit without a finished run has no metrics, so it
+fails the target.
 
 Results
 ~~~~~~~
