@@ -1412,8 +1412,9 @@ the flow's metrics, the final database, its constraints and parasitics, and
 prints one row per unit: cells, area, utilization, the worst setup and hold
 slack at each corner, the worst recovery and removal slack at each corner,
 the router's DRC count, the unrouted nets, the number of macros and the
-size. The synchronized reset takes the port delays of every other unit
-input, so the flow repairs and times its buffer tree like any input's. A signal net with two or more pins and no wire
+size. The delays of the synchronized reset carry the same reference pin as
+those of the other ports, so the flow buffers, repairs and times the reset
+tree inside the unit like the fan-out of any input. A signal net with two or more pins and no wire
 counts as unrouted. Every supply pin of a macro must be connected, and the
 power grid of ``VDD`` and ``VSS`` must reach every instance. The target fails
 when a file, metric or figure is missing or not a number, a slack is
