@@ -120,8 +120,9 @@ $(GATE_DIR)/%/bht_top.sv: rtl/bht_top.sv dv/gate/gate.mk
 	  $< > $@ || { rm -f $@; echo "error: gate $*: no single generate loop of $* in $<"; exit 1; }
 
 # the class testbench with one unit in gates, without coverage and without the unit's own checker;
-# the C++ is compiled without optimization, which makes the build several times shorter, because
-# the smoke run takes seconds either way
+# BHT_GATE_<unit> leaves out the upset interface's references into the unit. The C++ is compiled
+# without optimization, which makes the build several times shorter, because the smoke run takes
+# seconds either way.
 gate_files = $(filter-out rtl/$(1).sv $(if $(call gate_top,$(1)),rtl/bht_top.sv),$(RTL)) \
   $(call gate_top,$(1)) $(filter-out $(call gate_checker,$(1)),$(GATE_SVA)) \
   $(GATE_DIR)/$(1)/wrapper.sv $(GATE_DIR)/$(1)/$(1)_rtl.sv $(GATE_DIR)/$(1)/$(1)_gate.v \
@@ -134,7 +135,7 @@ $(BUILD)/tb/gate-$(1)/sim: $(GATE_DIR)/$(1)/cells.time $(GATE_DIR)/$(1)/wrapper.
 	@echo "gate $(1): verilator build of tb_top, log in $$(@D)/build.log"
 	@rm -rf $$(@D) && mkdir -p $$(@D)
 	@/usr/bin/time -f '%e %M' -o $(GATE_DIR)/$(1)/verilator.time \
-	  $$(VERILATOR_SIM) -Wno-lint -Wno-style -DFUNCTIONAL -fno-inline --output-groups $(TOP_OUTPUT_GROUPS) \
+	  $$(VERILATOR_SIM) -Wno-lint -Wno-style -DFUNCTIONAL -DBHT_GATE_$(1) -fno-inline --output-groups $(TOP_OUTPUT_GROUPS) \
 	  -GEstimatorEnable=1 -GVertexEnable=1 \
 	  $$(call gate_files,$(1)) --top-module tb_top -Mdir $$(@D) -o sim > $$(@D)/build.log 2>&1 \
 	  || { tail -n 25 $$(@D)/build.log; echo "error: gate $(1) verilator run failed, log in $$(@D)/build.log"; exit 1; }

@@ -1,5 +1,7 @@
 // a hierarchical reference into a generate block takes only constant indices in Verilator 5.052,
 // so every pair, sector and link is spelt out
+// the gate build defines BHT_GATE_<unit> for the unit that runs as a netlist, which has none of
+// these signals in any copy, so every reference into it is left out and a flip of its state stops
 `define BHT_UPSET_DUT tb_top.u_dut
 `define BHT_UPSET_LUT(p) `BHT_UPSET_DUT.g_geom[p].u_geom.u_lut.g_flop.mem_q
 `define BHT_UPSET_RX(l) `BHT_UPSET_DUT.u_ingress.g_rx[l].u_rx
@@ -251,6 +253,7 @@ interface bht_upset_if (
   endtask
 
   task automatic apply_table(int pair, int index, logic [CodeWidth-1:0] mask);
+`ifndef BHT_GATE_bht_geom
     case (pair)
       0: `BHT_UPSET_LUT(0) [index] ^= mask;
       1: `BHT_UPSET_LUT(1) [index] ^= mask;
@@ -263,10 +266,14 @@ interface bht_upset_if (
       8: `BHT_UPSET_LUT(8) [index] ^= mask;
       default: $fatal(1, "table_flip: no pair %0d", pair);
     endcase
+`else
+    $fatal(1, "table_flip: bht_geom runs in gates");
+`endif
   endtask
 
   task automatic table_peek(int pair, int index, output logic [CodeWidth-1:0] word);
     if (index < 0 || index >= 256) $fatal(1, "table_peek: no entry %0d", index);
+`ifndef BHT_GATE_bht_geom
     case (pair)
       0: word = `BHT_UPSET_LUT(0) [index];
       1: word = `BHT_UPSET_LUT(1) [index];
@@ -279,6 +286,9 @@ interface bht_upset_if (
       8: word = `BHT_UPSET_LUT(8) [index];
       default: $fatal(1, "table_peek: no pair %0d", pair);
     endcase
+`else
+    $fatal(1, "table_peek: bht_geom runs in gates");
+`endif
   endtask
 
   // unprotected state, unit is the link or sector and bit_index counts over the whole group
@@ -293,24 +303,52 @@ interface bht_upset_if (
 
   function automatic int state_width(string group);
     case (group)
+`ifndef BHT_GATE_bht_ingress
       "rx_state": return $bits(`BHT_UPSET_RX_STATE(0));
       "rx_data": return $bits(`BHT_UPSET_RX_DATA(0));
       "align_read": return $bits(`BHT_UPSET_ALIGN_READ);
-      "status_id": return $bits(`BHT_UPSET_DUT.u_regfile.event_id_q);
       "lock_history": return $bits(`BHT_UPSET_LOCK_HISTORY);
+`endif
+`ifndef BHT_GATE_bht_distributor
       "fifo_data": return $bits(`BHT_UPSET_FIFO_DATA(0));
+`endif
+`ifndef BHT_GATE_bht_ingress
+`ifndef BHT_GATE_bht_schedule
       "copies": return $bits(`BHT_UPSET_COPIES);
+`endif
+`endif
+`ifndef BHT_GATE_bht_sector
       "bins": return $bits(`BHT_UPSET_BINS(0));
       "stub_store": return 2 * $size(`BHT_UPSET_STORE(0, 0)) * $bits(`BHT_UPSET_STORE(0, 0) [0]);
       "sector_lists": return $bits(`BHT_UPSET_SECTOR_LISTS(0));
+`endif
+`ifndef BHT_GATE_bht_merger
+`ifndef BHT_GATE_bht_egress
       "tracks": return $bits(`BHT_UPSET_TRACKS);
+`endif
+`endif
+`ifndef BHT_GATE_bht_distributor
+`ifndef BHT_GATE_bht_sector
       "sector_control": return $bits(`BHT_UPSET_SECTOR_CONTROL(0));
+`endif
+`endif
+`ifndef BHT_GATE_bht_distributor
+`ifndef BHT_GATE_bht_merger
+`ifndef BHT_GATE_bht_egress
       "control": return $bits(`BHT_UPSET_CONTROL);
+`endif
+`endif
+`endif
+`ifndef BHT_GATE_bht_regfile
+      "status_id": return $bits(`BHT_UPSET_DUT.u_regfile.event_id_q);
       "counters": return $bits(`BHT_UPSET_COUNTERS);
       "request_code": return $bits(`BHT_UPSET_REGFILE.wcode_q);
+`endif
+`ifndef BHT_GATE_bht_geom
       "write_back_code": return $bits(`BHT_UPSET_GEOM(0).writeback_code_q);
       "scrub_pointer": return $bits(`BHT_UPSET_GEOM(0).scrub_pointer_q);
-      default: $fatal(1, "no state group %s", group);
+`endif
+      default: $fatal(1, "no state group %s in this build", group);
     endcase
     return 0;
   endfunction
@@ -325,14 +363,32 @@ interface bht_upset_if (
     case (group)
       "rx_state": rx_state_flip(unit, bit_index);
       "rx_data": rx_data_flip(unit, bit_index);
+`ifndef BHT_GATE_bht_ingress
       "align_read": `BHT_UPSET_FLIP(`BHT_UPSET_ALIGN_READ)
-      "status_id": `BHT_UPSET_FLIP(`BHT_UPSET_DUT.u_regfile.event_id_q)
       "lock_history": `BHT_UPSET_FLIP(`BHT_UPSET_LOCK_HISTORY)
+`endif
+`ifndef BHT_GATE_bht_ingress
+`ifndef BHT_GATE_bht_schedule
       "copies": `BHT_UPSET_FLIP(`BHT_UPSET_COPIES)
+`endif
+`endif
+`ifndef BHT_GATE_bht_merger
+`ifndef BHT_GATE_bht_egress
       "tracks": `BHT_UPSET_FLIP(`BHT_UPSET_TRACKS)
+`endif
+`endif
+`ifndef BHT_GATE_bht_distributor
+`ifndef BHT_GATE_bht_merger
+`ifndef BHT_GATE_bht_egress
       "control": `BHT_UPSET_FLIP(`BHT_UPSET_CONTROL)
+`endif
+`endif
+`endif
+`ifndef BHT_GATE_bht_regfile
+      "status_id": `BHT_UPSET_FLIP(`BHT_UPSET_DUT.u_regfile.event_id_q)
       "counters": `BHT_UPSET_FLIP(`BHT_UPSET_COUNTERS)
       "request_code": `BHT_UPSET_FLIP(`BHT_UPSET_REGFILE.wcode_q)
+`endif
       "write_back_code": write_back_code_flip(unit, bit_index);
       "scrub_pointer": scrub_pointer_flip(unit, bit_index);
       default: sector_flip(group, unit, bit_index);
@@ -340,6 +396,7 @@ interface bht_upset_if (
   endtask
 
   task automatic write_back_code_flip(int pair, int bit_index);
+`ifndef BHT_GATE_bht_geom
     case (pair)
       0: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(0).writeback_code_q)
       1: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(1).writeback_code_q)
@@ -352,9 +409,11 @@ interface bht_upset_if (
       8: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(8).writeback_code_q)
       default: ;
     endcase
+`endif
   endtask
 
   task automatic scrub_pointer_flip(int pair, int bit_index);
+`ifndef BHT_GATE_bht_geom
     case (pair)
       0: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(0).scrub_pointer_q)
       1: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(1).scrub_pointer_q)
@@ -367,9 +426,11 @@ interface bht_upset_if (
       8: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(8).scrub_pointer_q)
       default: ;
     endcase
+`endif
   endtask
 
   task automatic rx_state_flip(int link, int bit_index);
+`ifndef BHT_GATE_bht_ingress
     case (link)
       0: `BHT_UPSET_FLIP(`BHT_UPSET_RX_STATE(0))
       1: `BHT_UPSET_FLIP(`BHT_UPSET_RX_STATE(1))
@@ -391,9 +452,11 @@ interface bht_upset_if (
       17: `BHT_UPSET_FLIP(`BHT_UPSET_RX_STATE(17))
       default: ;
     endcase
+`endif
   endtask
 
   task automatic rx_data_flip(int link, int bit_index);
+`ifndef BHT_GATE_bht_ingress
     case (link)
       0: `BHT_UPSET_FLIP(`BHT_UPSET_RX_DATA(0))
       1: `BHT_UPSET_FLIP(`BHT_UPSET_RX_DATA(1))
@@ -415,10 +478,12 @@ interface bht_upset_if (
       17: `BHT_UPSET_FLIP(`BHT_UPSET_RX_DATA(17))
       default: ;
     endcase
+`endif
   endtask
 
   task automatic sector_flip(string group, int sector, int bit_index);
     case (group)
+`ifndef BHT_GATE_bht_distributor
       "fifo_data":
       case (sector)
         0: `BHT_UPSET_FLIP(`BHT_UPSET_FIFO_DATA(0))
@@ -431,6 +496,8 @@ interface bht_upset_if (
         7: `BHT_UPSET_FLIP(`BHT_UPSET_FIFO_DATA(7))
         default: ;
       endcase
+`endif
+`ifndef BHT_GATE_bht_sector
       "bins":
       case (sector)
         0: `BHT_UPSET_FLIP(`BHT_UPSET_BINS(0))
@@ -443,6 +510,8 @@ interface bht_upset_if (
         7: `BHT_UPSET_FLIP(`BHT_UPSET_BINS(7))
         default: ;
       endcase
+`endif
+`ifndef BHT_GATE_bht_sector
       "sector_lists":
       case (sector)
         0: `BHT_UPSET_FLIP(`BHT_UPSET_SECTOR_LISTS(0))
@@ -455,6 +524,9 @@ interface bht_upset_if (
         7: `BHT_UPSET_FLIP(`BHT_UPSET_SECTOR_LISTS(7))
         default: ;
       endcase
+`endif
+`ifndef BHT_GATE_bht_distributor
+`ifndef BHT_GATE_bht_sector
       "sector_control":
       case (sector)
         0: `BHT_UPSET_FLIP(`BHT_UPSET_SECTOR_CONTROL(0))
@@ -467,6 +539,8 @@ interface bht_upset_if (
         7: `BHT_UPSET_FLIP(`BHT_UPSET_SECTOR_CONTROL(7))
         default: ;
       endcase
+`endif
+`endif
       "stub_store": stub_store_flip(sector, bit_index);
       default: $fatal(1, "no state group %s", group);
     endcase
@@ -474,6 +548,7 @@ interface bht_upset_if (
 
   // the two lanes of a stub store, entry by entry
   task automatic stub_store_flip(int sector, int bit_index);
+`ifndef BHT_GATE_bht_sector
     int width = $bits(`BHT_UPSET_STORE(0, 0) [0]);
     int depth = $size(`BHT_UPSET_STORE(0, 0));
     int lane = bit_index / (width * depth);
@@ -498,6 +573,7 @@ interface bht_upset_if (
       15: `BHT_UPSET_STORE(7, 1) [index] ^= mask;
       default: ;
     endcase
+`endif
   endtask
 
   // triple-redundant registers, unit is the pair or sector
@@ -511,14 +587,19 @@ interface bht_upset_if (
 
   function automatic int reg_width(string group, int unit);
     case (group)
+`ifndef BHT_GATE_bht_regfile
       "staging": return $bits(`BHT_UPSET_REGFILE.u_tmr_staging.copy0_q);
       "active": return $bits(`BHT_UPSET_REGFILE.u_tmr_active.copy0_q);
       "commit_pending": return $bits(`BHT_UPSET_REGFILE.u_tmr_pending.copy0_q);
       "scrub_enable": return $bits(`BHT_UPSET_REGFILE.u_tmr_scrub.copy0_q);
       "low_word": return $bits(`BHT_UPSET_REGFILE.u_tmr_hold.copy0_q);
       "request": return $bits(`BHT_UPSET_REGFILE.u_tmr_request.copy0_q);
+`endif
+`ifndef BHT_GATE_bht_geom
       "write_back_valid": return $bits(`BHT_UPSET_GEOM(0).u_tmr_writeback_valid.copy0_q);
       "write_back_index": return $bits(`BHT_UPSET_GEOM(0).u_tmr_writeback_index.copy0_q);
+`endif
+`ifndef BHT_GATE_bht_ingress
       "timer_flush": return $bits(`BHT_UPSET_TIMER.u_tmr_flush.copy0_q);
       "timer_ready": return $bits(`BHT_UPSET_TIMER.u_tmr_ready.copy0_q);
       "timer_locked": return $bits(`BHT_UPSET_TIMER.u_tmr_locked.copy0_q);
@@ -528,15 +609,20 @@ interface bht_upset_if (
       "timer_period_start": return $bits(`BHT_UPSET_TIMER.u_tmr_period_start.copy0_q);
       "align_event_id": return $bits(`BHT_UPSET_ALIGN.u_tmr_event_id.copy0_q);
       "align_first": return $bits(`BHT_UPSET_ALIGN.u_tmr_first.copy0_q);
+`endif
+`ifndef BHT_GATE_bht_schedule
       "schedule_event_count": return $bits(`BHT_UPSET_SCHEDULE.u_tmr_event_count.copy0_q);
       "schedule_phase": return $bits(`BHT_UPSET_SCHEDULE.u_tmr_phase.copy0_q);
       "schedule_live": return $bits(`BHT_UPSET_SCHEDULE.u_tmr_live.copy0_q);
+`endif
+`ifndef BHT_GATE_bht_distributor
       "fifo_read": return $bits(`BHT_UPSET_FIFO(0).u_tmr_read.copy0_q);
       "fifo_tail": return $bits(`BHT_UPSET_FIFO(0).u_tmr_tail.copy0_q);
       "fifo_fill": return $bits(`BHT_UPSET_FIFO(0).u_tmr_fill.copy0_q);
       "fifo_stored": return $bits(`BHT_UPSET_FIFO(0).u_tmr_stored.copy0_q);
       "fifo_head_valid": return $bits(`BHT_UPSET_FIFO(0).u_tmr_head_valid.copy0_q);
-      default: $fatal(1, "no protected register group %s", group);
+`endif
+      default: $fatal(1, "no protected register group %s in this build", group);
     endcase
     return 0;
   endfunction
@@ -552,12 +638,15 @@ interface bht_upset_if (
 
   task automatic apply_copy(string group, int unit, int copy, int bit_index);
     case (group)
+`ifndef BHT_GATE_bht_regfile
       "staging": `BHT_UPSET_COPY(`BHT_UPSET_REGFILE.u_tmr_staging)
       "active": `BHT_UPSET_COPY(`BHT_UPSET_REGFILE.u_tmr_active)
       "commit_pending": `BHT_UPSET_COPY(`BHT_UPSET_REGFILE.u_tmr_pending)
       "scrub_enable": `BHT_UPSET_COPY(`BHT_UPSET_REGFILE.u_tmr_scrub)
       "low_word": `BHT_UPSET_COPY(`BHT_UPSET_REGFILE.u_tmr_hold)
       "request": `BHT_UPSET_COPY(`BHT_UPSET_REGFILE.u_tmr_request)
+`endif
+`ifndef BHT_GATE_bht_geom
       "write_back_valid":
       case (unit)
         0: `BHT_UPSET_COPY(`BHT_UPSET_GEOM(0).u_tmr_writeback_valid)
@@ -584,6 +673,8 @@ interface bht_upset_if (
         8: `BHT_UPSET_COPY(`BHT_UPSET_GEOM(8).u_tmr_writeback_index)
         default: ;
       endcase
+`endif
+`ifndef BHT_GATE_bht_ingress
       "timer_flush": `BHT_UPSET_COPY(`BHT_UPSET_TIMER.u_tmr_flush)
       "timer_ready": `BHT_UPSET_COPY(`BHT_UPSET_TIMER.u_tmr_ready)
       "timer_locked": `BHT_UPSET_COPY(`BHT_UPSET_TIMER.u_tmr_locked)
@@ -593,9 +684,13 @@ interface bht_upset_if (
       "timer_period_start": `BHT_UPSET_COPY(`BHT_UPSET_TIMER.u_tmr_period_start)
       "align_event_id": `BHT_UPSET_COPY(`BHT_UPSET_ALIGN.u_tmr_event_id)
       "align_first": `BHT_UPSET_COPY(`BHT_UPSET_ALIGN.u_tmr_first)
+`endif
+`ifndef BHT_GATE_bht_schedule
       "schedule_event_count": `BHT_UPSET_COPY(`BHT_UPSET_SCHEDULE.u_tmr_event_count)
       "schedule_phase": `BHT_UPSET_COPY(`BHT_UPSET_SCHEDULE.u_tmr_phase)
       "schedule_live": `BHT_UPSET_COPY(`BHT_UPSET_SCHEDULE.u_tmr_live)
+`endif
+`ifndef BHT_GATE_bht_distributor
       "fifo_read":
       case (unit)
         0: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(0).u_tmr_read)
@@ -656,12 +751,14 @@ interface bht_upset_if (
         7: `BHT_UPSET_COPY(`BHT_UPSET_FIFO(7).u_tmr_head_valid)
         default: ;
       endcase
+`endif
       default: $fatal(1, "no protected register group %s", group);
     endcase
   endtask
 
   // for the timing of a flip only, never for an expected value
   function automatic bit write_back_pending(int pair);
+`ifndef BHT_GATE_bht_geom
     case (pair)
       0: return `BHT_UPSET_VOTE(`BHT_UPSET_GEOM(0).u_tmr_writeback_valid, 0);
       1: return `BHT_UPSET_VOTE(`BHT_UPSET_GEOM(1).u_tmr_writeback_valid, 0);
@@ -674,12 +771,21 @@ interface bht_upset_if (
       8: return `BHT_UPSET_VOTE(`BHT_UPSET_GEOM(8).u_tmr_writeback_valid, 0);
       default: return 0;
     endcase
+`else
+    $fatal(1, "write_back_pending: bht_geom runs in gates");
+    return 0;
+`endif
   endfunction
 
   // the valid bit leads the request
   function automatic bit request_held();
+`ifndef BHT_GATE_bht_regfile
     int valid_bit = $bits(`BHT_UPSET_REGFILE.u_tmr_request.copy0_q) - 1;
     return `BHT_UPSET_VOTE(`BHT_UPSET_REGFILE.u_tmr_request, valid_bit);
+`else
+    $fatal(1, "request_held: bht_regfile runs in gates");
+    return 0;
+`endif
   endfunction
 
   function automatic int reset_stages();
@@ -693,6 +799,7 @@ interface bht_upset_if (
   endtask
 
   task automatic apply_chain(int chain, int stage);
+`ifndef BHT_GATE_bht_reset_sync
     case (chain)
       0:
       if (stage == 0) `BHT_UPSET_CHAIN(0).meta_q ^= 1'b1;
@@ -704,6 +811,9 @@ interface bht_upset_if (
       if (stage == 0) `BHT_UPSET_CHAIN(2).meta_q ^= 1'b1;
       else `BHT_UPSET_CHAIN(2).last_q ^= 1'b1;
     endcase
+`else
+    $fatal(1, "reset_flip: bht_reset_sync runs in gates");
+`endif
   endtask
 
 endinterface
