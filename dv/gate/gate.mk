@@ -84,7 +84,7 @@ GATE_ENV = GATE_UNIT=$(1) GATE_UNIT_DIR=$(GATE_DIR)/$(1) GATE_NETLIST=$(GATE_NET
 .PHONY: gate gate-tools gate-report $(GATE_UNITS:%=gate-test.%) $(GATE_UNITS:%=gate-reset.%)
 
 gate-tools:
-	@for tool in yosys verilator iverilog vvp timeout jq /usr/bin/time; do \
+	@for tool in yosys verilator ccache iverilog vvp timeout jq /usr/bin/time; do \
 	  command -v $$tool > /dev/null || { echo "error: $$tool is not on PATH"; exit 1; }; \
 	done
 	@[[ -n "$(PDK_ROOT)" ]] || { echo "error: PDK_ROOT is not set"; exit 1; }
