@@ -2725,6 +2725,17 @@ copies. Coverage counters are off. The C++ is written in output groups and
 compiled without optimization with ``TOP_BUILD_JOBS`` jobs, because the build takes
 minutes and the ``smoke`` run only seconds.
 
+The upset interface of the testbench (``dv/tb/bht_upset_if.sv``) reaches the
+state of the units by hierarchical reference. A netlist has none of those
+signals, and the RTL copies beside it sit one level down in the wrapper, so
+no path into the unit in gates is valid in any copy. The build of a unit
+therefore defines ``BHT_GATE_<unit>`` (for example ``BHT_GATE_bht_geom``),
+which leaves every reference into that unit out of the interface. A state
+group that spans two units, such as ``tracks`` of the merger and the egress,
+is left out when either of them is in gates. A test that upsets state of the
+unit in gates stops with an error in that build, and ``smoke`` upsets
+nothing. The RTL build defines no guard.
+
 The reset check runs the netlist in Icarus on the PDK's own cell models
 (``sg13g2_stdcell.v`` and ``sg13g2_udp.v``, ``-gno-specify``) and SRAM models,
 in ``dv/gate/gate_reset_tb.sv``, with the port declarations and the output
@@ -2968,8 +2979,17 @@ upsets were each counted once, the three upsets in a second reset or over its
 release were not counted, and both upsets of the vote changed an output, in
 402 cycles each. In the register file the six copy upsets left every output
 equal and were each counted once, and the three upsets of a vote changed 5,
-1,614 and 1,615 cycles of output, in 3,116 cycles each. The smoke and reset
-checks of ``make gate`` were not run again on this tree.
+1,614 and 1,615 cycles of output, in 3,116 cycles each.
+
+With the guard of the upset interface in place, the netlists of
+``bht_reset_sync``, ``bht_geom``, ``bht_egress`` and ``bht_regfile`` were made
+again by ``make synth.<unit>`` on this tree. ``make gate-test.<unit>`` and
+``make gate-reset.<unit>`` passed for ``bht_reset_sync``, ``bht_geom`` and
+``bht_egress``. In each ``smoke`` run exactly one copy ran the netlist, and the
+run checked 48 frames (1,704 words) against the model with no mismatch and
+measured 315 cycles on all 10 events. Both upset checks were run again on the
+new netlists and gave the results above. The smoke and reset checks of the
+other eight units were not run on this tree.
 
 Runs
 ----
