@@ -10,7 +10,11 @@ FORMAL_PROOFS := dist_conservation:dist_conservation: \
 FORMAL_PROOFS += rank_exclusive:rank_exclusive:
 FORMAL_PROOFS += ecc_code:ecc_code: \
   tmr_reg:tmr_reg:narrow \
-  tmr_reg_wide:tmr_reg:wide
+  tmr_reg_wide:tmr_reg:wide \
+  tmr_reg_sync:tmr_reg:narrow_sync \
+  tmr_reg_sync_wide:tmr_reg:wide_sync \
+  tmr_reg_none:tmr_reg:narrow_none \
+  tmr_reg_none_wide:tmr_reg:wide_none
 FORMAL_BUGS := $(shell awk -F '\t' 'NR > 2 && $$1 ~ /^F[0-9]+$$/ { print $$1 }' dv/formal/bugs.tsv)
 
 formal_name = $(firstword $(subst :, ,$(1)))

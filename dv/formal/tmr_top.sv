@@ -1,5 +1,6 @@
 module tmr_top #(
-    parameter int unsigned Width = 3
+    parameter int unsigned          Width     = 3,
+    parameter bht_pkg::reset_mode_e ResetMode = bht_pkg::ResetAsync
 ) (
     input logic                        clk_i,
     input logic                        rst_ni,
@@ -33,7 +34,8 @@ module tmr_top #(
 
   bht_tmr_reg #(
       .Width     (Width),
-      .ResetValue(ResetValue)
+      .ResetValue(ResetValue),
+      .ResetMode (ResetMode)
   ) u_dut (
       .clk_i  (clk_i),
       .rst_ni (rst_n),
@@ -43,15 +45,12 @@ module tmr_top #(
       .upset_o(upset)
   );
 
-  // every upset is repaired at the next edge
+  // Every upset is repaired at the next edge. An asynchronous reset at that edge overrides the
+  // upset, while a synchronous one loads the upset reset value.
   logic upset_q;
 
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      upset_q <= 1'b0;
-    end else begin
-      upset_q <= |upset_i;
-    end
+  always_ff @(posedge clk_i) begin
+    upset_q <= |upset_i && (ResetMode != bht_pkg::ResetAsync || rst_n);
   end
 
   repaired_next_cycle :

@@ -3,7 +3,8 @@
 yosys -import
 set width [lindex $argv 0]
 
-renames -wire -suffix _flop w:u_dut.copy*_q %ci1 t:\$aldff t:\$adff %u %i
+# the copies are $adff cells with an asynchronous reset and $dff cells otherwise
+renames -wire -suffix _flop w:u_dut.copy*_q %ci1 t:\$aldff t:\$adff t:\$dff %u %u %i
 
 for {set copy 0} {$copy < 3} {incr copy} {
   for {set bit 0} {$bit < $width} {incr bit} {
