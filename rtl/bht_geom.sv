@@ -1,3 +1,5 @@
+// the flops that feed the table port take the reset synchronously and the others asynchronously
+// verilator lint_off SYNCASYNCNET
 module bht_geom
   import bht_pkg::*;
 #(
@@ -94,16 +96,22 @@ module bht_geom
   assign scrub_read = lut_free && !lut_config && !writeback_valid && reg_geom_scrub_i;
 
   // table port
+  logic read_dropped;
+  logic read_kept;
   logic lut_req;
   logic lut_we;
   logic [LutAddrWidth-1:0] lut_addr;
   logic [CodeWidth-1:0] lut_wcode;
   logic [CodeWidth-1:0] lut_rcode;
 
-  assign lut_req = lut_lookup || config_write || (lut_config && !reg_geom_lut_i.write) ||
+  // The flush is cleared by the asynchronous reset, so it stays out of the request and a flushed
+  // stub still reads the table. That read is dropped from the lookup and its bookkeeping.
+  assign lut_req = stub_present || config_write || (lut_config && !reg_geom_lut_i.write) ||
       writeback_write || scrub_read;
   assign lut_we = config_write || writeback_write;
   assign lut_wcode = lut_config ? config_code : writeback_code_q;
+  assign read_dropped = stub_present && flush_i;
+  assign read_kept = lut_req && !lut_we && !read_dropped;
 
   always_comb begin
     if (lut_config) begin
@@ -129,29 +137,37 @@ module bht_geom
       .rdata_o(lut_rcode)
   );
 
-  // reads of every source, which a flush does not drop
+  // reads of every source
   logic read_s0;
   logic config_read_s0;
   logic [LutAddrWidth-1:0] read_index_s0;
   logic written_q;
   logic [LutAddrWidth-1:0] written_index_q;
 
+  // Every flop that drives the table port or the write-back takes the reset synchronously or not
+  // at all. An asynchronous clear would move the macro inputs inside the setup window of a write.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      lut_ack_q <= 1'b0;
+      read_s0   <= 1'b0;
+      written_q <= 1'b0;
+    end else begin
+      lut_ack_q <= lut_config;
+      read_s0   <= read_kept;
+      written_q <= lut_we;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lut_ack_q      <= 1'b0;
-      read_s0        <= 1'b0;
       config_read_s0 <= 1'b0;
-      written_q      <= 1'b0;
     end else begin
-      lut_ack_q      <= lut_config;
-      read_s0        <= lut_req && !lut_we;
       config_read_s0 <= lut_config && !reg_geom_lut_i.write;
-      written_q      <= lut_we;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (lut_req && !lut_we) begin
+    if (read_kept) begin
       read_index_s0 <= lut_addr;
     end
     if (lut_we) begin
@@ -175,18 +191,24 @@ module bht_geom
       .uncorrectable_o(read_uncorrectable)
   );
 
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      found_corrected_s1 <= 1'b0;
+    end else begin
+      found_corrected_s1 <= read_s0 && read_corrected;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      found_corrected_s1     <= 1'b0;
       found_uncorrectable_s1 <= 1'b0;
     end else begin
-      found_corrected_s1     <= read_s0 && read_corrected;
       found_uncorrectable_s1 <= read_s0 && read_uncorrectable;
     end
   end
 
   // the index leaves the unit with the uncorrectable pulse, so it is reset
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       read_index_s1 <= '0;
     end else if (read_s0) begin
@@ -212,7 +234,8 @@ module bht_geom
       LutAddrWidth'(reg_geom_lut_i.index) == writeback_index;
 
   bht_tmr_reg #(
-      .Width(1)
+      .Width    (1),
+      .ResetMode(ResetSync)
   ) u_tmr_writeback_valid (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -222,12 +245,15 @@ module bht_geom
       .upset_o(writeback_valid_upset)
   );
 
+  // The index has no reset. It loads whenever no write-back is pending, so that a netlist
+  // simulated from an unknown state knows its copies, and the upset output, soon after reset.
   bht_tmr_reg #(
-      .Width(LutAddrWidth)
+      .Width    (LutAddrWidth),
+      .ResetMode(ResetNone)
   ) u_tmr_writeback_index (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (writeback_queue),
+      .we_i   (!writeback_valid),
       .d_i    (read_index_s1),
       .q_o    (writeback_index),
       .upset_o(writeback_index_upset)
@@ -240,7 +266,7 @@ module bht_geom
   end
 
   // scrubber
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       scrub_pointer_q <= '0;
     end else if (scrub_read) begin
@@ -542,3 +568,4 @@ module bht_geom
       };
 
 endmodule
+// verilator lint_on SYNCASYNCNET
