@@ -199,6 +199,16 @@ module tb_geom;
     int position;
   } copy_upset_t;
 
+  // a table write in the cycle in which rst_ni falls, which may or may not be done
+  typedef struct {
+    bit valid;
+    bit apb;
+    int index;
+    code_t old_code;
+    code_t new_code;
+    entry_t old_golden;
+  } reset_write_t;
+
   geom_model model;
   lut_agent agent;
   geom_expect_t expected[$];
@@ -223,8 +233,17 @@ module tb_geom;
   bit next_start;
   bit next_flush;
   bit next_reset;
+  int next_reset_offset;
   int next_tol;
   lane_slot_t next_lane;
+
+  // reset timing
+  bit reset_before;
+  int fall_offset;
+  int reset_falls;
+  reset_write_t reset_write;
+  int reset_writes;
+  int reset_writes_done;
 
   function automatic code_t dut_code(int index);
     return u_dut.u_lut.g_flop.mem_q[index];
@@ -233,6 +252,7 @@ module tb_geom;
   // the table as written up to the previous cycle
   function automatic void compare_table();
     for (int i = 0; i < LutDepth; i++) begin
+      if (reset_write.valid && i == reset_write.index) continue;
       if (model.known[i] && dut_code(i) !== model.table_code[i]) begin
         $fatal(1, "cycle %0d: entry %0d holds %h, expected %h", cycle, i, dut_code(i),
                model.table_code[i]);
@@ -265,6 +285,10 @@ module tb_geom;
       int index = entry_upsets[i].index;
       u_dut.u_lut.g_flop.mem_q[index] = u_dut.u_lut.g_flop.mem_q[index] ^ entry_upsets[i].mask;
       model.table_code[index] ^= entry_upsets[i].mask;
+      if (reset_write.valid && reset_write.index == index) begin
+        reset_write.old_code ^= entry_upsets[i].mask;
+        reset_write.new_code ^= entry_upsets[i].mask;
+      end
       entry_upset_count++;
     end
     entry_upsets.delete();
@@ -284,6 +308,13 @@ module tb_geom;
     copy_upsets.push_back('{wrapper: wrapper, copy: copy, position: position});
   endfunction
 
+  // the code word of an entry once the upsets waiting for the next cycle have landed
+  function automatic code_t upset_code(int index);
+    code_t code = model.table_code[index];
+    foreach (entry_upsets[i]) if (entry_upsets[i].index == index) code ^= entry_upsets[i].mask;
+    return code;
+  endfunction
+
   function automatic code_t bit_mask(int position);
     return code_t'(1) << position;
   endfunction
@@ -299,69 +330,124 @@ module tb_geom;
     return value.slot && value.valid && value.word.valid;
   endfunction
 
-  task automatic step();
+  // the table cycle: a lookup in a busy cycle, else APB, write-back, scrub read in that order
+  function automatic void table_cycle(bit reset_fall);
     geom_stub_t stub;
+    model.begin_cycle();
+    if (lane.slot) begin
+      if (looks_up(lane) && !flush && !reset_fall) begin
+        geom_expect_t item;
+        table_read_t  read;
+        read = model.read(cycle, FromLookup, geom_model::lane_index(lane));
+        item.cycle = cycle + LatGeom;
+        item.table_drop = read.outcome == ReadUncorrectable;
+        item.drop = !item.table_drop && !geom_model::transform(read.entry, lane, bend_tol, stub);
+        item.stub = stub;
+        expected.push_back(item);
+      end
+    end else if (agent.wants()) begin
+      int index = int'(agent.request.index);
+      code_t old_code = model.table_code[index];
+      entry_t old_golden = agent.golden[index];
+      agent.serve(cycle);
+      if (reset_fall && agent.request.write && model.table_code[index] != old_code) begin
+        reset_write = '{1'b1, 1'b1, index, old_code, model.table_code[index], old_golden};
+      end
+    end else if (model.writeback_valid) begin
+      int index = model.writeback_index;
+      code_t old_code = model.table_code[index];
+      model.write_back(cycle);
+      if (reset_fall) begin
+        reset_write = '{1'b1, 1'b0, index, old_code, model.table_code[index], '0};
+      end
+    end else if (scrub) begin
+      model.scrub(cycle);
+    end
+    model.end_cycle(cycle);
+  endfunction
+
+  // A write in the cycle of the fall is done whole or not at all, and no other entry changes,
+  // which compare_table checks every cycle.
+  function automatic void resolve_reset_write();
+    int index = reset_write.index;
+    reset_write.valid = 1'b0;
+    reset_writes++;
+    if (dut_code(index) === reset_write.new_code) begin
+      reset_writes_done++;
+    end else if (dut_code(index) === reset_write.old_code) begin
+      model.table_code[index] = reset_write.old_code;
+      if (reset_write.apb) agent.golden[index] = reset_write.old_golden;
+    end else begin
+      $fatal(1, "cycle %0d: entry %0d holds %h after a reset, neither its old %h nor its new %h",
+             cycle, index, dut_code(index), reset_write.old_code, reset_write.new_code);
+    end
+  endfunction
+
+  // rst_ni falls the given time after a rising edge, never on one
+  initial
+    forever begin
+      @(posedge clk);
+      if (fall_offset > 0) begin
+        repeat (fall_offset) #1;
+        fall_offset = 0;
+        rst_ni = 1'b0;
+      end
+    end
+
+  // Inputs change at the rising edge that starts their cycle. rst_ni falls inside the first
+  // cycle of a reset, and rises at the edge after its last cycle, as the synchronizer releases it.
+  task automatic step();
+    lane_slot_t lane_value;
+    sched_t sched_value;
+    logic [7:0] tolerance_value;
+    bit flush_error;
+    bit reset_held = reset_before && next_reset;
+    bit reset_fall = next_reset && !reset_before;
+
+    agent.advance();
+    lane_value = next_lane;
+    lane_value.slot = next_slot;
+    if (!next_slot) lane_value.valid = 1'b0;
+    if (next_start) begin
+      bend_tol    = (next_tol >= 0) ? next_tol : int'($urandom_range(0, 255));
+      sched_value = '{start: 1'b1, index: 2'($urandom)};
+    end else begin
+      sched_value = '{start: 1'b0, index: 2'($urandom)};
+    end
+    tolerance_value = next_slot ? 8'(bend_tol) : 8'($urandom);
+
+    // whether a stub beside a flush is read is left open, so it never meets an entry with an error
+    flush_error = has_error(upset_code(geom_model::lane_index(lane_value)));
+    if (next_flush && looks_up(lane_value) && flush_error) lane_value.word.valid = 1'b0;
+
+    if (reset_fall) begin
+      fall_offset = (next_reset_offset > 0) ? next_reset_offset : int'($urandom_range(1, 9));
+      reset_falls++;
+    end
+
     @(posedge clk);
+    lane <= lane_value;
+    sched_geom <= sched_value;
+    sched_geom_cfg.bend_tol <= tolerance_value;
+    flush <= next_flush;
+    scrub <= scrub_enable;
+    lut_req <= agent.request;
+    if (!next_reset) rst_ni <= 1'b1;
+
     #1;
     cycle++;
+    if (reset_write.valid && !next_reset) resolve_reset_write();
     compare_table();
     apply_upsets();
-    agent.advance();
 
-    lane = next_lane;
-    lane.slot = next_slot;
-    if (!next_slot) lane.valid = 1'b0;
-    if (next_start) begin
-      bend_tol   = (next_tol >= 0) ? next_tol : int'($urandom_range(0, 255));
-      sched_geom = '{start: 1'b1, index: 2'($urandom)};
-    end else begin
-      sched_geom = '{start: 1'b0, index: 2'($urandom)};
-    end
-    sched_geom_cfg.bend_tol = next_slot ? 8'(bend_tol) : 8'($urandom);
-    flush = next_flush;
-    rst_ni = !next_reset;
-
-    // a reset clears the pipeline, the write-back, the scrub pointer and SCRUB at once
-    if (next_reset) begin
+    // the table access of the cycle in which rst_ni falls is done as usual, and its lookups and
+    // every stub still inside the unit are dropped
+    if (reset_fall) begin
       geom_expect_t kept[$];
       foreach (expected[i]) if (expected[i].cycle < cycle) kept.push_back(expected[i]);
       expected = kept;
-      model.reset_state();
-      agent.reset_state();
-      upset_due.delete();
-      scrub_enable = 1'b0;
     end
-    scrub = scrub_enable;
-
-    // whether a stub beside a flush is read is left open, so it never meets an entry with an error
-    if (flush && looks_up(lane) && has_error(model.table_code[geom_model::lane_index(lane)])) begin
-      lane.word.valid = 1'b0;
-    end
-
-    // the table cycle: a lookup in a busy cycle, else APB, write-back, scrub read in that order
-    model.begin_cycle();
-    if (rst_ni) begin
-      if (lane.slot) begin
-        if (looks_up(lane) && !flush) begin
-          geom_expect_t item;
-          table_read_t  read;
-          read = model.read(cycle, FromLookup, geom_model::lane_index(lane));
-          item.cycle = cycle + LatGeom;
-          item.table_drop = read.outcome == ReadUncorrectable;
-          item.drop = !item.table_drop && !geom_model::transform(read.entry, lane, bend_tol, stub);
-          item.stub = stub;
-          expected.push_back(item);
-        end
-      end else if (agent.wants()) begin
-        agent.serve(cycle);
-      end else if (model.writeback_valid) begin
-        model.write_back(cycle);
-      end else if (scrub) begin
-        model.scrub(cycle);
-      end
-      model.end_cycle(cycle);
-    end
-    lut_req = agent.request;
+    if (!reset_held) table_cycle(reset_fall);
 
     // a flush drops every stub still inside the unit
     if (flush) begin
@@ -370,15 +456,29 @@ module tb_geom;
       expected = kept;
     end
 
+    // outputs of the cycle of the fall are left open
     @(negedge clk);
-    check_outputs();
-    agent.check(cycle, lut_ack, lut_error, lut_rdata);
-    check_pulses();
-    next_slot  = 1'b0;
+    if (!reset_fall) begin
+      check_outputs();
+      agent.check(cycle, lut_ack, lut_error, lut_rdata);
+      check_pulses();
+    end
+
+    // the edge that ends a reset cycle clears the write-back, the scrub pointer and SCRUB
+    if (next_reset) begin
+      model.reset_state();
+      agent.reset_state();
+      upset_due.delete();
+      scrub_enable = 1'b0;
+    end
+    reset_before = next_reset;
+
+    next_slot = 1'b0;
     next_start = 1'b0;
     next_flush = 1'b0;
     next_reset = 1'b0;
-    next_tol   = -1;
+    next_reset_offset = 0;
+    next_tol = -1;
     if (cycle > MaxCycles) $fatal(1, "watchdog: cycle %0d", cycle);
   endtask
 
@@ -1128,6 +1228,69 @@ module tb_geom;
     expect_count("corrected", seen_corrected - corrected, 1);
   endtask
 
+  // Resets that fall in the cycle of an APB write or of a write-back, in the cycle before or in the
+  // one after, either one time unit before the edge that ends it or at a random time.
+  task automatic test_reset_edges();
+    int writes = reset_writes;
+    for (int round = 0; round < 96; round++) begin
+      bit writeback = round % 2 == 1;
+      bit locked = (round / 2) % 2 == 1;
+      int shift = (round / 4) % 3 - 1;
+      int fall_time = (round < 48) ? 9 : 0;
+      int index = int'($urandom_range(0, LutDepth - 1));
+      int length = locked ? 2 * Period : Period;
+      int fire_in = -1;
+      int reset_left = 0;
+      bit armed = 1'b1;
+
+      if (!locked && shift < 0) shift = 0;
+      wait_for_agent();
+      if (writeback && !locked) begin
+        park_scrubber(index);
+        upset_entry(index, bit_mask(int'($urandom_range(0, CodeWidth - 1))));
+        scrub_enable = 1'b1;
+      end
+
+      for (int offset = 0; offset < length; offset++) begin
+        if (locked) event_cycle(offset % Period);
+
+        // the write of the round
+        if (writeback && locked && offset == 0) begin
+          upset_entry(index, bit_mask(int'($urandom_range(0, CodeWidth - 1))));
+        end
+        if (writeback && locked && offset == 5) next_lane = lane_for(index);
+        if (!writeback && offset == (locked ? 10 : 2)) agent.post(1'b1, index, random_entry());
+
+        // the reset, placed by the cycle in which the write is due
+        if (armed && (writeback ? !agent.wants() && model.writeback_valid :
+                                  agent.wants() && agent.request.write)) begin
+          if (shift < 0 && locked && offset == StubCycles - 1) begin
+            fire_in = 0;
+            armed   = 1'b0;
+          end else if (shift >= 0 && !next_slot) begin
+            fire_in = shift;
+            armed   = 1'b0;
+          end
+        end
+        if (fire_in == 0) begin
+          reset_left = int'($urandom_range(2, 3));
+          next_reset_offset = fall_time;
+        end
+        if (fire_in >= 0) fire_in--;
+        if (reset_left > 0) begin
+          next_reset = 1'b1;
+          reset_left--;
+        end
+        step();
+      end
+      if (armed) $fatal(1, "reset edges round %0d: the write never came", round);
+      scrub_enable = 1'b0;
+      idle(PulseWindow);
+      if (has_error(model.table_code[index])) write_entry(index, agent.golden[index]);
+    end
+    $display("reset edges: %0d writes met by a reset", reset_writes - writes);
+  endtask
+
   // one copy of the write-back valid bit or index upset, idle and pending
   task automatic test_copy_upsets();
     for (int copy = 0; copy < 3; copy++) begin
@@ -1236,8 +1399,15 @@ module tb_geom;
     next_start = 1'b0;
     next_flush = 1'b0;
     next_reset = 1'b0;
+    next_reset_offset = 0;
     next_tol = -1;
     next_lane = '0;
+    reset_before = 1'b0;
+    fall_offset = 0;
+    reset_falls = 0;
+    reset_write.valid = 1'b0;
+    reset_writes = 0;
+    reset_writes_done = 0;
     lane = '0;
     sched_geom = '0;
     sched_geom_cfg = CfgReset;
@@ -1247,8 +1417,7 @@ module tb_geom;
 
     rst_ni = 1'b0;
     repeat (4) @(posedge clk);
-    #1;
-    rst_ni = 1'b1;
+    rst_ni <= 1'b1;
     idle(3);
 
     // the whole table is written while no event is open, so that every entry is known
@@ -1289,6 +1458,7 @@ module tb_geom;
     test_find_while_pending();
     test_flush_mix();
     test_reset_pending();
+    test_reset_edges();
     test_copy_upsets();
     test_random(300);
 
@@ -1303,6 +1473,8 @@ module tb_geom;
         entry_upset_count, copy_upset_count, seen_corrected, seen_uncorrectable, seen_sweep);
     $display("write-backs: %0d queued, %0d not queued, %0d cancelled by a write", model.queued,
              model.not_queued, model.cancelled);
+    $display("%0d resets, %0d table writes in the cycle of the fall, %0d of them done",
+             reset_falls, reset_writes, reset_writes_done);
     $display("TEST PASSED");
     $finish;
   end
