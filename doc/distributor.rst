@@ -169,10 +169,51 @@ every scrub read, and stays where it is while scrubbing is off. It is reset
 to 0 and is a single copy, because an upset there only changes which entries
 the current sweep reads.
 
+A stub in a flush cycle still reads the table, because the request is formed
+without the flush. That read leaves no trace: the stub is not looked up, and
+the read neither queues a write-back nor raises a pulse.
+
 A write served in a free cycle a completes at c = a + 1. The events whose stub
 cycles follow a are those with ``T0 + OfsLaneFirst > a``, which is
 ``T0 >= c - D - 8`` because the free cycles lie between the stub cycles. This
 is the table write rule of the interface specification.
+
+Reset
+~~~~~
+
+The table is not reset, and its content must survive a reset that falls at
+any moment. The macro's request, write enable, address and data are therefore
+formed only from the unit's inputs and from flops that take the reset
+synchronously or not at all, so they change only at rising edges. A write or
+write-back whose free cycle a reset falls into completes at the edge that ends
+that cycle. If its valid bit, in the register file or in the write-back,
+escapes that edge, the write is repeated at the next edge with the same index
+and data. No other entry is written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Reset
+   * - acknowledge, scrub pointer, read flags and index of the decode stages
+       (``read_s0``, ``found_corrected_s1``, ``read_index_s1``), last write
+       flag
+     - synchronous, to 0
+   * - write-back valid bit (``u_tmr_writeback_valid``)
+     - synchronous, three copies
+   * - write-back index (``u_tmr_writeback_index``)
+     - none, three copies, loaded in every cycle without a pending write-back
+   * - write-back code word, indices of the table cycle, decoded word, APB
+       read data, data fields of the stub pipeline
+     - none
+   * - valid and drop bits of the stub pipeline, ``found_uncorrectable_s1``,
+       APB read flag and error, ``corrected``, ``sweep`` and upset pulses
+     - asynchronous, to 0
+
+Outputs from flops with an asynchronous reset go low as soon as the reset
+falls. ``geom_reg_lut_ack_o`` and the ``index`` field of ``geom_reg_ecc_o`` are
+cleared at the first edge of the reset, and ``geom_reg_lut_rdata_o`` is not
+reset.
 
 Sector distributor
 ------------------
@@ -507,7 +548,10 @@ hand-computed cases, the cycle of every table access and acknowledge, the read
 data and error of each read, and every ``geom_reg_ecc_o`` pulse. Its model
 keeps the table as code words with the code of the interface specification,
 and the testbench upsets table words in the RAM model and one copy of the
-write-back's valid bit or index from outside the unit.
+write-back's valid bit or index from outside the unit. The inputs change at
+rising edges, and ``rst_ni`` falls between two edges at a random time and
+rises at an edge, as the reset synchronizer releases it. ``bht_ram_1p_chk``
+flags any change of the table macro's inputs away from a rising edge.
 
 .. list-table::
    :header-rows: 1
@@ -565,6 +609,11 @@ write-back's valid bit or index from outside the unit.
    * - geometry reset
      - a reset in the stub cycles, a stub and a table read in the first cycle
        out of reset
+   * - reset edges
+     - a reset in the cycle of an APB write or of a write-back, in the cycle
+       before and in the one after, with and without events, falling one time
+       unit before the closing edge or at a random time. The written entry must
+       hold its old or its new code word and no other entry may change.
    * - single-bit upsets
      - every bit of a few entries, found by two lookups of one event, by the
        scrubber while unlocked and by APB reads, and scattered upsets all
