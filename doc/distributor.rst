@@ -551,7 +551,8 @@ and the testbench upsets table words in the RAM model and one copy of the
 write-back's valid bit or index from outside the unit. The inputs change at
 rising edges, and ``rst_ni`` falls between two edges at a random time and
 rises at an edge, as the reset synchronizer releases it. ``bht_ram_1p_chk``
-flags any change of the table macro's inputs away from a rising edge.
+flags any change of the table macro's inputs away from a rising edge
+(``inputs_at_edges``).
 
 .. list-table::
    :header-rows: 1

@@ -36,7 +36,7 @@ module bht_ram_1p_chk #(
   always @(posedge clk_i) edge_time = $realtime;
   // verilator lint_on BLKSEQ
 
-  always @(req_i or we_i or addr_i or wdata_i) begin
+  always @(req_i or we_i or addr_i or wdata_i) begin : inputs_at_edges
     if (edges_q != '0 && $realtime != edge_time) begin
       $error("%m: inputs changed %0t after a rising edge, request %b write %b address %0d",
              $realtime - edge_time, req_i, we_i, addr_i);
