@@ -89,9 +89,10 @@ word was itself ignored. Cycles in reset do not count as such a cycle.
 Reset
 ~~~~~
 
-``rst_ni`` is synchronized inside the block. The block is in reset while
-``rst_ni`` is low and for the first two rising edges after it rises, so the
-first cycle out of reset is the third cycle with ``rst_ni`` high. In reset:
+``rst_ni`` is synchronized inside the block and must stay low for at least
+one cycle. The block is in reset while ``rst_ni`` is low and for the first two
+rising edges after it rises, so the first cycle out of reset is the third
+cycle with ``rst_ni`` high. In reset:
 
 * ``tx_valid_o`` is low and ``tx_ctrl_o`` and ``tx_data_o`` are zero. Low
   ``rst_ni`` clears them asynchronously, so an output frame stops in the cycle
@@ -102,6 +103,10 @@ first cycle out of reset is the third cycle with ``rst_ni`` high. In reset:
 * Input link words are ignored.
 * Every event in flight is dropped. The timer is unlocked, all registers
   return to their reset values and every counter is zero.
+* The geometry tables keep their content. A table write or write-back that
+  is pending, or in its table cycle, when ``rst_ni`` falls either writes the
+  whole entry with its check bits or leaves the entry as it was, and no other
+  entry changes.
 
 An APB access in the first cycle out of reset completes normally. A header
 word in that cycle, or in the next D - 1 cycles (D, the skew budget, is 8), is
