@@ -366,7 +366,10 @@ module bht_link_align
     return lane;
   endfunction
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // The lanes address the geometry tables, so they are reset only at an edge and
+  // the table address never moves between edges.
+  // verilator lint_off SYNCASYNCNET
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       lane_q <= '0;
     end else if (timer_align_flush_i) begin
@@ -387,6 +390,7 @@ module bht_link_align
       end
     end
   end
+  // verilator lint_on SYNCASYNCNET
 
   assign align_geom_lane_o = lane_q;
 
