@@ -239,14 +239,16 @@ module bht_regfile
   logic write_done;
 
   typedef struct packed {
-    logic valid;
     logic write;
     logic [LutPairWidth-1:0] pair;
     logic [LutIndexWidth-1:0] index;
   } table_request_t;
 
+  logic request_valid_q;
   table_request_t request_q;
   table_request_t request_next;
+  logic request_valid_upset;
+  logic request_fields_upset;
   logic request_upset;
   logic [CodeWidth-1:0] code;
   logic [CodeWidth-1:0] wcode_q;
@@ -261,8 +263,8 @@ module bht_regfile
 
   // a low-word table write only fills the holding register
   assign table_op = hit_lut & ~error & ~(pwrite_i & ~lut_high);
-  assign table_start = access & table_op & ~request_q.valid & ~read_decode_q & ~read_ready_q;
-  assign table_done = request_q.valid & geom_reg_lut_ack_i[request_q.pair];
+  assign table_start = access & table_op & ~request_valid_q & ~read_decode_q & ~read_ready_q;
+  assign table_done = request_valid_q & geom_reg_lut_ack_i[request_q.pair];
 
   // a table access fails on an uncorrectable held word or entry
   assign write_fail = table_done & request_q.write & geom_reg_lut_error_i[request_q.pair];
@@ -276,28 +278,37 @@ module bht_regfile
   assign pslverr_o = done & (error | write_fail | read_fail);
 
   // table request, held until the pair acknowledges
-  always_comb begin
-    request_next = '0;
-    if (table_start) begin
-      request_next = '{
-          valid: 1'b1,
-          write: pwrite_i,
-          pair: LutPairWidth'(lut_pair),
-          index: lut_entry
-      };
-    end
-  end
+  assign request_next = '{write: pwrite_i, pair: LutPairWidth'(lut_pair), index: lut_entry};
 
+  // The synchronized reset asserts between edges, and the table macro may be
+  // writing at the next one. The valid bit is therefore reset only at an edge and
+  // the fields and the code word are never reset, so the macro inputs stay still
+  // between edges.
   bht_tmr_reg #(
-      .Width($bits(table_request_t))
-  ) u_tmr_request (
+      .Width    (1),
+      .ResetMode(ResetSync)
+  ) u_tmr_request_valid (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .we_i   (table_start | table_done),
+      .d_i    (table_start),
+      .q_o    (request_valid_q),
+      .upset_o(request_valid_upset)
+  );
+
+  bht_tmr_reg #(
+      .Width    ($bits(table_request_t)),
+      .ResetMode(ResetNone)
+  ) u_tmr_request_fields (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (table_start),
       .d_i    (request_next),
       .q_o    (request_q),
-      .upset_o(request_upset)
+      .upset_o(request_fields_upset)
   );
+
+  assign request_upset = request_valid_upset | request_fields_upset;
 
   // write data held as a code word
   bht_ecc_encode u_encode (
@@ -305,26 +316,24 @@ module bht_regfile
       .code_o(code)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wcode_q <= '0;
-    end else if (table_done) begin
-      wcode_q <= '0;
-    end else if (table_start) begin
+  always_ff @(posedge clk_i) begin
+    if (table_start) begin
       wcode_q <= code;
     end
   end
 
   assign reg_geom_lut_o = '{
-          req: request_q.valid,
+          req: request_valid_q,
           write: request_q.write,
           pair: request_q.pair,
           index: request_q.index,
           wcode: wcode_q
       };
 
-  // read data leave the decoder two cycles after the acknowledge
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // Read data leave the decoder two cycles after the acknowledge. These flops
+  // hold off the next request, so they too are reset only at an edge.
+  // verilator lint_off SYNCASYNCNET
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       read_decode_q <= 1'b0;
       read_ready_q  <= 1'b0;
@@ -333,6 +342,7 @@ module bht_regfile
       read_ready_q  <= read_decode_q;
     end
   end
+  // verilator lint_on SYNCASYNCNET
 
   always_ff @(posedge clk_i) begin
     if (table_done) begin
@@ -340,9 +350,10 @@ module bht_regfile
     end
   end
 
-  // low word of the next table write
+  // low word of the next table write, reset at an edge as it feeds the code word
   bht_tmr_reg #(
-      .Width(32)
+      .Width    (32),
+      .ResetMode(ResetSync)
   ) u_tmr_hold (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -369,12 +380,13 @@ module bht_regfile
     end
   end
 
-  // scrub enable
+  // scrub enable, reset at an edge as it drives the table port
   logic scrub_q;
   logic scrub_upset;
 
   bht_tmr_reg #(
-      .Width(1)
+      .Width    (1),
+      .ResetMode(ResetSync)
   ) u_tmr_scrub (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

@@ -288,11 +288,11 @@ task automatic upset(string name, bit on);
     end
   end else if (name == "request_copy0_valid") begin
     if (!on) begin
-      release u_upset.u_tmr_request.\copy0_q[13] ;
-    end else if (u_upset.u_tmr_request.\copy0_q[13] ) begin
-      force u_upset.u_tmr_request.\copy0_q[13] = 1'b0;
+      release u_upset.u_tmr_request_valid.copy0_q;
+    end else if (u_upset.u_tmr_request_valid.copy0_q) begin
+      force u_upset.u_tmr_request_valid.copy0_q = 1'b0;
     end else begin
-      force u_upset.u_tmr_request.\copy0_q[13] = 1'b1;
+      force u_upset.u_tmr_request_valid.copy0_q = 1'b1;
     end
   end else if (name == "staging_vote_bit425") begin
     if (!on) begin

@@ -29,6 +29,7 @@ module bht_regfile_chk
     input cfg_t active_q,
     input logic pending_q,
     input logic table_op,
+    input logic table_start,
     input logic [31:0] hold_q,
     input logic upset_q,
     input logic request_upset,
@@ -172,10 +173,13 @@ module bht_regfile_chk
   ))
   else $error("table request changed while PREADY was low");
 
-  request_idle_zero :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !reg_geom_lut_o.req |-> request_fields == '0)
-  else $error("idle table request carries fields");
+  request_fields_at_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+      table_start
+  ) |-> $stable(
+      request_fields
+  ))
+  else $error("table request fields changed without a new request");
 
   write_done_at_ack :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

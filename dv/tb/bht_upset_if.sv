@@ -593,7 +593,7 @@ interface bht_upset_if (
       "commit_pending": return $bits(`BHT_UPSET_REGFILE.u_tmr_pending.copy0_q);
       "scrub_enable": return $bits(`BHT_UPSET_REGFILE.u_tmr_scrub.copy0_q);
       "low_word": return $bits(`BHT_UPSET_REGFILE.u_tmr_hold.copy0_q);
-      "request": return $bits(`BHT_UPSET_REGFILE.u_tmr_request.copy0_q);
+      "request": return $bits(`BHT_UPSET_REGFILE.u_tmr_request_fields.copy0_q) + 1;
 `endif
 `ifndef BHT_GATE_bht_geom
       "write_back_valid": return $bits(`BHT_UPSET_GEOM(0).u_tmr_writeback_valid.copy0_q);
@@ -644,7 +644,14 @@ interface bht_upset_if (
       "commit_pending": `BHT_UPSET_COPY(`BHT_UPSET_REGFILE.u_tmr_pending)
       "scrub_enable": `BHT_UPSET_COPY(`BHT_UPSET_REGFILE.u_tmr_scrub)
       "low_word": `BHT_UPSET_COPY(`BHT_UPSET_REGFILE.u_tmr_hold)
-      "request": `BHT_UPSET_COPY(`BHT_UPSET_REGFILE.u_tmr_request)
+      // the valid bit is on top of the fields
+      "request":
+      if (bit_index < $bits(`BHT_UPSET_REGFILE.u_tmr_request_fields.copy0_q)) begin
+        `BHT_UPSET_COPY(`BHT_UPSET_REGFILE.u_tmr_request_fields)
+      end else begin
+        bit_index = 0;
+        `BHT_UPSET_COPY(`BHT_UPSET_REGFILE.u_tmr_request_valid)
+      end
 `endif
 `ifndef BHT_GATE_bht_geom
       "write_back_valid":
@@ -777,11 +784,9 @@ interface bht_upset_if (
 `endif
   endfunction
 
-  // the valid bit leads the request
   function automatic bit request_held();
 `ifndef BHT_GATE_bht_regfile
-    int valid_bit = $bits(`BHT_UPSET_REGFILE.u_tmr_request.copy0_q) - 1;
-    return `BHT_UPSET_VOTE(`BHT_UPSET_REGFILE.u_tmr_request, valid_bit);
+    return `BHT_UPSET_VOTE(`BHT_UPSET_REGFILE.u_tmr_request_valid, 0);
 `else
     $fatal(1, "request_held: bht_regfile runs in gates");
     return 0;

@@ -1924,14 +1924,15 @@ module tb_backend;
     copy = $urandom_range(2);
     bit_index = $urandom_range(1 << 20);
     case ($urandom_range(
-        5
+        6
     ))
       0: `BHT_FLIP_COPY(u_regfile.u_tmr_staging)
       1: `BHT_FLIP_COPY(u_regfile.u_tmr_active)
       2: `BHT_FLIP_COPY(u_regfile.u_tmr_pending)
       3: `BHT_FLIP_COPY(u_regfile.u_tmr_scrub)
       4: `BHT_FLIP_COPY(u_regfile.u_tmr_hold)
-      default: `BHT_FLIP_COPY(u_regfile.u_tmr_request)
+      5: `BHT_FLIP_COPY(u_regfile.u_tmr_request_valid)
+      default: `BHT_FLIP_COPY(u_regfile.u_tmr_request_fields)
     endcase
     copy_upsets++;
   endfunction
