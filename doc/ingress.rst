@@ -105,6 +105,11 @@ of a missing, misaligned or disabled link. The ``word`` field carries the stub
 word and is only meaningful when ``valid`` is high. In every other cycle, and
 from the cycle after a flush, the lane is all zero.
 
+The lanes address the geometry tables, whose inputs must change only at clock
+edges, so the lane flops are reset at an edge and not asynchronously. A lane
+is all zero from the first edge in reset, while the aligner's other control
+flops are cleared as soon as the reset asserts.
+
 Receive rules
 -------------
 
