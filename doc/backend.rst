@@ -538,12 +538,14 @@ Geometry table access
 
 A low-word write stores the word in the holding register and completes at
 once. A high-word write or a read of either half registers a request on
-``reg_geom_lut_o`` in the first access cycle. The request's valid bit,
-direction, pair and index are held in a ``bht_tmr_reg``. The write data, the
-high word from ``PWDATA`` with the held low word, is encoded by
+``reg_geom_lut_o`` in the first access cycle. The request's valid bit is held
+in one ``bht_tmr_reg`` and its direction, pair and index in another. The write
+data, the high word from ``PWDATA`` with the held low word, is encoded by
 ``bht_ecc_encode`` in that cycle and held as a 72-bit code word in plain flops,
-because the table unit corrects it before the write. The request is zero while
-idle and is held unchanged until ``geom_reg_lut_ack_i`` of its pair.
+because the table unit corrects it before the write. The request is held
+unchanged until ``geom_reg_lut_ack_i`` of its pair. The fields and the code
+word are loaded only when a request starts, so while idle they keep the last
+request, which has no meaning without the valid bit.
 
 A write completes in the acknowledge cycle, with ``PSLVERR`` when
 ``geom_reg_lut_error_i`` of the pair reports an uncorrectable held word. A
@@ -558,6 +560,32 @@ The holding register, ``SCRUB`` and ``COMMIT_PENDING`` are also held in
 ``bht_tmr_reg`` copies. The register file ORs the disagreement outputs of its
 own copies into one flop, as every other unit does, and counts one corrected
 upset in each cycle in which that flop or any unit's upset input is set.
+
+The synchronized reset asserts between clock edges, and a table macro may
+write at the next edge. No flop that reaches ``reg_geom_lut_o`` or
+``reg_geom_scrub_o``, or that decides when a request starts, when it ends or
+what it carries, is therefore cleared asynchronously, and the request seen by
+the macro changes only at edges. A write in the free cycle in which a reset
+asserts is done whole. The valid bit is then either cleared or kept for one
+more edge, and in that case the pair can write the same entry with the same
+data again. Every reset lasts at least two edges, so the flops reset at an
+edge reach their reset values before the first cycle out of reset.
+
+.. list-table:: Reset of the register file flops
+   :header-rows: 1
+
+   * - Flops
+     - Reset
+   * - request valid bit, the two read decode flops, holding register,
+       ``SCRUB``
+     - at a clock edge, to zero
+   * - request direction, pair and index, write code word, read pair, read
+       select, ``reg_cfg_o``
+     - none
+   * - staging and active sets, ``COMMIT_PENDING``, re-lock pulse and its
+       registered copy, upset flop, ``STATUS`` event ID, counters and
+       ``TABLE_ERROR``
+     - asynchronous
 
 Counters
 ~~~~~~~~
@@ -648,8 +676,9 @@ the trailer as for the header, and that it reads slot i of the merger i + 1
 cycles after its start. For the table access they assert that the request
 matches the waiting access, is raised once in its first access cycle, stays
 unchanged while ``PREADY`` is low until its acknowledge (apart from the code
-word, which the pair corrects) and is zero while idle, that a write completes
-in its acknowledge cycle and a read two cycles later with the pair's data,
+word, which the pair corrects) and changes its fields only when a request
+starts, that a write completes in its acknowledge cycle and a read two cycles
+later with the pair's data,
 that ``SCRUB`` and the holding register change only on their writes, that the
 upset flop follows the copies' disagreement one cycle later, and that an access in the first cycle out of
 reset completes (register) or raises its request (table). For ``reg_cfg_o``
