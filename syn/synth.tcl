@@ -28,7 +28,7 @@ yosys tee -q -o $out_dir/hierarchy.txt ls
 yosys design -save elaborated
 yosys flatten
 yosys splitnets
-yosys tee -q -o $out_dir/tmr_bits.txt select -count w:*copy0_q*
+yosys tee -q -o $out_dir/tmr_bits.txt select -count w:*copy0_q* w:$* %d
 yosys simplemap t:*dff*
 yosys tee -q -o $out_dir/tmr_kept.txt select -count a:keep t:\$_*DFF* %i
 yosys design -load elaborated

@@ -78,6 +78,9 @@ GATE_DATA_bht_estimator := line_merge_track_o:1:7
 # lane fields under the lane's valid
 GATE_DATA_bht_merger := merge_vertex_track_o:4
 
+# held table request fields and code word under its req bit, never reset
+GATE_DATA_bht_regfile := reg_geom_lut_o:1
+
 GATE_ENV = GATE_UNIT=$(1) GATE_UNIT_DIR=$(GATE_DIR)/$(1) GATE_NETLIST=$(GATE_NETLISTS)/$(1)/netlist.v \
   STDCELL_LIB=$(GATE_STDCELL_LIB) SRAM_LIB_SLOW="$(SRAM_LIB_SLOW)" TMPDIR=/tmp
 
