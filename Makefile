@@ -97,7 +97,7 @@ lint-%: $(CHECKS)
 
 # elaboration with the SRAM macros
 
-elab: $(BUILDS:%=elab-%)
+elab: $(BUILDS:%=elab-%) elab-reduced
 
 # every module instance of a build is checked in its own right, without
 # flattening; the builds without the estimator or the histogrammer only change
@@ -105,7 +105,8 @@ elab: $(BUILDS:%=elab-%)
 # track line, register file, egress), so they read the other units as black
 # boxes, whose bodies elab-1-1 has checked with the same parameters; the
 # reduced size is elaborated flat, so that a loop through several units fails
-# there too
+# there too and the input cone of the geometry table macros can be followed
+# from unit to unit
 ELAB_SHARED := bht_reset_sync bht_ingress bht_geom bht_distributor bht_sector bht_estimator bht_merger bht_vertex
 elab_flat = $(filter reduced,$(1))
 elab_blackbox = $(if $(filter 1-1 reduced,$(1)),,$(ELAB_SHARED))
@@ -121,14 +122,18 @@ elab-%: $(CHECKS)
 	  ELAB_BLACKBOX="$(call elab_blackbox,$*)" \
 	  SRAM_VERILOG="$(SRAM_VERILOG)" ELAB_STAT=$(BUILD)/elab/$*.stat TMPDIR=/tmp \
 	  yosys -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl > /dev/null 2>&1 \
-	  || { tail -n 25 $(BUILD)/elab/$*.log; echo "error: elab $* failed, log in $(BUILD)/elab/$*.log"; exit 1; }
+	  || { sed -n '/^ERROR:/,$$p' $(BUILD)/elab/$*.log | grep . || tail -n 25 $(BUILD)/elab/$*.log; \
+	    echo "error: elab $* failed, log in $(BUILD)/elab/$*.log"; exit 1; }
 	@awk -v build=$* -v flat="$(call elab_flat,$*)" -v shared="$(words $(call elab_blackbox,$*))" \
+	  -v tables="$$(sed -n 's/^elab result: //p' $(BUILD)/elab/$*.log)" \
 	  '/^=== .* ===$$/ && !/design hierarchy/ { modules++ } \
 	  /^=== design hierarchy ===/ { top = 1 } \
 	  (top || flat) && /^ +[0-9]+ +cells$$/ && !cells { cells = $$1 } \
 	  END { if (!cells) { printf "error: elab %s: no cell count\n", build; exit 1 } \
-	    printf "elab %s: %s%d cells%s; no latch, loop, undriven or multiply driven net\n", build, \
-	      flat ? "" : modules " modules, ", cells, flat ? ", flat" : shared ? ", " shared " shared units as black boxes" : "" }' \
+	    if (flat && tables == "") { printf "error: elab %s: no result of the geometry table check\n", build; exit 1 } \
+	    printf "elab %s: %s%d cells%s; no latch, loop, undriven or multiply driven net%s\n", build, \
+	      flat ? "" : modules " modules, ", cells, flat ? ", flat" : shared ? ", " shared " shared units as black boxes" : "", \
+	      tables == "" ? "" : "; " tables }' \
 	  $(BUILD)/elab/$*.stat
 
 # tests

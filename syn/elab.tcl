@@ -34,6 +34,32 @@ yosys scc -expect 0
 yosys log "elab check: undriven and multiply driven nets, initial values"
 yosys check -assert -noinit -nolatches
 
+# the geometry tables keep their content through a reset, so an asynchronous
+# clear that races a write must not move any table macro input
+if {[info exists ::env(ELAB_FLAT)]} {
+  yosys log "elab check: asynchronous resets at the geometry table inputs"
+
+  # one wide and one narrow macro per link pair
+  yosys select -assert-count 9 t:RM_IHPSG13_1P_256x64_c2_bm_bist
+  yosys select -assert-count 9 t:RM_IHPSG13_1P_256x8_c3_bm_bist
+
+  # the cone follows whole wires and cells, so a flop that only shares a bus
+  # with a table input is named too
+  yosys select -set table_cone \
+    t:RM_IHPSG13_1P_256x64_c2_bm_bist t:RM_IHPSG13_1P_256x8_c3_bm_bist %u %ci1:-\[A_CLK\] %cie*
+  yosys select -set table_flops @table_cone %ci1:+\[Q\] @table_cone %d
+  yosys select -assert-min 1 @table_flops
+
+  yosys select -set async_flops t:\$adff* t:\$aldff* t:\$dffsr* \
+    t:\$_DFF_???_ t:\$_DFFE_????_ t:\$_ALDFF* t:\$_DFFSR*
+  yosys select -assert-none @table_flops @async_flops %i
+
+  # no input port either, the block's own rst_ni included
+  yosys select -assert-none @table_cone i:* %i
+
+  yosys log "elab result: 18 geometry table macros, none with an asynchronous reset at its inputs"
+}
+
 # the frontend ties a variable that nothing assigns to x through a buffer
 yosys log "elab check: variables never assigned"
 yosys setundef -anyseq
