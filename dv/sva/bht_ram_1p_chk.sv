@@ -31,13 +31,17 @@ module bht_ram_1p_chk #(
   // cut a write short or send it to another entry.
   realtime edge_time;
 
+  // the testbench's upsets of flops in front of the macro land between edges, and it sets this
+  // to the time of each
+  realtime upset_time = -1.0;
+
   // the edge time is known before the flops in front of the macro change in the same time step
   // verilator lint_off BLKSEQ
   always @(posedge clk_i) edge_time = $realtime;
   // verilator lint_on BLKSEQ
 
   always @(req_i or we_i or addr_i or wdata_i) begin : inputs_at_edges
-    if (edges_q != '0 && $realtime != edge_time) begin
+    if (edges_q != '0 && $realtime != edge_time && $realtime != upset_time) begin
       $error("%m: inputs changed %0t after a rising edge, request %b write %b address %0d",
              $realtime - edge_time, req_i, we_i, addr_i);
     end

@@ -127,6 +127,13 @@
     target = target ^ ({{($bits(target) - 1) {1'b0}}, 1'b1} << bit_index); \
   end
 
+// a flop in front of a table macro, whose edge check is told of the upset
+`define BHT_UPSET_FRONT_FLIP(p, field) \
+  begin \
+    `BHT_UPSET_GEOM(p).u_lut.u_chk.upset_time = $realtime; \
+    `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(p).field) \
+  end
+
 interface bht_upset_if (
     input logic clk
 );
@@ -387,7 +394,10 @@ interface bht_upset_if (
 `ifndef BHT_GATE_bht_regfile
       "status_id": `BHT_UPSET_FLIP(`BHT_UPSET_DUT.u_regfile.event_id_q)
       "counters": `BHT_UPSET_FLIP(`BHT_UPSET_COUNTERS)
-      "request_code": `BHT_UPSET_FLIP(`BHT_UPSET_REGFILE.wcode_q)
+      "request_code": begin
+        front_upset_all();
+        `BHT_UPSET_FLIP(`BHT_UPSET_REGFILE.wcode_q)
+      end
 `endif
       "write_back_code": write_back_code_flip(unit, bit_index);
       "scrub_pointer": scrub_pointer_flip(unit, bit_index);
@@ -395,18 +405,33 @@ interface bht_upset_if (
     endcase
   endtask
 
+  // the held request's code word reaches the table macro of every pair
+  task automatic front_upset_all();
+`ifndef BHT_GATE_bht_geom
+    `BHT_UPSET_GEOM(0).u_lut.u_chk.upset_time = $realtime;
+    `BHT_UPSET_GEOM(1).u_lut.u_chk.upset_time = $realtime;
+    `BHT_UPSET_GEOM(2).u_lut.u_chk.upset_time = $realtime;
+    `BHT_UPSET_GEOM(3).u_lut.u_chk.upset_time = $realtime;
+    `BHT_UPSET_GEOM(4).u_lut.u_chk.upset_time = $realtime;
+    `BHT_UPSET_GEOM(5).u_lut.u_chk.upset_time = $realtime;
+    `BHT_UPSET_GEOM(6).u_lut.u_chk.upset_time = $realtime;
+    `BHT_UPSET_GEOM(7).u_lut.u_chk.upset_time = $realtime;
+    `BHT_UPSET_GEOM(8).u_lut.u_chk.upset_time = $realtime;
+`endif
+  endtask
+
   task automatic write_back_code_flip(int pair, int bit_index);
 `ifndef BHT_GATE_bht_geom
     case (pair)
-      0: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(0).writeback_code_q)
-      1: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(1).writeback_code_q)
-      2: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(2).writeback_code_q)
-      3: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(3).writeback_code_q)
-      4: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(4).writeback_code_q)
-      5: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(5).writeback_code_q)
-      6: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(6).writeback_code_q)
-      7: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(7).writeback_code_q)
-      8: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(8).writeback_code_q)
+      0: `BHT_UPSET_FRONT_FLIP(0, writeback_code_q)
+      1: `BHT_UPSET_FRONT_FLIP(1, writeback_code_q)
+      2: `BHT_UPSET_FRONT_FLIP(2, writeback_code_q)
+      3: `BHT_UPSET_FRONT_FLIP(3, writeback_code_q)
+      4: `BHT_UPSET_FRONT_FLIP(4, writeback_code_q)
+      5: `BHT_UPSET_FRONT_FLIP(5, writeback_code_q)
+      6: `BHT_UPSET_FRONT_FLIP(6, writeback_code_q)
+      7: `BHT_UPSET_FRONT_FLIP(7, writeback_code_q)
+      8: `BHT_UPSET_FRONT_FLIP(8, writeback_code_q)
       default: ;
     endcase
 `endif
@@ -415,15 +440,15 @@ interface bht_upset_if (
   task automatic scrub_pointer_flip(int pair, int bit_index);
 `ifndef BHT_GATE_bht_geom
     case (pair)
-      0: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(0).scrub_pointer_q)
-      1: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(1).scrub_pointer_q)
-      2: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(2).scrub_pointer_q)
-      3: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(3).scrub_pointer_q)
-      4: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(4).scrub_pointer_q)
-      5: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(5).scrub_pointer_q)
-      6: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(6).scrub_pointer_q)
-      7: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(7).scrub_pointer_q)
-      8: `BHT_UPSET_FLIP(`BHT_UPSET_GEOM(8).scrub_pointer_q)
+      0: `BHT_UPSET_FRONT_FLIP(0, scrub_pointer_q)
+      1: `BHT_UPSET_FRONT_FLIP(1, scrub_pointer_q)
+      2: `BHT_UPSET_FRONT_FLIP(2, scrub_pointer_q)
+      3: `BHT_UPSET_FRONT_FLIP(3, scrub_pointer_q)
+      4: `BHT_UPSET_FRONT_FLIP(4, scrub_pointer_q)
+      5: `BHT_UPSET_FRONT_FLIP(5, scrub_pointer_q)
+      6: `BHT_UPSET_FRONT_FLIP(6, scrub_pointer_q)
+      7: `BHT_UPSET_FRONT_FLIP(7, scrub_pointer_q)
+      8: `BHT_UPSET_FRONT_FLIP(8, scrub_pointer_q)
       default: ;
     endcase
 `endif
