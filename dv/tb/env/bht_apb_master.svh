@@ -20,6 +20,7 @@ class bht_apb_item;
   longint first_access;
   bit table_access;
   longint table_cycle;
+  bit dropped;
 endclass
 
 class bht_apb_master;
@@ -106,5 +107,16 @@ class bht_apb_master;
 
   function void clear();
     requests.delete();
+  endfunction
+
+  // a master reset with the block abandons its transfer, returns the transfer or null
+  function bht_apb_item drop();
+    bht_apb_item item = current;
+    if (state == ApbIdle) return null;
+    current = null;
+    state = ApbIdle;
+    psel = 1'b0;
+    penable = 1'b0;
+    return item;
   endfunction
 endclass

@@ -28,6 +28,17 @@ class bht_env;
   bit reset_before;
   longint reset_release_cycle = -100;
 
+  // Time steps after the rising edge at which rst_ni falls in the first cycle of a reset, by that
+  // cycle. The clock has ten steps a cycle, the inputs change at step 5 and the outputs are
+  // sampled at step 9. A fall at step 9 comes after that sample, so the edge sees the outputs
+  // already cleared.
+  int reset_fall_step[longint];
+  int fall_step_now;
+
+  // the master leaves its transfer in the second cycle of a reset instead of holding it
+  bit apb_drop_in_reset;
+  int apb_dropped;
+
   // own latency check
   longint t0_of_id[int];
   int checked_events;
@@ -84,12 +95,39 @@ class bht_env;
     return 0;
   endfunction
 
+  function int fall_step(longint c);
+    if (!reset_low(c) || reset_low(c - 1) || !reset_fall_step.exists(c)) return 5;
+    return reset_fall_step[c];
+  endfunction
+
+  // verilator lint_off ZERODLY
+  task fall_after(int delay);
+    fork
+      begin
+        #(delay);
+        vif.rst_ni <= 1'b0;
+      end
+    join_none
+  endtask
+  // verilator lint_on ZERODLY
+
+  function void drop_transfer();
+    bht_apb_item item = apb.drop();
+    if (item == null) return;
+    item.dropped = 1;
+    item.done = 1;
+    apb_dropped++;
+    if (item.begun) model.apb_drop();
+  endfunction
+
   task clock_loop();
     bit [NumLinks-1:0] rx_valid, rx_ctrl;
     word_t rx_data[NumLinks];
     bit [NumOutLinks-1:0] tx_valid, tx_ctrl;
     word_t tx_data[NumOutLinks];
     bht_apb_item item;
+    bit pready;
+    bit data_seen;
     forever begin
       @(negedge vif.clk);
       cycle++;
@@ -97,11 +135,15 @@ class bht_env;
       // inputs of the cycle
       reset_before = reset_now;
       reset_now = reset_low(cycle);
-      vif.rst_ni <= !reset_now;
+      fall_step_now = fall_step(cycle);
+      vif.rst_ni <= !reset_now || fall_step_now > 5;
+      if (fall_step_now > 5 && fall_step_now < 9) fall_after(fall_step_now - 5);
+      if (!reset_now && fall_step(cycle + 1) < 5) fall_after(fall_step(cycle + 1) + 5);
       phy.drive(cycle, rx_valid, rx_ctrl, rx_data);
       vif.rx_valid <= rx_valid;
       vif.rx_ctrl  <= rx_ctrl;
       for (int l = 0; l < NumLinks; l++) vif.rx_data[l] <= rx_data[l];
+      if (apb_drop_in_reset && reset_now && reset_before) drop_transfer();
       apb.step(cycle);
       if (apb.state == bht_apb_master::ApbAccess && !apb.current.begun) begin
         apb.current.begun = 1;
@@ -133,6 +175,14 @@ class bht_env;
       tx_valid = vif.tx_valid;
       tx_ctrl  = vif.tx_ctrl;
       for (int l = 0; l < NumOutLinks; l++) tx_data[l] = vif.tx_data[l];
+      pready = vif.pready;
+      if (fall_step_now == 9) begin
+        vif.rst_ni <= 1'b0;
+        tx_valid = '0;
+        tx_ctrl  = '0;
+        foreach (tx_data[l]) tx_data[l] = '0;
+        pready = 1'b0;
+      end
 
       if (reset_now && !reset_before) begin
         coverage.reset_assert(cycle);
@@ -145,15 +195,17 @@ class bht_env;
         reset_release_cycle = cycle;
       end
       if (reset_now || cycle < reset_release_cycle + 2) begin
-        if (!loopback && (tx_valid != 0 || tx_ctrl != 0 || vif.tx_data != '0))
+        data_seen = 1'b0;
+        foreach (tx_data[l]) data_seen |= tx_data[l] != '0;
+        if (!loopback && (tx_valid != 0 || tx_ctrl != 0 || data_seen))
           fail("output link active in reset");
-        if (!loopback && vif.pready) fail("PREADY high in reset");
+        if (!loopback && pready) fail("PREADY high in reset");
       end
 
       for (int l = 0; l < NumLinks; l++)
       if (rx_valid[l]) model.link_word(l, cycle, rx_ctrl[l], rx_data[l]);
 
-      item = apb.sample(cycle, vif.pready, vif.prdata, vif.pslverr);
+      item = apb.sample(cycle, pready, vif.prdata, vif.pslverr);
       if (item != null) apb_complete(item);
 
       model.end_cycle(cycle);
@@ -420,6 +472,17 @@ class bht_env;
   function void schedule_reset(longint from, longint to);
     reset_from.push_back(from);
     reset_to.push_back(to);
+  endfunction
+
+  // rst_ni falls at a time step of cycle from (1 to 9, see reset_fall_step) and rises with the
+  // inputs of cycle to; a fall before step 5 is set up in the cycle before, so it needs one more
+  // cycle of notice
+  function void schedule_reset_step(longint from, longint to, int step);
+    if (step < 1 || step > 9) $fatal(1, "no time step %0d in a cycle", step);
+    if (from <= cycle + (step < 5 ? 1 : 0))
+      fail($sformatf("reset at step %0d of cycle %0d asked for at cycle %0d", step, from, cycle));
+    schedule_reset(from, to);
+    reset_fall_step[from] = step;
   endfunction
 
   // standard start: reset, table, configuration

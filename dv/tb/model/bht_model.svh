@@ -738,6 +738,21 @@ class bht_model;
     table_state.apb_first  = in_reset ? -1 : (cycle < reset_end ? reset_end : cycle);
   endfunction
 
+  // the master has abandoned the held table access in reset
+  function void apb_drop();
+    table_state.apb_active = 1'b0;
+  endfunction
+
+  // the stored word of an entry that a reset left holding either of two words, as read from the
+  // table by the test
+  function void table_settle(int pair, int index, bit [71:0] code);
+    bit [63:0] data;
+    table_state.stored[pair][index] = code;
+    table_state.known[pair][index]  = 1'b1;
+    void'(bht_model_ecc::decode(code, data));
+    lut_event.entry[pair][index] = data;
+  endfunction
+
   // bits inverted in the stored word of an entry after this cycle's table access
   function void table_flip(longint cycle, int pair, int index, bit [71:0] mask);
     advance(cycle);
