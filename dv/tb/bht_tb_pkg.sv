@@ -25,5 +25,6 @@ package bht_tb_pkg;
   `include "tests/event_counter_tests.svh"
   `include "tests/table_tests.svh"
   `include "tests/upset_tests.svh"
+  `include "tests/reset_table_tests.svh"
   `include "tests/bht_test_list.svh"
 endpackage

@@ -316,6 +316,18 @@ function automatic bht_test create_test(string name, bht_env env);
       bht_upset_recover_counters_test test = new(env);
       return test;
     end
+    "table_write_reset": begin
+      bht_table_write_reset_test test = new(env);
+      return test;
+    end
+    "writeback_reset": begin
+      bht_writeback_reset_test test = new(env);
+      return test;
+    end
+    "reset_first_access": begin
+      bht_reset_first_access_test test = new(env);
+      return test;
+    end
     default: return null;
   endcase
 endfunction
