@@ -42,9 +42,9 @@ pnr-report:
 	    openroad -no_splash -exit syn/pnr/report.tcl > $(PNR_DIR)/$$unit.report.log 2>&1 || true; \
 	  tail -n 1 $(PNR_DIR)/$$unit.report.log > $(PNR_DIR)/$$unit.row; \
 	  if awk -v unit=$$unit 'NF != 16 || $$1 != unit { exit 1 } \
-	      { for (i = 2; i <= 15; i++) if ($$i !~ /^-?[0-9.]+$$/) exit 1 }' $(PNR_DIR)/$$unit.row; then \
+	      { for (i = 2; i <= 15; i++) if ($$i !~ /^-?[0-9.]+$$/ && !(i >= 9 && i <= 12 && $$i == "none")) exit 1 }' $(PNR_DIR)/$$unit.row; then \
 	    cat $(PNR_DIR)/$$unit.row; \
-	    awk '{ for (i = 5; i <= 12; i++) if ($$i < 0) exit 1 } $$13 > 0 || $$14 > 0 { exit 1 }' \
+	    awk '{ for (i = 5; i <= 12; i++) if ($$i != "none" && $$i < 0) exit 1 } $$13 > 0 || $$14 > 0 { exit 1 }' \
 	      $(PNR_DIR)/$$unit.row \
 	      || { echo "error: pnr $$unit: negative slack, DRC violation or unrouted net"; status=1; }; \
 	  else echo "error: pnr $$unit: no report, see $(PNR_DIR)/$$unit.report.log"; status=1; fi; \

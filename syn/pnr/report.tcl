@@ -54,9 +54,26 @@ foreach corner {slow fast} {
   }
 }
 
-# recovery and removal at the asynchronous clear pins
+# recovery and removal at the asynchronous clear pins that rst_ni reaches; a
+# unit whose flops all have their clear tied off has none to report
+set reset_clears 0
+foreach pin [all_registers -async_pins] {
+  set tied 0
+  foreach driver [get_pins -quiet -of_objects [get_nets -of_objects $pin] -filter "direction==output"] {
+    if {[string match sg13g2_tie* [get_property [get_cells -of_objects $driver] ref_name]]} {
+      set tied 1
+    }
+  }
+  if {!$tied} {
+    incr reset_clears
+  }
+}
 foreach corner {slow fast} {
   foreach {check kind} {recovery max removal min} {
+    if {$reset_clears == 0} {
+      lappend slacks none
+      continue
+    }
     set path_end [lindex [find_timing_paths -path_group asynchronous -path_delay $kind \
       -scenes $corner] 0]
     if {$path_end eq ""} {
