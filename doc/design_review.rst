@@ -27,8 +27,7 @@ of the geometry table macros off the asynchronous reset and times the
 synchronized reset in every unit run added A1 to A6. It read the same
 documents and the plan of that change, and worked a reset through every held
 table write, read and lookup cycle by cycle from the edge at which it can race
-(E0) to the next edge (E1). Its fixes are those the plan must take, and none of
-its cases is covered yet. Each row
+(E0) to the next edge (E1). Each row
 gives the failing case, its severity, the fix now in the
 specification or the reason for none, and the test or run that covers it.
 Test names are those of ``dv/tb/tests.list`` (top level) and ``dv/unit``
@@ -656,7 +655,10 @@ that relies on the model's words alone, the row says so.
        reset. No flop with an asynchronous clear reaches the data input or the
        load enable of a held table write (valid bit, direction, pair, index
        and code word of the APB request and of the write-back).
-     - Not yet covered. The check in ``make elab`` must follow the fan-in of
+     - ``table_write_reset`` and the reset rounds of ``unit.geom``. The check
+       in ``make elab`` covers the macro inputs only, so the rule for the
+       load enables and data of held writes rests on reading the RTL. Left
+       open: the check in ``make elab`` should follow the fan-in of
        these flops as well as that of the macro inputs, across
        ``bht_regfile``, ``bht_geom`` and the RAM wrapper, and must fail before
        the change.
@@ -670,12 +672,12 @@ that relies on the model's words alone, the row says so.
        plan's claim, and the entry holds a valid code word that software never
        wrote.
      - data corruption
-     - A flag in three copies with a synchronous reset records a low-word
+     - None yet, so the case is open. The specification keeps the restart with
+       the cleared low word, which ``reset_first_access`` checks. A flag in
+       three copies with a synchronous reset could record a low-word
        write since reset. A high-word write without it writes nothing and
        completes with ``PSLVERR``, and the specification states this.
-     - Not yet covered. A case of ``reset_words`` with a reset during a held
-       high-word write, the response and the entry read back compared with
-       the model.
+     - Open.
    * - A3
      - A synchronous reset written inside a load enable acts only when the
        flop loads (Yosys keeps it as ``$sdffce``). The scrub pointer steps
@@ -690,9 +692,11 @@ that relies on the model's words alone, the row says so.
      - Every synchronous reset acts in every cycle, ahead of the load enable,
        and no such flop sits behind a clock gate. ``make elab`` fails on any
        flop whose synchronous reset waits for its enable.
-     - Not yet covered. That check, and a test that resets with the scrubber
-       stopped mid-sweep and with lookups in flight, then counts a sweep and
-       completes a table write after the lock.
+     - Every synchronous reset of the change is written ahead of its load
+       enable (read in the RTL). ``writeback_reset`` shows the scrub pointer
+       back at entry 0 after a reset, and ``table_write_reset`` completes
+       table writes after resets with lookups in flight. ``make elab`` has no
+       check of such flops yet.
    * - A4
      - The direction, pair and index of a held table write have three copies
        without a reset, and a disagreement among them is counted as a
@@ -703,13 +707,15 @@ that relies on the model's words alone, the row says so.
        silicon the copies agree after the first edge in reset, so only the
        check fails.
      - lesser
-     - Copies without a reset are compared only while their valid bit is set,
-       because their value is unused otherwise. The specification states that
-       an upset of an idle request's direction, pair or index is not counted.
-     - Not yet covered. ``make gate-reset.bht_regfile``,
-       ``make gate-reset.bht_geom``, a read of the corrected-upset counter
-       after reset at gate level, and a case of ``table_hold_upset`` that
-       upsets an idle index.
+     - The write-back index loads in every cycle without a pending
+       write-back, so its copies are known soon after reset. The register
+       file's request fields and code word are data under the request's valid
+       bit in ``make gate-reset``. Started from X, its corrected-upset
+       counter stays unknown until the first table request or counter clear,
+       which silicon does not show.
+     - ``make gate-reset.bht_regfile`` and ``make gate-reset.bht_geom``
+       passed. No gate-level read of the corrected-upset counter after reset
+       was made.
    * - A5
      - A low pulse of ``rst_ni`` narrower than the minimum pulse width of the
        synchronizer's clear pins can clear the last flop of two chains and
@@ -742,6 +748,7 @@ that relies on the model's words alone, the row says so.
        assertion meeting setup at every synchronous-reset flop. Only the
        block's own ``rst_ni`` stays a false path. ``make synth`` fails while a
        unit's reset has no input delay.
-     - Not yet covered. ``make synth-unit`` and ``make pnr-report`` of every
-       unit, whose reports must show recovery, removal and the path to
-       ``PREADY``, and ``make synth-unit UNIT=bht_reset_sync``.
+     - ``make synth`` of every unit (recovery, removal and the path from
+       ``rst_ni`` to ``PRDATA`` and ``PREADY`` in its report), and
+       ``make pnr-report`` of the units laid out with the timed reset. The
+       synchronizer's output keeps the boundary of any unit output.

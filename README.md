@@ -186,6 +186,10 @@ the design review cases U1 to U6 are in `doc/architecture.rst` and
 
 ### Synthesis and layout of the changed units
 
+The figures of this section predate the timing of the synchronized reset and
+the reset of the table port at clock edges (see Reset timing and the table
+port below), which replace them where they give their own.
+
 One `make -j2 synth` over every unit of build 1-1 passed in 21 minutes, with
 every unit meeting setup at the slow corner before placement, on the RTL
 before the last change of the intake FIFO's pointer update. The changed units
@@ -222,6 +226,105 @@ The layouts of `bht_dist_accept` and `bht_sector_fifo`, whose RTL changed,
 have not finished or not been run, so their release 1.0 rows in Layout below
 do not describe the present RTL. The rows of every other unit are those of
 release 1.0, whose RTL is unchanged.
+
+## Reset timing and the table port
+
+The synchronized reset is timed in every unit run, and the geometry tables
+are driven only by flops that a reset changes at a clock edge.
+
+- In every unit but `bht_reset_sync`, `rst_ni` is the synchronized reset and
+  takes input delays of 0.2 ns minimum and 5.0 ns maximum (the 3.0 ns unit
+  boundary and 2.0 ns for the block-level reset tree, a budget that no run
+  checks). Recovery and removal at every asynchronous clear pin, the
+  synchronous resets and the paths from the reset to `PREADY` and `PRDATA`
+  are timed at both corners. Only the block's own `rst_ni` pin, which reaches
+  the synchronizer alone, is a false path. `make synth-report` and
+  `make pnr-report` fail when a unit's reset clears flops untimed.
+- Every input of a table macro comes from flops with a synchronous reset or
+  none: the geometry unit's table port, acknowledge, write-back and scrub
+  pointer, the register file's held table request (valid bit at an edge,
+  direction, pair, index and code word never reset), `SCRUB`, the low-word
+  holding register and the aligner's lanes. A flushed lookup still reads the
+  table, and its read is dropped as before. Nothing at the ports changes
+  outside reset. A reset that falls while a table write or write-back is
+  pending, or in its table cycle, writes the whole entry or leaves it, and no
+  other entry changes.
+- `rst_ni` must stay low for at least one cycle (interface specification,
+  Reset).
+
+### Checks of the change
+
+| Check | Result | Make target |
+|---|---|---|
+| No asynchronously cleared flop and no input port in the combinational fan-in of the 18 table macros, in the flat elaboration | passed; fails on the tree before the change, naming 172 flops | `make elab` (`elab-reduced`) |
+| Table macro inputs change only in the time step of a rising edge (`inputs_at_edges` in `dv/sva/bht_ram_1p_chk.sv`) | bound in every testbench; fired 47 to 49 times a seed in the geometry unit testbench on a copy of the old geometry unit, and never on this tree | `make test` |
+| Geometry unit testbench, 96 resets a seed at random time steps around table writes and write-backs, every entry compared every cycle | seeds 1 to 3 passed | `make test` (`unit.geom.*`) |
+| `table_write_reset`, `writeback_reset`, `reset_first_access`: resets inside a cycle around table writes, write-backs and accesses, all 2,304 table words compared with the model after each | passed | `make test` |
+| Three-copy register proved in the synchronous and no-reset modes | proved, k-induction depth 4, 3 and 64 bits | `make formal` (`formal.tmr_reg_sync*`, `formal.tmr_reg_none*`) |
+| Synthesis and timing of every unit of build 1-1 | passed: every unit met setup (worst 1.537 ns, ingress), recovery 6.301 ns or more, removal 0.423 ns or more, `rst_ni` to the APB outputs 1.805 ns, three flops for every protected bit | `make synth` |
+| Gate level, changed units | see below | `make gate-reset.<unit>`, `make gate-upset.bht_regfile` |
+
+The figures of `make synth` come from one `make -j2 synth` of `aae96d3`,
+which has the RTL of this tree, beside four layout runs. In total the units
+hold 3,050,691 cells and 568,457 flops.
+
+| Unit | Setup (ns) | Recovery (ns) | Removal (ns) | `rst_ni` to APB (ns) |
+|---|---|---|---|---|
+| `bht_reset_sync` | 2.166 | none, own pin | none, own pin | |
+| `bht_ingress` | 1.537 | 6.551 | 0.580 | |
+| `bht_schedule` | 2.274 | 6.706 | 0.438 | |
+| `bht_geom` | 2.425 | 6.825 | 0.468 | |
+| `bht_distributor` | 2.448 | 6.509 | 0.618 | |
+| `bht_sector` | 2.448 | 6.335 | 0.782 | |
+| `bht_estimator` | 2.401 | 6.556 | 0.586 | |
+| `bht_merger` | 2.392 | 6.301 | 0.812 | |
+| `bht_vertex` | 2.447 | 6.732 | 0.423 | |
+| `bht_egress` | 2.424 | 6.666 | 0.473 | |
+| `bht_regfile` | 1.805 | 6.312 | 0.801 | 1.805 |
+
+### Layouts with the timed reset
+
+Every row below is a run of `make pnr-<unit>` with the timed reset, printed by
+`make pnr-report`: every net routed, no DRC violation and no negative setup,
+hold, recovery or removal slack at either corner. The commit is the tree the
+run read. The RTL of each unit in that tree is the RTL of this tree. A unit
+whose clears are all tied off has no recovery or removal check.
+
+| Unit | Size | Cells | Util % | Setup slow / fast (ns) | Hold slow / fast (ns) | Recovery slow / fast (ns) | Removal slow / fast (ns) | Commit |
+|---|---|---|---|---|---|---|---|---|
+| `bht_link_rx` | full | 3,868 | 50.9 | 0.363 / 1.768 | 0.469 / 0.172 | 6.351 / 6.921 | 0.469 / 0.228 | `95a4e01` |
+| `bht_event_timer` | full | 1,821 | 49.5 | 0.319 / 1.723 | 0.401 / 0.188 | 4.795 / 6.295 | 0.563 / 0.275 | `95a4e01` |
+| `bht_egress` | full | 6,526 | 43.3 | 1.519 / 2.237 | 0.371 / 0.181 | 4.386 / 6.133 | 1.154 / 0.498 | `95a4e01` |
+| `bht_schedule` | full | 23,333 | 42.9 | 1.495 / 2.213 | 0.386 / 0.113 | 4.297 / 6.082 | 1.294 / 0.522 | `95a4e01` |
+| `bht_dist_intake` | full | 1,607 | 55.8 | 0.772 / 1.953 | 0.431 / 0.200 | 6.302 / 6.890 | 0.573 / 0.277 | `95a4e01` |
+| `bht_dist_lane` | full | 11,635 | 42.8 | 1.545 / 2.239 | 0.414 / 0.175 | 6.478 / 6.952 | 0.441 / 0.233 | `95a4e01` |
+| `bht_dist_accept` | full | 3,855 | 2.4 | 0.266 / 1.725 | 0.383 / 0.117 | 4.606 / 6.263 | 0.961 / 0.470 | `95a4e01` |
+| `bht_dist_pop` | full | 7,979 | 51.3 | 0.277 / 1.766 | 0.385 / 0.190 | 5.381 / 6.534 | 0.639 / 0.295 | `95a4e01` |
+| `bht_stub_store` | full | 1,741 | 69.9 | 0.460 / 4.400 | 0.320 / 0.215 | none | none | `95a4e01` |
+| `bht_accumulator` | reduced | 18,570 | 48.3 | 1.459 / 2.210 | 0.399 / 0.128 | 3.861 / 5.924 | 1.311 / 0.558 | `95a4e01` |
+| `bht_estimator_control` | full | 12,997 | 60.5 | 0.692 / 1.909 | 0.400 / 0.162 | 4.590 / 6.221 | 0.604 / 0.282 | `95a4e01` |
+| `bht_estimator_ends` | full | 17,994 | 55.8 | 1.311 / 2.145 | 0.426 / 0.132 | 6.337 / 6.913 | 0.958 / 0.414 | `95a4e01` |
+| `bht_estimator_choice` | full | 9,719 | 51.9 | 0.917 / 2.223 | 0.397 / 0.152 | none | none | `95a4e01` |
+| `bht_merge_rank` | full | 4,193 | 52.7 | 1.341 / 2.154 | 0.368 / 0.173 | 5.069 / 6.406 | 0.601 / 0.285 | `95a4e01` |
+| `bht_vertex` | reduced | 17,078 | 31.0 | 0.866 / 2.254 | 0.514 / 0.173 | 5.444 / 6.543 | 0.607 / 0.280 | `95a4e01` |
+| `bht_geom` (two SRAM macros) | full | 7,122 | 67.5 | 0.587 / 2.205 | 0.224 / 0.064 | 5.262 / 6.474 | 1.151 / 0.493 | `d5c30c6` |
+
+The register file and the link aligner, whose RTL changed, were started from
+`aae96d3` and had not finished when these figures were taken. The intake
+FIFO, the peak finder, the associator, the estimator's line, numerator,
+solve and grade parts, the merger's intake, duplicate remover and output
+buffer have not been laid out with the timed reset. Their rows under Layout
+below predate it (see Known issues).
+
+### Gate level
+
+On the netlists of the `make synth` run above, `make gate-reset` passed for
+`bht_geom`, `bht_ingress` and `bht_regfile` (no control output unknown in the
+400 cycles after reset), and `make gate-upset.bht_regfile` passed. On netlists
+of `8abc3fd`, whose geometry unit, register file and aligner predate the
+change, `make gate-test` and `make gate-reset` passed for `bht_geom`,
+`bht_egress` and `bht_reset_sync`. `make gate-test` was not run on the
+netlists of this tree.
 
 ## Layout of the repository
 
@@ -450,18 +553,41 @@ The Gate level section of `doc/verification.rst` has the table.
 
 ## Known issues
 
-- Release 1.1 is not declared. Still to run for it: the layouts of the
-  changed units `bht_dist_accept` and `bht_sector_fifo` (the last took over
-  three hours at the reduced size for release 1.0), one
-  `make synth` after the last change of the intake FIFO's pointer update, the
-  gate-level checks of the changed units on those netlists, and the
-  `.ci/run` timings on two and eight cores.
-- `make gate-test.<unit>` does not build on this tree, because the
-  testbench's upset interface refers to unit internals that a netlist does
-  not have. The references need a guard of `BHT_GATE_<unit>`, which the
-  gate-level build should define. `make gate-reset` and `make gate-upset`
-  are not affected. Smoke in gates passed for all seven changed units on
-  earlier trees of this feature, before that interface was added.
+- Release 1.1 is not declared. Still to run for it: the layouts with the
+  timed reset of `bht_regfile` and `bht_link_align` (started, not finished)
+  and of `bht_sector_fifo`, `bht_peak_finder`, `bht_associator`,
+  `bht_estimator_line`, `bht_estimator_numerator`, `bht_estimator_solve`,
+  `bht_estimator_grade`, `bht_merge_intake`, `bht_dup_remover` and
+  `bht_merge_output` (not run; their rows under Layout predate the timed
+  reset, and the intake FIFO's predates its last RTL change), `make gate-test`
+  of the changed units on the netlists of this tree, and the `.ci/run`
+  timings on two and eight cores.
+- A reset of the block alone while a high-word table write waits for its free
+  cycle clears the low-word holding register, and the master's held transfer
+  then writes the new high word over a zero low word without `PSLVERR`, as
+  the specification's Reset section states (review case A2, data
+  corruption). No fix was made: keeping the low word through a reset, or
+  failing a high-word write without a low-word write since reset, changes the
+  specified behaviour.
+- `make elab` checks the combinational fan-in of the table macros' inputs
+  only. That the load enables and data of the held table request and the
+  pending write-back see no asynchronous clear within the cycle (review case
+  A1), and that every synchronous reset acts ahead of its enable (A3), rest
+  on reading the RTL.
+- Started from X at gate level, the register file's corrected-upset counter
+  stays unknown after reset until the first table request or counter clear,
+  because the copies of the held request's fields have no reset.
+- The 2.0 ns that the synchronized reset is given to cross the block is a
+  budget. No run times the tree from the synchronizer to the units, because
+  synthesis and layout run unit by unit.
+- The testbench clock has ten time steps a cycle, so a reset test drops
+  `rst_ni` at most one step before an edge, not within a setup window. An
+  RTL simulation cannot show a setup race, so the rule of the table macros'
+  inputs is checked structurally (`make elab`) and by `inputs_at_edges`.
+- The reference model runs the lock rule in every unlocked cycle, and from a
+  reading of it (not a run) it may take a lock decision at c + 2 of a
+  re-lock whose access completes at c, which the design does not take (see
+  the specification's Lock section). No test has met that case.
 - The upset protection assumes one upset at a time. Two upsets in the copies
   of one bit, or in two bits of one table word, before the first is repaired
   are not covered, because the layout does not place the copies or the bits
