@@ -1190,6 +1190,25 @@ before it may differ only as that table says.
      - Every table word compared with the entries written, with the check
        bits of the specification
      - U2
+   * - ``table_write_reset``
+     - ``rst_ni`` falling at a chosen time step of a cycle while an APB table
+       write waits, in its free cycle f and at f + 1 and f + 2, timer locked
+       and unlocked, master holding or dropping the write
+     - The written entry holds its old or new word with its check bits, every
+       other word of every pair unchanged, a held write completes after the
+       reset as specified
+     - A1, A2
+   * - ``writeback_reset``
+     - ``rst_ni`` falling around the free cycle of a pending write-back found
+       by the scrubber or a lookup
+     - The entry holds the upset or the corrected word, no other word changes,
+       the scrub pointer restarts at 0
+     - A1, A3
+   * - ``reset_first_access``
+     - Register and table accesses in the first cycle out of reset, held over
+       its end or cut by a late fall of ``rst_ni``
+     - Completion cycles and data of the Reset section and the access rules
+     - A2
    * - ``upset_counter``
      - One upset of each three-copy group, two upsets in one cycle, upsets in
        consecutive cycles, a read at each distance from 0 to 7 cycles after an
@@ -1256,6 +1275,16 @@ in. The passes do not show recovery while the interface is at fault, and no
 upset test has yet checked the design.
 
 The cover points of the upset tests are in the Cover points section.
+
+Elaboration check
+-----------------
+
+The flat elaboration of the reduced size (``make elab``, ``elab-reduced``)
+takes the combinational fan-in of the inputs of the 18 geometry table macros,
+up to the first flops, and fails when it holds a flop with an asynchronous
+reset or an input port (the block's ``rst_ni`` among them). It also fails
+unless it finds nine macros of each kind. On the tree before the table port
+was reset at clock edges it named 172 flops.
 
 Bound checkers
 --------------
@@ -1493,8 +1522,8 @@ their checkers start after the first three clock edges.
        unchanged until its acknowledge (``request_held``), matches the
        waiting access (``request_of_access``), is raised once, in the first
        access cycle (``request_once``), stays unchanged while ``PREADY`` is
-       low (``request_stable_while_waiting``) and is zero while idle
-       (``request_idle_zero``). Its code word is the code of ``PWDATA`` and
+       low (``request_stable_while_waiting``) and changes its fields only when a
+       request starts (``request_fields_at_start``). Its code word is the code of ``PWDATA`` and
        the held low word (``request_code``). A table write completes in its
        acknowledge cycle and a table read two cycles later with the pair's
        data, and no request is raised while a read is in the decoder
@@ -1527,7 +1556,10 @@ their checkers start after the first three clock edges.
        ``corrected_to_nearest``, ``uncorrectable_without_single``).
    * - ``bht_ram_1p_chk``
      - none
-     - Every access lies inside the array (``address_in_range``).
+     - Every access lies inside the array (``address_in_range``). The
+       request, write enable, address and data change only in the time step
+       of a rising edge (``inputs_at_edges``), apart from the testbench's own
+       upsets of the flops in front of the table, which it marks.
    * - ``bht_ram_1r1w_chk``
      - none
      - No read meets a write to the same address, where the macro returns
@@ -2001,6 +2033,15 @@ failure.
      - unbounded, k-induction of depth 4
    * - ``tmr_reg_wide``
      - ``bht_tmr_reg`` of 64 bits
+     - smtbmc, yices
+     - unbounded, k-induction of depth 4
+   * - ``tmr_reg_sync``, ``tmr_reg_sync_wide``
+     - ``bht_tmr_reg`` of 3 and 64 bits with ``ResetMode`` ``ResetSync``
+     - smtbmc, yices
+     - unbounded, k-induction of depth 4
+   * - ``tmr_reg_none``, ``tmr_reg_none_wide``
+     - ``bht_tmr_reg`` of 3 and 64 bits with ``ResetMode`` ``ResetNone``,
+       compared once written
      - smtbmc, yices
      - unbounded, k-induction of depth 4
 
