@@ -318,11 +318,28 @@ checked before the write and dropped on any error. The scrubber reads one entry 
 ``SCRUB.ENABLE`` is set. The geometry and distributor document gives the
 cycle rules.
 
+Reset of the table port
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The tables keep their content through a reset, and the internal reset asserts
+between clock edges. Every flop whose output reaches an input of a table macro
+through logic therefore takes the reset at a clock edge or not at all, so the
+macro inputs move only at edges and a write in the cycle the reset arrives is
+done whole. Those are the geometry unit's acknowledge, read bookkeeping,
+write-back and scrub pointer, the register file's held request, ``SCRUB``,
+holding register and read wait, and the aligner's lanes. The valid bits of a
+held write (request and write-back) are reset at an edge, and their direction,
+pair, index and code word are never reset and load only from such flops, so an
+edge at which the reset races can repeat a pending write but not alter it. The
+timer's flush leaves the table request, and a flushed lookup reads the table
+without being counted. ``make elab`` checks the rule on the macro inputs.
+
 Three copies
 ~~~~~~~~~~~~
 
 ``bht_tmr_reg`` holds a register of ``Width`` bits in three copies with a
-common reset value (``ResetValue``). In every cycle each copy loads ``d_i``
+common reset value (``ResetValue``), taken asynchronously, at a clock edge or
+not at all (``ResetMode``). In every cycle each copy loads ``d_i``
 when ``we_i`` is high and the majority of the copies otherwise, so an upset of
 one copy is outvoted at once and repaired at the next edge. ``q_o`` is the
 majority and ``upset_o`` is high while the copies disagree. A unit that holds
