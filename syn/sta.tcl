@@ -22,6 +22,17 @@ read_sdc $::env(SDC_FILE)
 # timed with a slew no layout would have.
 repair_design -pre_placement
 
+# one line: the label, then the slack, start and end of the path, or none
+proc report_path {report label path_end} {
+  if {$path_end eq ""} {
+    puts $report "$label none"
+  } else {
+    puts $report "$label [format %.3f [get_property $path_end slack]]\
+      [get_full_name [get_property $path_end startpoint]]\
+      [get_full_name [get_property $path_end endpoint]]"
+  }
+}
+
 set report [open $out_dir/timing.txt w]
 
 # ports wired to the block's pins, as in the sdc
@@ -95,13 +106,7 @@ foreach {group from to} {
   if {!($from eq "pins" && $pins eq "") && !($to eq "pin_outputs" && $pin_outputs eq "")} {
     set path_end [lindex [find_timing_paths {*}$args -path_delay max] 0]
   }
-  if {$path_end eq ""} {
-    puts $report "group $group none"
-  } else {
-    puts $report "group $group [format %.3f [get_property $path_end slack]]\
-      [get_full_name [get_property $path_end startpoint]]\
-      [get_full_name [get_property $path_end endpoint]]"
-  }
+  report_path $report "group $group" $path_end
 }
 
 # worst setup slack at each output of the block
@@ -126,13 +131,7 @@ foreach {check args} [list \
     continue
   }
   set path_end [lindex [find_timing_paths {*}$args] 0]
-  if {$path_end eq ""} {
-    puts $report "reset $check none"
-  } else {
-    puts $report "reset $check [format %.3f [get_property $path_end slack]]\
-      [get_full_name [get_property $path_end startpoint]]\
-      [get_full_name [get_property $path_end endpoint]]"
-  }
+  report_path $report "reset $check" $path_end
 }
 close $report
 
