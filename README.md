@@ -263,6 +263,7 @@ are driven only by flops that a reset changes at a clock edge.
 | Three-copy register proved in the synchronous and no-reset modes | proved, k-induction depth 4, 3 and 64 bits | `make formal` (`formal.tmr_reg_sync*`, `formal.tmr_reg_none*`) |
 | Synthesis and timing of every unit of build 1-1 | passed: every unit met setup (worst 1.537 ns, ingress), recovery 6.301 ns or more, removal 0.423 ns or more, `rst_ni` to the APB outputs 1.805 ns, three flops for every protected bit | `make synth` |
 | Gate level, changed units | see below | `make gate-reset.<unit>`, `make gate-upset.bht_regfile` |
+| `.ci/run` on a fresh clone of `ab8ecbd` (the RTL and tests of this tree), empty `HOME`, eight cores shared with four layout runs and `make synth` | 178 runs passed, none failed, 13 skipped or listed; mutants 39 killed, 9 proved, 2 waived, none surviving; coverage 97.2% of lines and 97.0% of branches; 41 minutes | `make ci` |
 
 The figures of `make synth` come from one `make -j2 synth` of `aae96d3`,
 which has the RTL of this tree, beside four layout runs. In total the units
