@@ -26,5 +26,6 @@ package bht_tb_pkg;
   `include "tests/table_tests.svh"
   `include "tests/upset_tests.svh"
   `include "tests/reset_table_tests.svh"
+  `include "tests/reset_random_tests.svh"
   `include "tests/bht_test_list.svh"
 endpackage

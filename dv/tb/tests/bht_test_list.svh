@@ -328,6 +328,10 @@ function automatic bht_test create_test(string name, bht_env env);
       bht_reset_first_access_test test = new(env);
       return test;
     end
+    "reset_random": begin
+      bht_reset_random_test test = new(env);
+      return test;
+    end
     default: return null;
   endcase
 endfunction
