@@ -90,9 +90,10 @@ Reset
 ~~~~~
 
 ``rst_ni`` is synchronized inside the block and must stay low for at least
-one cycle. The block is in reset while ``rst_ni`` is low and for the first two
-rising edges after it rises, so the first cycle out of reset is the third
-cycle with ``rst_ni`` high. In reset:
+one cycle. A shorter low pulse is outside these rules, and the internal reset
+may then end unresolved. The block is in reset while ``rst_ni`` is low and for
+the first two rising edges after it rises, so the first cycle out of reset is
+the third cycle with ``rst_ni`` high. In reset:
 
 * ``tx_valid_o`` is low and ``tx_ctrl_o`` and ``tx_data_o`` are zero. Low
   ``rst_ni`` clears them asynchronously, so an output frame stops in the cycle
@@ -108,10 +109,12 @@ cycle with ``rst_ni`` high. In reset:
   whole entry with its check bits or leaves the entry as it was, and no other
   entry changes.
 
-An APB access in the first cycle out of reset completes normally. A header
-word in that cycle, or in the next D - 1 cycles (D, the skew budget, is 8), is
-never taken as the lock point, although it is counted in the windows that the
-lock rule compares (see the event timer).
+A high-word table write that the master holds over a reset writes its high
+word with a zero low word and completes without ``PSLVERR``, because the reset
+clears the low-word holding register. A header word in the first cycle out of
+reset, or in the next D - 1 cycles (D, the skew budget, is 8), is never taken
+as the lock point, although it is counted in the windows that the lock rule
+compares (see the event timer).
 
 Input links
 -----------
@@ -1059,8 +1062,7 @@ A re-lock whose access completes at cycle c makes no lookup from cycle c + 2
 on. Lookups up to c + 1 are made, and the re-lock drops those in flight with
 their table drops and trailer flags, but not their finds, which are counted,
 recorded and queue a write-back as for any read. The scrubber, a pending
-write-back and a pending table access are not affected by a re-lock. A reset
-clears the pending write-back, the scrub pointer and ``SCRUB``.
+write-back and a pending table access are not affected by a re-lock.
 
 The staging and active sets, ``COMMIT_PENDING``, ``SCRUB``, the low-word
 holding register, the pending APB table access (its valid bit, direction, pair
@@ -1244,7 +1246,8 @@ Requests that meet
    * - Commit while one copy of the staging set is upset
      - the majority is committed
    * - Reset during a scrub sweep or a pending write-back
-     - both are dropped, the pointer returns to 0 and ``SCRUB`` to 0
+     - the write-back writes the whole entry or is dropped (see Reset), the
+       scrub pointer returns to entry 0 and ``SCRUB`` to 0
    * - Re-lock during a scrub sweep or a pending write-back
      - neither is affected
    * - Counter read while events are in flight
