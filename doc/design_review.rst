@@ -564,10 +564,9 @@ that relies on the model's words alone, the row says so.
      - The synchronizer has three chains and the internal reset is their
        majority. A disagreement of the chains is counted as a corrected upset.
      - ``upset_reset_chain`` (one chain upset under traffic, no effect on any
-       output or register), which has run and fails in the testbench's upset
-       interface before the design is checked, so the case is open. ``make
-       gate-upset.bht_reset_sync`` (each flop of each chain in the netlist)
-       has run and passed.
+       output or register), which passes in ``make test``, and ``make
+       gate-upset.bht_reset_sync`` (each flop of each chain in the netlist),
+       which has run and passed.
    * - U2
      - The pending write-back's valid bit is set by an upset after its
        write-back has completed or been cancelled, or its index changes in the
@@ -581,9 +580,7 @@ that relies on the model's words alone, the row says so.
        checked before a write-back, which is dropped on any error.
      - ``table_hold_upset`` (upsets of the pending write-back's valid bit,
        index and data and of a held APB request, the table read back and
-       compared with the model), which has run and fails because the
-       testbench's table upset does not reach the table, so the case is
-       open.
+       compared with the model), which passes in ``make test``.
    * - U3
      - The output header has no spare bit, so a flag for a stub dropped on an
        uncorrectable entry would change a release 1.0 field, for example
@@ -593,9 +590,7 @@ that relies on the model's words alone, the row says so.
        an event without such a drop are the same as in release 1.0.
      - ``table_upset_double`` (two wrong bits in an entry that a stub uses,
        the trailer flag and the counters compared with the model) and every
-       release 1.0 test unchanged. ``table_upset_double`` has run and fails in
-       the testbench's upset interface, so the case is open. The release 1.0
-       tests were not run again here.
+       release 1.0 test unchanged, all of which pass in ``make test``.
    * - U4
      - In a sparse fill window, an upset of an intake FIFO head pointer
        exposes entries of the previous event with the other parity. Nothing
@@ -609,11 +604,10 @@ that relies on the model's words alone, the row says so.
        gone.
      - ``upset_fifo_pointers`` (each pointer upset under full traffic, every
        output unchanged) and one recovery test for each unprotected group of
-       that list (``upset_recover_link`` and the seven after it). All have
-       run. ``upset_fifo_pointers`` and three recovery tests fail in the
-       testbench's upset interface, and five recovery tests pass, but with
-       that interface at fault their passes do not show recovery, so the case
-       is open.
+       that list (``upset_recover_link`` and the seven after it). All pass in
+       ``make test`` except ``upset_recover_link``, a listed known issue,
+       because an upset of a link receiver's fill count is not repaired within
+       the bound of two events. The case stays open for that group.
    * - U5
      - A module has stubs in stub cycles 29 and 31 and one wrong bit in its
        entry. The first find is written back in the first free cycle, and the
@@ -624,9 +618,7 @@ that relies on the model's words alone, the row says so.
        pipeline, as an APB table write does.
      - ``table_double_find`` (two lookups of one upset entry at the end of an
        event, a correction count of 1) and the cases of the ``geom`` unit
-       testbench for finds that meet a write. The unit testbench has run and
-       passed on seeds 1 to 3. ``table_double_find`` has run and fails in the
-       testbench's upset interface, so the case is open.
+       testbench for finds that meet a write, which pass in ``make test``.
    * - U6
      - An APB table read has no spare pipeline stage for the decoder unless
        the register file gives up its registered outputs.
@@ -635,8 +627,7 @@ that relies on the model's words alone, the row says so.
        read completes at f + 3, one cycle later than in release 1.0.
      - ``table_read_timing`` (table reads at every phase of a period, their
        completion checked by the APB master against the access rules), which
-       has run and fails on reads of upset entries, whose upsets do not reach
-       the table, so the case is open.
+       passes in ``make test``.
    * - A1
      - A high-word write of entry i has its first access cycle end at E0, and
        the reset reaches the low-word holding register just before E0. The
@@ -672,12 +663,13 @@ that relies on the model's words alone, the row says so.
        plan's claim, and the entry holds a valid code word that software never
        wrote.
      - data corruption
-     - None yet, so the case is open. The specification keeps the restart with
-       the cleared low word, which ``reset_first_access`` checks. A flag in
-       three copies with a synchronous reset could record a low-word
-       write since reset. A high-word write without it writes nothing and
-       completes with ``PSLVERR``, and the specification states this.
-     - Open.
+     - None. The specification states the restart with a cleared low word.
+       A flag in three copies with a synchronous reset could record a
+       low-word write since reset, so that a high-word write without it
+       writes nothing and completes with ``PSLVERR``. That would change the
+       specification.
+     - ``table_write_reset`` and ``reset_first_access`` check the specified
+       restart. The case stays open.
    * - A3
      - A synchronous reset written inside a load enable acts only when the
        flop loads (Yosys keeps it as ``$sdffce``). The scrub pointer steps
