@@ -1013,7 +1013,10 @@ specification. The mutants of a unit run against its testbench.
        APB reads, code errors in APB write data, the requests that meet of the
        interface specification, a flush and a reset among finds and
        write-backs, upsets of one copy of the write-back state, and random
-       traffic with upsets
+       traffic with upsets. 96 resets a seed in the cycle before, of or after
+       a table write or write-back, half of them one time step before the
+       edge that ends the cycle and half at a random step, with every entry
+       compared with the model in every cycle
    * - ``distributor``
      - sector distributor and intake FIFOs
      - 72 copies in the last eight stub cycles, 72 in the first eight of
@@ -1190,25 +1193,6 @@ before it may differ only as that table says.
      - Every table word compared with the entries written, with the check
        bits of the specification
      - U2
-   * - ``table_write_reset``
-     - ``rst_ni`` falling at a chosen time step of a cycle while an APB table
-       write waits, in its free cycle f and at f + 1 and f + 2, timer locked
-       and unlocked, master holding or dropping the write
-     - The written entry holds its old or new word with its check bits, every
-       other word of every pair unchanged, a held write completes after the
-       reset as specified
-     - A1, A2
-   * - ``writeback_reset``
-     - ``rst_ni`` falling around the free cycle of a pending write-back found
-       by the scrubber or a lookup
-     - The entry holds the upset or the corrected word, no other word changes,
-       the scrub pointer restarts at 0
-     - A1, A3
-   * - ``reset_first_access``
-     - Register and table accesses in the first cycle out of reset, held over
-       its end or cut by a late fall of ``rst_ni``
-     - Completion cycles and data of the Reset section and the access rules
-     - A2
    * - ``upset_counter``
      - One upset of each three-copy group, two upsets in one cycle, upsets in
        consecutive cycles, a read at each distance from 0 to 7 cycles after an
@@ -1261,20 +1245,48 @@ the last of those events has left, and compares every later event word by
 word. The upsets are spaced so that four events with the assertions on come
 between the last allowed event of one upset and the next upset.
 
-Each of these 20 tests was run once on build 1-1, with ``make
-top.1-1.N``, on the tree of the upset protection before the intake FIFO took
-event tags. Five passed (``upset_recover_link``, ``upset_recover_idle``,
-``upset_recover_fifo``, ``upset_recover_data`` and ``upset_recover_control``)
-and fifteen failed. Every failure comes from the upset interface of the
-testbench, whose process makes a flip of another kind, group or unit than the
-test asked for (a table flip is made as a copy flip of no group, and a copy
-flip as a table flip of a pair above 8), or from a table upset that therefore
-never reached the RAM model. ``table_upset_single``, ``table_double_find`` and
-``upset_reset_chain`` failed the same way when run again after the tags came
-in. The passes do not show recovery while the interface is at fault, and no
-upset test has yet checked the design.
+Every test of this table passes in ``make test`` except
+``upset_recover_link``, which is a listed known issue. The cover points of the
+upset tests are in the Cover points section.
 
-The cover points of the upset tests are in the Cover points section.
+Reset tests
+~~~~~~~~~~~
+
+The reset tests let ``rst_ni`` fall at a chosen time step inside a cycle,
+late in the cycle more often than not, around table writes, write-backs and
+APB accesses. After each reset they compare every word of the nine tables
+(2,304 words) with the model, where the entry that the reset met must hold its
+old or its new word with its check bits, and they end with twelve full events
+compared word by word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 28 12
+
+   * - Test
+     - Stimulus
+     - Own checks
+     - Review
+   * - ``table_write_reset``
+     - ``rst_ni`` falling at a chosen time step of a cycle while an APB table
+       write waits, in its free cycle f and at f + 1 and f + 2, timer locked
+       with the stub traffic stopped at the reset and unlocked, master
+       holding or dropping the write
+     - The written entry holds its old or new word with its check bits, every
+       other word of every pair unchanged, a held write completes after the
+       reset as specified
+     - A1, A2, A3
+   * - ``writeback_reset``
+     - ``rst_ni`` falling around the free cycle of a pending write-back found
+       by the scrubber or a lookup
+     - The entry holds the upset or the corrected word, no other word changes,
+       the scrub pointer restarts at 0
+     - A1, A3
+   * - ``reset_first_access``
+     - Register and table accesses in the first cycle out of reset, held over
+       its end or cut by a late fall of ``rst_ni``
+     - Completion cycles and data of the Reset section and the access rules
+     - A2
 
 Elaboration check
 -----------------
@@ -1543,10 +1555,13 @@ their checkers start after the first three clock edges.
        every period start and the active set while unlocked
        (``cfg_at_period_start``, ``cfg_while_unlocked``).
    * - ``bht_tmr_reg_chk``
-     - units ``ingress``, ``distributor``, ``geom`` and ``backend``
-     - From the first reset on, the majority equals a plain register with the same
-       inputs, and the upset output is high exactly while the copies differ
-       (``q_matches_plain``, ``upset_when_copies_differ``).
+     - units ``ingress``, ``distributor``, ``geom`` and ``backend``, the six
+       ``tmr_reg`` proofs
+     - From the first reset on, the majority equals a plain register with the
+       same inputs, and the upset output is high exactly while the copies
+       differ (``q_matches_plain``, ``upset_when_copies_differ``). In the
+       no-reset mode the majority is compared from the first write after the
+       first reset.
    * - ``bht_ecc_decode_chk``
      - unit ``geom``
      - A zero syndrome leaves the word unchanged and flags nothing, a nonzero
@@ -1555,7 +1570,7 @@ their checkers start after the first three clock edges.
        (``no_error_unchanged``, ``one_outcome_per_error``,
        ``corrected_to_nearest``, ``uncorrectable_without_single``).
    * - ``bht_ram_1p_chk``
-     - none
+     - unit ``geom``
      - Every access lies inside the array (``address_in_range``). The
        request, write enable, address and data change only in the time step
        of a rising edge (``inputs_at_edges``), apart from the testbench's own
@@ -2277,7 +2292,9 @@ depth 4 with a reset value that mixes ones and zeros. Depth 2 is enough for
 the induction step, and depth 4 lets the base case reach the counterexample
 of F13 from reset. In simulation ``bht_tmr_reg_chk`` binds to every wrapper
 and starts checking at the first reset, because the copies and its plain
-register start from random values.
+register start from random values. In the no-reset mode the plain register is
+known, and the majority compared with it, only from the first write after that
+reset.
 
 The proof leaves out the following:
 
@@ -3077,7 +3094,7 @@ Known issues
 ``dv/known_issues.list`` names each test that is expected to fail, as
 ``test`` or ``test@build``, with its reason. ``make test`` reports such a run
 as KNOWN instead of FAIL, and as passing with a note once it passes. A run
-of ``make reduced`` is named ``test@reduced``. The list holds one line.
+of ``make reduced`` is named ``test@reduced``.
 
 .. list-table::
    :header-rows: 1
@@ -3088,6 +3105,11 @@ of ``make reduced`` is named ``test@reduced``. The list holds one line.
      - Without the estimator, z0 comes from the line through the innermost
        and outermost kept stubs, and 92 of 100 events have the vertex bin
        within 2 bins of the truth, against the required 95
+   * - ``upset_recover_link``
+     - An upset of a link receiver's fill count outlasts the aligner's flush
+       at the header read and sets off the receiver's overflow assertion, so
+       the bound of two events in the specification's table of state that
+       outlives an event does not hold for it
 
 Three more limits are known that no listed test shows:
 
