@@ -322,17 +322,24 @@ Reset of the table port
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The tables keep their content through a reset, and the internal reset asserts
-between clock edges. Every flop whose output reaches an input of a table macro
-through logic therefore takes the reset at a clock edge or not at all, so the
-macro inputs move only at edges and a write in the cycle the reset arrives is
-done whole. Those are the geometry unit's acknowledge, read bookkeeping,
-write-back and scrub pointer, the register file's held request, ``SCRUB``,
-holding register and read wait, and the aligner's lanes. The valid bits of a
-held write (request and write-back) are reset at an edge, and their direction,
-pair, index and code word are never reset and load only from such flops, so an
-edge at which the reset races can repeat a pending write but not alter it. The
-timer's flush leaves the table request, and a flushed lookup reads the table
-without being counted. ``make elab`` checks the rule on the macro inputs.
+between clock edges. Two groups of flops therefore take the reset at a clock
+edge or not at all, so that the macro inputs move only at edges and a write in
+the cycle the reset arrives is done whole:
+
+* every flop whose output reaches an input of a table macro through logic.
+  These are the geometry unit's acknowledge, write-back and scrub pointer,
+  the register file's held request and ``SCRUB``, and the aligner's lanes.
+* every flop that feeds the data or the load enable of a held write (the
+  register file's request and the geometry unit's write-back). These are the
+  geometry unit's read bookkeeping and the register file's holding register
+  and read wait.
+
+The valid bits of the held writes are reset at an edge. Their direction,
+pair, index and code word are never reset and load only from the APB ports,
+the table's read data and flops of the two groups, so an edge at which the
+reset races can repeat a pending write but not alter it. The timer's flush
+leaves the table request, and a flushed lookup reads the table without being
+counted.
 
 Three copies
 ~~~~~~~~~~~~
@@ -620,299 +627,231 @@ clear is asynchronous, so it is a false path in ``bht_top`` and
 ``bht_reset_sync``. In every other unit ``rst_ni`` is the synchronized reset.
 It leaves the synchronizer by the boundary like any unit output, and the
 block-level reset tree, which no unit run contains, is given 2.0 ns more. The
-unit's run therefore times its recovery and removal checks, its synchronous
-resets and the paths from the reset to ``PREADY`` and ``PRDATA`` against an
-arrival between 0.2 and 5.0 ns. The tree's 2.0 ns is a budget that no run
-checks. The assertion of the reset is asynchronous by design and is not timed.
+unit's run therefore times the reset against an arrival between 0.2 and 5.0 ns
+after the clock edge. Both edges are timed at every flop with a synchronous
+reset and on the paths to ``PREADY``, ``PRDATA`` and ``PSLVERR``. At an
+asynchronous clear pin only the release is checked, by the recovery and
+removal checks. The tree's 2.0 ns is a budget that no run checks.
 
 Results
 ~~~~~~~
 
-The area table below gives the figures of one copy of each unit, and the
-modules inside a unit are indented beneath it. The storage column is the
-number of flops that the unit documents and the storage plan call for, where
-they give one. Before is the first run of these scripts on the tree that
-still had the shift-register intake FIFO and kept every level of hierarchy.
-The last full-top run, with parallel-prefix adders everywhere and ABC
-buffering against an assumed load, gave 4,066,528 cells and 574,229 flops.
+The area table gives the figures of one copy of each unit from one run of
+``make synth`` on the tree of release 1.0 (``aa52441``), and the modules
+inside a unit are indented beneath it. The storage column is the number of
+flops that the unit documents and the storage plan call for, where they give
+one. The totals of all copies are the sums of the per-copy rows of the units
+times their copies, because the units are mapped one by one and the whole
+block is never mapped at once. The rows of the reset synchronizer, the
+ingress, the schedule, the geometry unit, the distributor, the egress and the
+register file, whose RTL differs from that of release 1.0, do not describe the
+present RTL. In the run of the timing table below, the units of the present
+RTL hold 3,050,691 cells and 568,457 flops in all copies.
 
-The after columns and the timing table come from one run of ``make synth`` on
-the release tree. The totals of all copies are the sums of the per-copy rows
-of the units times their copies, because the units are mapped one by one and
-the whole block is never mapped at once.
-
-.. list-table:: Area per copy at the slow corner, build 1-1, ``make synth``
+.. list-table:: Area per copy at the slow corner, build 1-1, ``make synth`` of release 1.0
    :header-rows: 1
 
    * - Module
      - Copies
-     - Cells before
-     - Cells after
-     - Flops before
-     - Flops after
+     - Cells
+     - Flops
      - Storage
-     - Area after (um2)
+     - Area (um2)
    * - ``bht_reset_sync``
      - 1
      - 3
-     - 3
-     - 2
      - 2
      - 2
      - 105
    * - ``bht_ingress``
      - 1
-     - 70,658
      - 70,773
-     - 13,439
      - 13,532
      - 7,344
      - 1,381,267
    * - \ \ ``bht_link_rx``
      - 18
-     - 2,980
      - 2,981
-     - 523
      - 523
      - 408
      - 57,175
    * - \ \ ``bht_link_align``
      - 1
-     - 16,035
      - 16,132
-     - 3,755
      - 3,847
      -
      - 332,137
    * - \ \ ``bht_event_timer``
      - 1
-     - 986
      - 985
-     - 270
      - 271
      -
      - 19,981
    * - ``bht_schedule``
      - 1
-     - 29,525
      - 7,954
-     - 9,088
      - 3,952
      - 3,225
      - 265,472
    * - ``bht_geom``
      - 9
-     - 2,088
      - 2,222
-     - 527
      - 592
      - SRAM
      - 49,292
    * - ``bht_distributor``
      - 1
-     - 725,117
      - 314,558
-     - 59,392
      - 61,741
      - 55,296
      - 5,905,612
    * - \ \ ``bht_dist_intake``
      - 1
-     -
      - 775
-     -
      - 130
      -
      - 12,711
    * - \ \ ``bht_dist_lane``
      - 9
-     -
      - 6,112
-     -
      - 422
      -
      - 80,474
    * - \ \ ``bht_dist_accept``
      - 1
-     -
      - 1,672
-     -
      - 104
      -
      - 19,869
    * - \ \ ``bht_dist_pop``
      - 1
-     -
      - 2,314
-     -
      - 1,133
      -
      - 75,323
    * - \ \ ``bht_sector_fifo``
      - 8
-     - 83,481
      - 31,849
-     - 6,919
      - 7,072
      - 6,912
      - 634,181
    * - ``bht_sector``
      - 8
-     - 242,956
      - 229,181
-     - 47,723
      - 46,123
      - 37,956
      - 4,408,523
    * - \ \ ``bht_accumulator``
      - 8
-     - 123,592
      - 116,727
-     - 23,906
      - 22,854
      - 20,480
      - 2,060,855
    * - \ \ ``bht_associator``
      - 8
-     - 105,137
      - 98,228
-     - 21,311
      - 20,763
      - 16,804
      - 2,092,722
    * - \ \ ``bht_peak_finder``
      - 8
-     - 14,202
      - 14,203
-     - 2,506
      - 2,506
      - 672
      - 254,756
    * - \ \ ``bht_stub_store``
      - 8
-     - 17
      - 23
-     - 0
      - 0
      - SRAM
      - 189
    * - ``bht_estimator``
      - 4
-     - 65,572
      - 106,706
-     - 8,636
      - 10,917
      -
      - 1,568,192
    * - \ \ ``bht_estimator_control``
      - 4
-     -
      - 5,453
-     -
      - 2,635
      -
      - 177,394
    * - \ \ ``bht_estimator_select``
      - 4
-     - 8,776
      - 54,048
-     - 1,986
      - 4,593
      -
      - 745,837
    * - \ \ ``bht_estimator_regress``
      - 4
-     - 39,665
      - 36,465
-     - 2,824
      - 2,724
      -
      - 493,848
    * - \ \ ``bht_estimator_grade``
      - 4
-     -
      - 10,740
-     -
      - 965
      -
      - 151,113
    * - ``bht_merger``
      - 1
-     - 218,767
      - 267,849
-     - 45,642
      - 56,949
      - 54,272
      - 5,390,988
    * - \ \ ``bht_merge_intake``
      - 1
-     -
      - 52,448
-     -
      - 17,284
      -
      - 1,450,611
    * - \ \ ``bht_dup_remover``
      - 1
-     - 74,388
      - 126,782
-     - 10,229
      - 21,529
      - 20,480
      - 2,115,337
    * - \ \ ``bht_merge_rank``
      - 1
-     -
      - 2,016
-     -
      - 452
      -
      - 39,050
    * - \ \ ``bht_merge_output``
      - 1
-     -
      - 86,603
-     -
      - 17,684
      -
      - 1,785,991
    * - ``bht_vertex``
      - 1
-     - 181,383
      - 69,843
-     - 18,951
      - 5,123
      - 5,350
      - 925,026
    * - \ \ ``bht_event_seq``
      - 1
-     -
      - 42
-     -
      - 8
      -
      - 753
    * - ``bht_egress``
      - 1
-     - 6,528
      - 6,483
-     - 413
      - 418
      -
      - 98,228
    * - ``bht_regfile``
      - 1
-     - 15,162
      - 14,375
-     - 2,869
      - 3,329
      - 3,170
      - 291,843
    * - all copies
      -
-     - 3,471,871
      - 3,032,108
-     - 570,867
      - 563,026
      -
      - 56,243,121
@@ -936,155 +875,97 @@ configuration and one descriptor per slot and a single phase counter, and
 most of its other flops are the copies of the fields that each unit reads at its
 start pulse.
 
-The intake FIFO was a shift register in which every entry selected among nine
-write ports and three shift positions, and every pop enabled all of its
-flops. It is now nine interleaved banks of twelve rows with head and tail
+The intake FIFO is nine interleaved banks of twelve rows with head and tail
 pointers, so that each entry has a single write source and the read ports
-select a row and a bank. This takes 411,000 cells out of the distributor. The
-two oldest entries of each FIFO are held in head registers, so that the pop
-decision and the registered pop ports start from flops. The
-bin function's residuals, which the accumulator does not use, are removed by
-flattening it into its parent.
+select a row and a bank. The two oldest entries of each FIFO are held in head
+registers, so that the pop decision and the registered pop ports start from
+flops.
 
-.. list-table:: Worst slack at the slow corner, build 1-1, ``make synth``
+.. list-table:: Worst slack at the slow corner, build 1-1, ``make synth`` of ``aae96d3``
    :header-rows: 1
 
    * - Unit
      - Setup (ns)
-     - Hold (ns)
-     - Register to register (ns)
-     - Input to register (ns)
-     - Register to output (ns)
-     - Unit outputs from a register
-     - Yosys
-     - OpenROAD
+     - Recovery (ns)
+     - Removal (ns)
+     - ``rst_ni`` to APB (ns)
    * - ``bht_reset_sync``
-     - 2.455
-     - 0.189
-     - 11.818
+     - 2.166
      - none
-     - 2.455
-     - 1 of 1
-     - 0.0 min, 0.0 GB
-     - 0.0 min, 0.1 GB
+     - none
+     -
    * - ``bht_ingress``
      - 1.537
-     - 0.159
-     - 6.810
-     - 3.075
-     - 1.537
-     - 820 of 843
-     - 1.6 min, 0.2 GB
-     - 1.2 min, 0.4 GB
+     - 6.551
+     - 0.580
+     -
    * - ``bht_schedule``
      - 2.274
-     - 0.190
-     - 10.202
-     - 7.890
-     - 2.274
-     - 723 of 3801
-     - 0.1 min, 0.1 GB
-     - 0.2 min, 0.2 GB
+     - 6.706
+     - 0.438
+     -
    * - ``bht_geom``
-     - 1.907
-     - -0.908
-     - 1.907
-     - 8.078
-     - 2.447
-     - 129 of 129
-     - 0.0 min, 0.1 GB
-     - 0.0 min, 0.1 GB
+     - 2.425
+     - 6.825
+     - 0.468
+     -
    * - ``bht_distributor``
      - 2.448
-     - 0.159
-     - 3.965
-     - 3.365
-     - 2.448
-     - 1073 of 1073
-     - 4.3 min, 0.8 GB
-     - 4.3 min, 1.6 GB
+     - 6.509
+     - 0.618
+     -
    * - ``bht_sector``
      - 2.448
-     - -0.889
-     - 5.254
-     - 2.667
-     - 2.448
-     - 530 of 530
-     - 4.9 min, 1.2 GB
-     - 4.6 min, 1.3 GB
+     - 6.335
+     - 0.782
+     -
    * - ``bht_estimator``
      - 2.401
-     - 0.190
-     - 3.695
-     - 6.512
-     - 2.401
-     - 141 of 143
-     - 2.6 min, 0.5 GB
-     - 1.4 min, 0.5 GB
+     - 6.556
+     - 0.586
+     -
    * - ``bht_merger``
-     - 2.384
-     - 0.190
-     - 6.435
-     - 4.245
-     - 2.384
-     - 462 of 714
-     - 7.5 min, 1.6 GB
-     - 3.0 min, 1.5 GB
+     - 2.392
+     - 6.301
+     - 0.812
+     -
    * - ``bht_vertex``
      - 2.447
-     - 0.195
-     - 5.557
-     - 2.924
-     - 2.447
-     - 34 of 34
-     - 1.4 min, 0.4 GB
-     - 0.9 min, 0.4 GB
+     - 6.732
+     - 0.423
+     -
    * - ``bht_egress``
      - 2.424
-     - 0.195
-     - 8.436
-     - 6.431
-     - 2.424
-     - 6 of 6
-     - 0.3 min, 0.1 GB
-     - 0.1 min, 0.1 GB
+     - 6.666
+     - 0.473
+     -
    * - ``bht_regfile``
-     - 2.361
-     - 0.190
-     - 7.804
-     - 4.568
-     - 2.432
-     - 533 of 533
-     - 0.2 min, 0.2 GB
-     - 0.2 min, 0.2 GB
+     - 1.805
+     - 6.312
+     - 0.801
+     - 1.805
 
-Every unit meets setup at 80 MHz. The geometry unit registers its table read
-data, so its worst setup path runs from the macro's read port into the
-transform's second stage, with 1.907 ns to spare. The sector's pop inputs are
-timed at the 3.0 ns boundary of any unit input and reach the accumulator with
-2.667 ns to spare, and its worst setup path runs from the associator's flags
-to the merger with 2.448 ns. The register file's worst setup path runs from
-``PADDR`` to ``PSLVERR`` with 2.361 ns to spare under the pin budget.
-``PREADY`` keeps 2.551 ns from ``PADDR``, and ``PRDATA`` keeps 2.754 ns from
-``PENABLE``. The -0.051 ns from ``PADDR`` to ``PRDATA`` of the last full-top
-run was measured before the read select moved into the APB setup phase.
-
-The hold figures below zero, in the geometry unit and the sector, are the
-1.0 ns hold time of the SRAM macros at the slow corner against an input that
-arrives 0.2 ns after an ideal clock edge. Hold is repaired by the layout flow
-after clock tree synthesis.
+The timing table comes from one run of ``make -j2 synth`` of ``aae96d3``,
+whose RTL is the present one. Every unit meets setup at 80 MHz, and every unit
+but the synchronizer has positive recovery and removal slack at the clears
+that its ``rst_ni`` reaches. The synchronizer's ``rst_ni`` is the block's own
+pin, a false path, and only the register file has APB outputs. The register
+file's worst setup path runs from ``rst_ni`` to the APB outputs, with 1.805 ns
+to spare.
 
 A unit output counts as registered when its worst path starts at a flop or
 macro and passes at most one buffer or inverter. An output without a timing
-path is a constant and is counted apart. The 23 such bits of the ingress are
-bits of the lanes' link numbers that are 0 for both links of their pair, the
-two of the estimator are the upper bits of its sector number, which
-``PipeIndex`` fixes, the 3,078 of the schedule are the configuration fields
-that a unit does not read, which read as zero, and the 252 of the merger are
-bits of its track outputs that tie cells drive. Every other output of
-every unit of build 1-1 leaves a flop, and no output of a unit comes from one
-of its inputs, so every path between two units is timed in the runs of the
-units on either side of the boundary.
+path is a constant and is counted apart. In the ingress these are bits of the
+lanes' link numbers that are 0 for both links of their pair, in the estimator
+the upper bits of its sector number, which ``PipeIndex`` fixes, in the
+schedule the configuration fields that a unit does not read, which read as
+zero, and in the merger bits of its track outputs that tie cells drive. The
+outputs of three-copy registers, such as the register file's held table
+access and ``SCRUB`` and the ingress's period start, flush and lock state,
+leave through the majority gate of their copies. Every other output of every
+unit of build 1-1 leaves a flop, and no output of a unit comes from one of its
+inputs, so every path between two units is timed in the runs of the units on
+either side of the boundary.
 
 The parts of the ingress, the distributor and the merger, which the layout
 takes on their own, do have outputs that come from their inputs. The link
@@ -1105,11 +986,6 @@ The duplicate remover, which the layout takes on its own, registers its
 outcome, so all 385 of its output bits leave flops. ``make synth-unit
 UNIT=bht_dup_remover`` gives 126,337 cells, 21,529 flops, 2.447 ns of setup
 slack and 7.739 ns from register to register.
-
-The Yosys and OpenROAD columns give the run time and peak memory of each
-unit, measured while other jobs shared the machine. The Yosys runs add up to
-23 minutes and the OpenROAD runs to 16 minutes, and no run needed more than
-1.6 GB. With three units at a time, the whole run took 15 minutes.
 
 Not covered
 ~~~~~~~~~~~
@@ -1157,178 +1033,137 @@ schedule takes an ``EstimatorEnable`` of 1 and the intake FIFO an entry width
 of 64 bits.
 
 The table gives every unit and part of the default build with the size at
-which ``make pnr`` reads it and the state of its layout. The cell counts are
-those of ``make synth-unit`` at full size unless a reduced figure is given,
-which is the flow's own synthesis or the synthesis script at the reduced size.
-Every unit and part of ``PNR_UNITS`` is laid out, and its layout figures are
-given in Results.
+which ``make pnr`` reads it and its floorplan (see Flow configuration).
 
 .. list-table:: Units and parts of the default build, ``make pnr``
    :header-rows: 1
 
    * - Unit or part
      - Size
-     - Cells
-     - State
+     - Floorplan
    * - ``bht_link_rx``
      - full
-     - 2,981
-     - laid out
+     - 40 percent utilization
    * - ``bht_event_timer``
      - full
-     - 985
-     - laid out
+     - 40 percent utilization
    * - ``bht_link_align``
      - full
-     - 16,132
-     - laid out
+     - 40 percent utilization
    * - ``bht_egress``
      - full
-     - 6,483
-     - laid out
+     - 40 percent utilization
    * - ``bht_regfile``
      - full
-     - 14,375
-     - laid out
+     - 40 percent utilization
    * - ``bht_geom``
      - full
-     - 2,222 and one macro
-     - laid out on a floorplan set by its macro
+     - die of 920 x 420 um set by its two macros
    * - ``bht_schedule``
      - full
-     - 7,954
-     - laid out on a die sized for its pins
+     - die of 1,060 um square, sized for its pins
    * - ``bht_dist_intake``
      - full
-     - 775
-     - laid out
-   * - ``bht_dist_lane``
+     - 40 percent utilization
+   * - ``bht_dist_lane``, one of nine
      - full
-     - 6,112, one of nine
-     - laid out
+     - 40 percent utilization
    * - ``bht_dist_accept``
      - full
-     - 1,672
-     - laid out on a die sized for its pins
+     - die of 1,400 um square, sized for its pins
    * - ``bht_dist_pop``
      - full
-     - 2,314
-     - laid out on a die sized for its pins
+     - die of 560 um square, sized for its pins
    * - ``bht_sector_fifo``
      - reduced
-     - 31,849
-     - laid out at 30 percent utilization
+     - 30 percent utilization
    * - ``bht_stub_store``
      - full
-     - 23 and four macros
-     - laid out with its macros placed by ``syn/pnr/stub_store_macros.tcl``
+     - die of 800 x 800 um with four macros placed by
+       ``syn/pnr/stub_store_macros.tcl``
    * - ``bht_accumulator``
      - reduced
-     - 116,727, reduced 15,618
-     - laid out
+     - 40 percent utilization
    * - ``bht_peak_finder``
      - full
-     - 14,203
-     - laid out at 30 percent utilization
+     - 30 percent utilization
    * - ``bht_associator``
      - reduced
-     - 98,228, reduced 34,208 in the flow
-     - laid out at 30 percent utilization
+     - 30 percent utilization
    * - ``bht_estimator_control``
      - full
-     - 5,455
-     - laid out
+     - 40 percent utilization
    * - ``bht_estimator_ends``
      - full
-     - 8,829
-     - laid out
-   * - ``bht_estimator_line``
+     - 40 percent utilization
+   * - ``bht_estimator_line``, one of three
      - full
-     - 13,431, one of three
-     - laid out
+     - 40 percent utilization
    * - ``bht_estimator_choice``
      - full
-     - 4,680
-     - laid out
+     - 40 percent utilization
    * - ``bht_estimator_numerator``
      - full
-     - 21,709, 33,103 in the flow
-     - laid out
+     - 40 percent utilization
    * - ``bht_estimator_solve``
      - full
-     - 17,951, 34,506 in the flow
-     - laid out
+     - 40 percent utilization
    * - ``bht_estimator_grade``
      - full
-     - 10,773
-     - laid out
+     - 40 percent utilization
    * - ``bht_estimator_select``
      -
-     - 54,048 with its parts
      - not in ``PNR_UNITS``, instances and wires only, covered by its parts
    * - ``bht_estimator_regress``
      -
-     - 39,660 with its parts
      - not in ``PNR_UNITS``, instances and wires only, covered by its parts
    * - ``bht_estimator``
      -
-     - 106,706 with its parts
      - not in ``PNR_UNITS``, instances and wires only, covered by its parts
    * - ``bht_merge_intake``
      - reduced
-     - 52,203, reduced 14,089
-     - laid out
+     - 40 percent utilization
    * - ``bht_dup_remover``
      - reduced
-     - 126,337, reduced 27,758 in the flow (before the outcome was registered)
-     - laid out at 30 percent utilization
+     - 30 percent utilization
    * - ``bht_merge_rank``
      - full
-     - 1,992
-     - laid out
+     - 40 percent utilization
    * - ``bht_merge_output``
      - reduced
-     - 87,586, reduced 21,970
-     - laid out at 30 percent utilization
+     - 30 percent utilization
    * - ``bht_vertex``
      - reduced
-     - reduced 10,663
-     - laid out at 30 percent utilization
+     - 30 percent utilization
    * - ``bht_reset_sync``
      -
-     - 3
-     - not in ``PNR_UNITS``, two flops
+     - not in ``PNR_UNITS``, three chains of two flops
 
 The track estimator is laid out by its parts. Its own logic (read sequencer,
 control pipeline, carried fields and the back end from the saturation to the
 grade) is in ``bht_estimator_control`` and ``bht_estimator_grade``. The
-selection stage had 52,286 cells and 4,586 flops in one module, so it is
-split along its pipeline registers into the line ends, one module per line
-with its gain products, distances and costs, and the choice of line. The
-regression, with 39,573 cells alone and 36,419 inside the estimator, did not
-finish detailed routing whole in over two hours, so it is split at its
+selection stage is past 40,000 cells, so it is split along its pipeline
+registers into the line ends, one module per line with its gain products,
+distances and costs, and the choice of line. The regression is split at its
 numerator registers into the numerator part (stages 7 to 13) and the solve
-part (stages 14 to 16). ``bht_estimator``, ``bht_estimator_select`` and
+part (stages 14 to 16), because detailed routing of the whole regression does
+not finish within two hours. ``bht_estimator``, ``bht_estimator_select`` and
 ``bht_estimator_regress`` hold only instances and wires. Every part has fewer
-than 40,000 cells at full size, so none is read at the reduced size. For the
-estimator's parts the table gives the cells of ``make synth-unit`` on the
-part alone, as the layout flow reads it. Before the split the estimator had
-16,140 cells and 3,364 flops of its own at the reduced size.
+than 40,000 cells at full size, so none is read at the reduced size.
 
 Flow configuration
 ~~~~~~~~~~~~~~~~~~
 
 The core is sized for 40 percent utilization and placed at a density of 0.6.
-The intake FIFO, the associator, the duplicate remover, the merger's output
-buffer and the vertex histogrammer are mostly flops with wide multiplexers
-behind them. At 40 percent the intake FIFO, the output buffer and the
-histogrammer still had over 8,000 violations each after the first pass of
-detailed routing, so these five parts take a core sized for 30 percent
-utilization. The peak finder takes 30 percent too, because at 40 percent its
-global routing left 20 routing cells over capacity in a band across the core.
-The utilization is taken against the area of the flow's synthesized netlist,
-which includes the buffers of the flow's ABC script. Global placement removes
-them, so a unit with many of them sits well below its target utilization.
+The intake FIFO, the merger's output buffer and the vertex histogrammer are
+mostly flops with wide multiplexers behind them and do not route at 40
+percent, so they take a core sized for 30 percent utilization, and so do the
+associator and the duplicate remover, which are of the same kind. The peak
+finder takes 30 percent too, because at 40 percent its global routing
+overflows in a band across the core. The utilization is taken against the
+area of the flow's synthesized netlist, which includes the buffers of the
+flow's ABC script. Global placement removes them, so a unit with many of them
+sits well below its target utilization.
 
 The distributor's acceptance and pop stages and the schedule have more port
 bits (5,796, 2,127 and 4,331) than a core at 40 percent utilization has pin
@@ -1347,14 +1182,9 @@ Every unit without SRAM macros skips the platform's global routing script
 every routing layer (``ROUTING_LAYER_ADJUSTMENT``). The platform script
 derates Metal2 to Metal5 by 5 percent only. Over a dense array of flops the
 pins then take much of Metal2, and the global router finds room there that
-the detailed router does not. With the platform script the accumulator at the
-reduced size routed globally without overflow, with Metal4 and Metal5 almost
-unused, and still had 5,627 violations after an hour of detailed routing,
-most of them Metal2 spacing and shorts. With the usual derating its global
-routing put 36 and 34 percent of the derated capacity on Metal2 and Metal3
-and about 6 percent on Metal4 and Metal5, and the detailed router cleared
-every violation. The geometry unit and the stub store keep the platform
-script, with which both have routed clean.
+the detailed router does not, which leaves Metal2 spacing violations and
+shorts that detailed routing does not clear. The geometry unit and the stub
+store keep the platform script.
 
 After clock tree synthesis ``syn/pnr/cts_repair.tcl`` sets the port timing
 (see Constraints) and then repairs setup and hold itself
@@ -1368,10 +1198,8 @@ A unit with SRAM macros reads the macros' LEF, GDS and Liberty views at the
 slow, typical and fast corners, which ``syn/sram.mk`` names in the PDK. The
 geometry unit has one 256 x 64 single-port macro of 784 x 119 um and, for the
 check bits, one 256 x 8 macro 237 um wide, which set a fixed floorplan of
-920 x 420 um with the core 20 um inside the die. The geometry unit's results
-below are those of the release tree, laid out with the table macro alone on a
-die of 920 x 330 um. The stock macro
-placer places each macro with a 10 um halo. The power grid
+920 x 420 um with the core 20 um inside the die. The stock macro placer
+places each macro with a 10 um halo. The power grid
 (``syn/pnr/pdn.tcl``) adds to the platform grid a grid over each macro.
 Metal5 stripes, 2.0 um wide at an 8.0 um pitch, cross the Metal4 supply pins
 of the macro and meet the TopMetal1 stripes of the core grid. ``VDD!`` and
@@ -1431,320 +1259,25 @@ slack at each corner, the worst recovery and removal slack at each corner,
 the router's DRC count, the unrouted nets, the number of macros and the
 size. The delays of the synchronized reset carry the same reference pin as
 those of the other ports, so the flow buffers, repairs and times the reset
-tree inside the unit like the fan-out of any input. A signal net with two or more pins and no wire
-counts as unrouted. Every supply pin of a macro must be connected, and the
+tree inside the unit like the fan-out of any input. A signal net with two or
+more pins and no wire counts as unrouted. Every supply pin of a macro must be connected, and the
 power grid of ``VDD`` and ``VSS`` must reach every instance. The target fails
 when a file, metric or figure is missing or not a number, a slack is
 negative, or a DRC violation or an unrouted net is left. It also fails when
 a corner has no recovery or removal check, so a unit whose reset is left
-untimed cannot pass. A unit without a finished run has no metrics, so it
-fails the target.
+untimed cannot pass. A unit whose flops all have their clear tied off reports
+none and passes. A unit without a finished run has no metrics, so it fails
+the target.
+
+Cells and area count the standard cells of the final layout without fill, so
+they include the clock tree and the buffers of the timing repair. The stub
+store's utilization counts its macros.
 
 Results
 ~~~~~~~
 
-Each row is one run of ``make pnr-<unit>``, read by ``make pnr-report``.
-Each run in the table has all nets routed, no DRC violation left by the router
-and no negative slack at either corner at 80 MHz.
-
-The RTL column gives the last commit that changed the unit's RTL files (its
-own module, the modules and RAM wrappers that it instantiates, and
-``rtl/bht_pkg.sv``) in the tree that its run read. The RTL of the release is
-that of ``aa52441``. Every run read the layout scripts of the release
-(``syn/pnr/config.mk``, ``syn/pnr/unit.sdc``, ``syn/pnr/cts_repair.tcl``,
-``syn/pnr/pdn.tcl``, ``syn/pnr/report.tcl`` and ``syn/bht.sdc``). None of
-them has changed since a run in a way that affects that run's unit. Where a
-row gives an older commit, the unit's RTL differs from that of the release
-only in whitespace or in package parameters that the unit does not use.
-``39e4fc5`` reformatted the package, the link aligner, the schedule and the
-top level with the same tokens, and ``aa52441`` added nine regression widths
-to the package, which only the estimator's regression and back end use.
-
-.. list-table:: Layout results, ``make pnr-report``
-   :header-rows: 1
-
-   * - Unit
-     - Size
-     - Cells
-     - Area (um2)
-     - Utilization
-     - Setup slow / fast (ns)
-     - Hold slow / fast (ns)
-     - Run time
-     - RTL
-   * - ``bht_link_rx``
-     - full
-     - 3,862
-     - 69,922
-     - 50.7%
-     - 0.696 / 1.920
-     - 0.459 / 0.181
-     - 9 min
-     - ``aa52441``
-   * - ``bht_event_timer``
-     - full
-     - 1,632
-     - 28,419
-     - 51.0%
-     - 1.329 / 2.166
-     - 0.371 / 0.190
-     - 5 min
-     - ``aa52441``
-   * - ``bht_link_align``
-     - full
-     - 28,998
-     - 494,694
-     - 54.9%
-     - 0.256 / 1.714
-     - 0.391 / 0.119
-     - 31 min
-     - ``aa52441``
-   * - ``bht_regfile``
-     - full
-     - 23,565
-     - 411,901
-     - 49.6%
-     - 0.978 / 2.179
-     - 0.448 / 0.161
-     - 35 min
-     - ``aa52441``
-   * - ``bht_egress``
-     - full
-     - 6,622
-     - 91,787
-     - 42.9%
-     - 1.521 / 2.226
-     - 0.410 / 0.179
-     - 14 min
-     - ``aa52441``
-   * - ``bht_schedule``
-     - full
-     - 22,984
-     - 438,600
-     - 42.3%
-     - 1.466 / 2.207
-     - 0.380 / 0.115
-     - 16 min
-     - ``aa52441``
-   * - ``bht_geom``
-     - full
-     - 4,628
-     - 77,201
-     - 67.4%
-     - 1.018 / 2.011
-     - 0.321 / 0.138
-     - 10 min
-     - ``aa52441``
-   * - ``bht_dist_intake``
-     - full
-     - 1,597
-     - 21,475
-     - 55.1%
-     - 1.301 / 2.177
-     - 0.404 / 0.198
-     - 13 min
-     - ``aa52441``
-   * - ``bht_dist_lane``
-     - full
-     - 11,635
-     - 135,191
-     - 42.8%
-     - 1.545 / 2.239
-     - 0.414 / 0.175
-     - 28 min
-     - ``aa52441``
-   * - ``bht_dist_accept``
-     - full
-     - 3,927
-     - 44,812
-     - 2.4%
-     - 0.266 / 1.739
-     - 0.432 / 0.132
-     - 19 min
-     - ``aa52441``
-   * - ``bht_dist_pop``
-     - full
-     - 8,542
-     - 147,014
-     - 55.0%
-     - 0.496 / 1.852
-     - 0.398 / 0.180
-     - 11 min
-     - ``aa52441``
-   * - ``bht_stub_store``
-     - full
-     - 1,740
-     - 16,317
-     - 69.9%
-     - 0.654 / 4.489
-     - 0.381 / 0.241
-     - 2 min
-     - ``aa52441``
-   * - ``bht_merge_intake``
-     - reduced
-     - 26,950
-     - 562,611
-     - 54.2%
-     - 1.170 / 2.063
-     - 0.392 / 0.132
-     - 51 min
-     - ``aa52441``
-   * - ``bht_dup_remover``
-     - reduced
-     - 30,220
-     - 490,703
-     - 33.3%
-     - 1.440 / 2.198
-     - 0.434 / 0.157
-     - 87 min
-     - ``01944dd``
-   * - ``bht_merge_rank``
-     - full
-     - 4,391
-     - 66,010
-     - 55.6%
-     - 1.365 / 2.158
-     - 0.402 / 0.176
-     - 12 min
-     - ``aa52441``
-   * - ``bht_accumulator``
-     - reduced
-     - 18,544
-     - 290,095
-     - 48.2%
-     - 1.407 / 2.186
-     - 0.369 / 0.176
-     - 27 min
-     - ``aa52441``
-   * - ``bht_estimator_control``
-     - full
-     - 12,823
-     - 271,864
-     - 59.9%
-     - 0.550 / 1.857
-     - 0.399 / 0.143
-     - 13 min
-     - ``aa52441``
-   * - ``bht_estimator_ends``
-     - full
-     - 17,994
-     - 300,610
-     - 55.8%
-     - 1.311 / 2.145
-     - 0.426 / 0.132
-     - 19 min
-     - ``aa52441``
-   * - ``bht_estimator_choice``
-     - full
-     - 9,719
-     - 137,666
-     - 51.9%
-     - 0.917 / 2.223
-     - 0.397 / 0.152
-     - 23 min
-     - ``aa52441``
-   * - ``bht_estimator_grade``
-     - full
-     - 16,644
-     - 210,496
-     - 44.9%
-     - 1.264 / 2.238
-     - 0.404 / 0.140
-     - 52 min
-     - ``aa52441``
-   * - ``bht_estimator_line``
-     - full
-     - 22,652
-     - 244,588
-     - 32.6%
-     - 1.527 / 2.222
-     - 0.457 / 0.164
-     - 42 min
-     - ``aa52441``
-   * - ``bht_vertex``
-     - reduced
-     - 17,072
-     - 208,685
-     - 31.0%
-     - 0.774 / 2.254
-     - 0.487 / 0.175
-     - 30 min
-     - ``aa52441``
-   * - ``bht_associator``
-     - reduced
-     - 38,822
-     - 742,160
-     - 34.8%
-     - 1.369 / 2.151
-     - 0.377 / 0.114
-     - 3 h 32 min
-     - ``39e4fc5``
-   * - ``bht_sector_fifo``
-     - reduced
-     - 30,173
-     - 453,595
-     - 37.7%
-     - 1.556 / 2.229
-     - 0.391 / 0.110
-     - 3 h 39 min
-     - ``39e4fc5``
-   * - ``bht_estimator_solve``
-     - full
-     - 28,558
-     - 321,815
-     - 33.4%
-     - 0.808 / 2.251
-     - 0.439 / 0.118
-     - 53 min
-     - ``aa52441``
-   * - ``bht_estimator_numerator``
-     - full
-     - 30,183
-     - 388,410
-     - 38.6%
-     - 1.589 / 2.235
-     - 0.382 / 0.135
-     - 45 min
-     - ``aa52441``
-   * - ``bht_peak_finder``
-     - full
-     - 24,838
-     - 369,740
-     - 38.2%
-     - 1.536 / 2.205
-     - 0.396 / 0.136
-     - 54 min
-     - ``aa52441``
-   * - ``bht_merge_output``
-     - reduced
-     - 34,648
-     - 602,533
-     - 31.9%
-     - 1.586 / 2.238
-     - 0.381 / 0.114
-     - 65 min
-     - ``aa52441``
-
-Cells and area count the standard cells of the final layout without fill, so
-they include the clock tree and the buffers of the timing repair, most of them
-hold buffers for the 0.2 ns margin. The stub store's utilization counts its
-macros, and most of its cells are hold buffers on the macro inputs.
-
-Run time is the wall-clock time of ``make pnr-<unit>``. It depends on the load
-of the machine and is not comparable between rows. The rows whose RTL column
-gives ``aa52441`` read the release's RTL. 22 units and parts were laid out again
-from the release tree, three at a time on two or three threads each, and each
-gave the same figures as its earlier run. The remaining rows come from
-earlier runs, in which the peak finder, the numerator part and the merger's
-output buffer ran three at a time on 2, 3 and 3 threads and the others on two
-threads each, four to eight at a time on a machine shared with other jobs.
-
-The accumulator's run used the port timing described in Constraints. An
-earlier run, with its ports timed against a virtual clock with one latency
-pair for both corners, was also clean.
-
-The aligner's worst setup path runs from the event-ID register through the
-drop decision to ``align_rx_drop_o``, against its 5.0 ns boundary.
+The figures of the layouts, as ``make pnr-report`` prints them, are in the
+README's table Layouts with the timed reset.
 
 Memories
 --------
