@@ -1015,8 +1015,8 @@ specification. The mutants of a unit run against its testbench.
        write-backs, upsets of one copy of the write-back state, and random
        traffic with upsets. 96 resets a seed in the cycle before, of or after
        a table write or write-back, half of them one time step before the
-       edge that ends the cycle and half at a random step, with every entry
-       compared with the model in every cycle
+       edge that ends the cycle and half at a random step, with every written
+       entry compared with the model in every cycle
    * - ``distributor``
      - sector distributor and intake FIFOs
      - 72 copies in the last eight stub cycles, 72 in the first eight of
