@@ -125,15 +125,16 @@ elab-%: $(CHECKS)
 	  || { sed -n '/^ERROR:/,$$p' $(BUILD)/elab/$*.log | grep . || tail -n 25 $(BUILD)/elab/$*.log; \
 	    echo "error: elab $* failed, log in $(BUILD)/elab/$*.log"; exit 1; }
 	@awk -v build=$* -v flat="$(call elab_flat,$*)" -v shared="$(words $(call elab_blackbox,$*))" \
-	  -v tables="$$(sed -n 's/^elab result: //p' $(BUILD)/elab/$*.log)" \
+	  -v results="$$(sed -n 's/^elab result: //p' $(BUILD)/elab/$*.log)" \
 	  '/^=== .* ===$$/ && !/design hierarchy/ { modules++ } \
 	  /^=== design hierarchy ===/ { top = 1 } \
 	  (top || flat) && /^ +[0-9]+ +cells$$/ && !cells { cells = $$1 } \
 	  END { if (!cells) { printf "error: elab %s: no cell count\n", build; exit 1 } \
-	    if (flat && tables == "") { printf "error: elab %s: no result of the geometry table check\n", build; exit 1 } \
-	    printf "elab %s: %s%d cells%s; no latch, loop, undriven or multiply driven net%s\n", build, \
-	      flat ? "" : modules " modules, ", cells, flat ? ", flat" : shared ? ", " shared " shared units as black boxes" : "", \
-	      tables == "" ? "" : "; " tables }' \
+	    count = results == "" ? 0 : split(results, result, "\n"); \
+	    if (flat && count != 2) { printf "error: elab %s: %d of the 2 results of the table and reset checks\n", build, count; exit 1 } \
+	    printf "elab %s: %s%d cells%s; no latch, loop, undriven or multiply driven net\n", build, \
+	      flat ? "" : modules " modules, ", cells, flat ? ", flat" : shared ? ", " shared " shared units as black boxes" : ""; \
+	    for (line = 1; line <= count; line++) printf "elab %s: %s\n", build, result[line] }' \
 	  $(BUILD)/elab/$*.stat
 
 # tests

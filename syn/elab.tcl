@@ -4,6 +4,11 @@ set vertex $::env(VERTEX_ENABLE)
 # rtl/bht_reduced.f elaborates the reduced size
 set file_list [expr {[info exists ::env(ELAB_FILE_LIST)] ? $::env(ELAB_FILE_LIST) : "rtl/bht.f"}]
 
+proc count {selection} {
+  regexp {(\d+) objects} [yosys tee -q -s result.string select -count $selection] -> number
+  return $number
+}
+
 foreach file $::env(SRAM_VERILOG) {
   yosys read_verilog -lib -DFUNCTIONAL $file
 }
@@ -58,6 +63,35 @@ if {[info exists ::env(ELAB_FLAT)]} {
   yosys select -assert-none @table_cone i:* %i
 
   yosys log "elab result: 18 geometry table macros, none with an asynchronous reset at its inputs"
+
+  # The next check reads synchronous resets and load enables as flop pins,
+  # which opt_dff makes. It works on a copy, because the check of unassigned
+  # variables needs the design as read.
+  yosys design -push-copy
+  foreach pass {{opt_expr -mux_undef} opt_clean opt_dff} {
+    yosys tee -q {*}$pass
+  }
+
+  yosys log "elab check: synchronous block resets behind a load enable"
+
+  # The block reset is the synchronizer's output, also inverted or ORed with
+  # other clears. Its cells are found by their source file, because the flat
+  # netlist keeps the output net under the name of one of its loads.
+  yosys select -set reset_net t:* a:src=*/bht_reset_sync.sv:* %i %co1 \
+    %coe*:+\$not,\$logic_not,\$or,\$logic_or,\$reduce_or
+  yosys select -set reset_flops @reset_net %co1:+\[SRST\] @reset_net %d
+  yosys select -set reset_registers @reset_flops %co1:+\[Q\] @reset_flops %d
+  yosys select -assert-min 1 @reset_flops
+
+  # opt_dff keeps a reset inside the enable as an enable over the reset, and
+  # leaves a reset inside another branch as a mux
+  yosys select -assert-none @reset_flops t:\$sdffce t:\$_SDFFCE_* %u %i %co1:+\[Q\] w:* %i
+  yosys select -set reset_data @reset_net %co1:+\$mux,\$pmux\[S\] @reset_net %d %coe*
+  yosys select -assert-none @reset_data %co1:+\[D,EN\] @reset_data %d %co1:+\[Q\] w:* %i
+
+  yosys log "elab result: [count @reset_registers] registers on the synchronous block reset, none with the reset behind its load enable"
+
+  yosys design -pop
 }
 
 # the frontend ties a variable that nothing assigns to x through a buffer
