@@ -131,7 +131,7 @@ elab-%: $(CHECKS)
 	  (top || flat) && /^ +[0-9]+ +cells$$/ && !cells { cells = $$1 } \
 	  END { if (!cells) { printf "error: elab %s: no cell count\n", build; exit 1 } \
 	    count = results == "" ? 0 : split(results, result, "\n"); \
-	    if (flat && count != 2) { printf "error: elab %s: %d of the 2 results of the table and reset checks\n", build, count; exit 1 } \
+	    if (flat && count != 3) { printf "error: elab %s: %d of the 3 results of the table and reset checks\n", build, count; exit 1 } \
 	    printf "elab %s: %s%d cells%s; no latch, loop, undriven or multiply driven net\n", build, \
 	      flat ? "" : modules " modules, ", cells, flat ? ", flat" : shared ? ", " shared " shared units as black boxes" : ""; \
 	    for (line = 1; line <= count; line++) printf "elab %s: %s\n", build, result[line] }' \

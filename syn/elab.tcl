@@ -64,8 +64,8 @@ if {[info exists ::env(ELAB_FLAT)]} {
 
   yosys log "elab result: 18 geometry table macros, none with an asynchronous reset at its inputs"
 
-  # The next check reads synchronous resets and load enables as flop pins,
-  # which opt_dff makes. It works on a copy, because the check of unassigned
+  # The next two checks read synchronous resets and load enables as flop pins,
+  # which opt_dff makes. They work on a copy, because the check of unassigned
   # variables needs the design as read.
   yosys design -push-copy
   foreach pass {{opt_expr -mux_undef} opt_clean opt_dff} {
@@ -90,6 +90,27 @@ if {[info exists ::env(ELAB_FLAT)]} {
   yosys select -assert-none @reset_data %co1:+\[D,EN\] @reset_data %d %co1:+\[Q\] w:* %i
 
   yosys log "elab result: [count @reset_registers] registers on the synchronous block reset, none with the reset behind its load enable"
+
+  yosys log "elab check: asynchronous resets one register before the geometry tables"
+
+  # The lane register reaches the write enable through its slot bit, which
+  # only decides whether a held write takes the cycle. It loads a new lookup
+  # in every cycle and holds no write. Its address bits share the wire of
+  # that bit, so it is left out by name.
+  yosys select -set lane_flops w:u_ingress.u_align.lane_q %ci1:+\[Q\] w:u_ingress.u_align.lane_q %d
+  yosys select -assert-min 1 @lane_flops
+
+  # Flops at the write pins and the address, and the flops at their D and
+  # enable pins. Reset pins are not followed, because the block reset comes
+  # from the synchronizer, whose flops rst_ni clears.
+  yosys select -set macros t:RM_IHPSG13_1P_256x64_c2_bm_bist t:RM_IHPSG13_1P_256x8_c3_bm_bist %u
+  yosys select -set write_cone @macros %ci1:+\[A_WEN,A_BM,A_DIN,A_ADDR\] %cie*
+  yosys select -set write_flops @write_cone %ci1:+\[Q\] @write_cone %d @lane_flops %d
+  yosys select -set write_registers @write_flops %co1:+\[Q\] @write_flops %d
+  yosys select -set load_cone @write_flops %ci1:+\[D,EN\] %cie*
+  yosys select -assert-none @load_cone %ci1:+\[Q\] @async_flops %i %co1:+\[Q\] w:* %i
+
+  yosys log "elab result: [count @write_registers] registers of table writes, none loaded from a flop with an asynchronous reset"
 
   yosys design -pop
 }
