@@ -654,14 +654,20 @@ that relies on the model's words alone, the row says so.
      - The holding register becomes a three-copy register with a synchronous
        reset. No flop with an asynchronous clear reaches the data input or the
        load enable of a held table write (valid bit, direction, pair, index
-       and code word of the APB request and of the write-back).
-     - ``table_write_reset`` and the reset rounds of ``unit.geom``. The check
-       in ``make elab`` covers the macro inputs only, so the rule for the
-       load enables and data of held writes rests on reading the RTL. Left
-       open: the check in ``make elab`` should follow the fan-in of
-       these flops as well as that of the macro inputs, across
-       ``bht_regfile``, ``bht_geom`` and the RAM wrapper, and must fail before
-       the change.
+       and code word of the APB request and of the write-back). ``make elab``
+       checks this for every flop at the write enable, byte mask, data and
+       address pins of the table macros. The aligner's lane register is left
+       out, because it loads a new lookup in every cycle and holds no write.
+     - ``table_write_reset``, the reset rounds of ``unit.geom``, and the check
+       of ``make elab`` one register before the table writes, which passes
+       with 88 registers. With the holding register back on the asynchronous
+       reset, in a copy of the tree, it failed and named the three copies of
+       ``u_tmr_hold``, while the check of the macro inputs passed. On a copy
+       of the tree before the change, the check of the macro inputs fails
+       first (172 flops). Run there with every check listing instead of
+       failing, this check named 93 flops, among them the copies of the
+       holding register, of the request and of the write-back's valid bit
+       and index.
    * - A2
      - A reset of the block alone arrives while a high-word write waits for
        its free cycle. The master holds the transfer while ``PREADY`` is low,
@@ -691,12 +697,18 @@ that relies on the model's words alone, the row says so.
      - lesser, or a hang
      - Every synchronous reset acts in every cycle, ahead of the load enable,
        and no such flop sits behind a clock gate. ``make elab`` fails on any
-       flop whose synchronous reset waits for its enable.
-     - Every synchronous reset of the change is written ahead of its load
-       enable (read in the RTL). ``writeback_reset`` shows the scrub pointer
-       back at entry 0 after a reset, and ``table_write_reset`` completes
-       table writes after resets with lookups in flight. ``make elab`` has no
-       check of such flops yet.
+       flop whose synchronous reset waits for its enable. A set or clear from
+       other logic, such as a flush, is not a reset.
+     - The check of ``make elab`` finds 93 registers on the synchronous block
+       reset, none with the reset behind its load enable.
+       ``writeback_reset`` shows the scrub pointer back at entry 0 after a
+       reset, and ``table_write_reset`` completes table writes after resets
+       with lookups in flight. In copies of the tree, the check failed and
+       named the nine scrub pointers when their reset was moved inside the
+       enable, and the first copy in all 12 synchronous three-copy registers
+       when that copy was reset only while written. Run with listings on the
+       tree before the change, as for A1, it found no flop on the
+       synchronous block reset, which the check takes as a failure.
    * - A4
      - The direction, pair and index of a held table write have three copies
        without a reset, and a disagreement among them is counted as a
