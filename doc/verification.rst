@@ -1280,11 +1280,42 @@ Elaboration check
 -----------------
 
 The flat elaboration of the reduced size (``make elab``, ``elab-reduced``)
-takes the combinational fan-in of the inputs of the 18 geometry table macros,
-up to the first flops, and fails when it holds a flop with an asynchronous
-reset or an input port (the block's ``rst_ni`` among them). It also fails
-unless it finds nine macros of each kind. On the tree before the table port
-was reset at clock edges it named 172 flops.
+runs three checks of the geometry tables and the block reset, and the build
+fails unless each of them prints its result line. The first takes the
+combinational fan-in of the inputs of the 18 geometry table macros, up to the
+first flops, and fails when it holds a flop with an asynchronous reset or an
+input port (the block's ``rst_ni`` among them). It also fails unless it finds
+nine macros of each kind. On the tree before the table port was reset at clock
+edges it named 172 flops.
+
+The other two run on a copy of the netlist in which Yosys (``opt_dff``) has
+made every synchronous reset and load enable a pin of its flop. The reset
+check takes the flops whose synchronous reset comes from the output of
+``bht_reset_sync``, directly, inverted or ORed with other clears, and fails
+when such a reset acts only with the load enable or sits in a branch of the
+data path. A set or clear from other logic alone, such as a flush, is not a
+block reset. The check also fails when it finds no flop on the block reset.
+The write check takes every flop whose output reaches the write enable, byte
+mask, data or address pins of a table macro, follows the data and enable
+inputs of those flops back to the flops before them, and fails when one of
+these has an asynchronous reset. Their reset pins are not followed, because
+they carry the block reset. The aligner's lane register is left out by name.
+Its slot bit reaches the write enable, but it loads a new lookup in every
+cycle and holds no write. The write check looks one register deep, so the
+timer's flush, which reaches the write-back's load enable through two
+registers of the geometry unit, is not checked.
+
+.. list-table:: Results of ``make elab-reduced``
+   :header-rows: 1
+
+   * - Check
+     - Result
+   * - Table macro inputs
+     - 18 macros, none with an asynchronous reset at its inputs
+   * - Synchronous block reset
+     - 93 registers, none with the reset behind its load enable
+   * - One register before the table writes
+     - 88 registers, none loaded from a flop with an asynchronous reset
 
 Bound checkers
 --------------
