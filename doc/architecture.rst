@@ -340,6 +340,9 @@ the table's read data and flops of the two groups, so an edge at which the
 reset races can repeat a pending write but not alter it. The timer's flush
 leaves the table request, and a flushed lookup reads the table without being
 counted.
+``make elab`` checks both groups on the flat netlist of the reduced size, the
+second one register deep, and checks that every synchronous reset taken from
+the block reset acts ahead of its load enable.
 
 Three copies
 ~~~~~~~~~~~~

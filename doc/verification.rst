@@ -1287,6 +1287,21 @@ compared word by word.
        its end or cut by a late fall of ``rst_ni``
      - Completion cycles and data of the Reset section and the access rules
      - A2
+   * - ``reset_random``
+     - 16 resets a seed, 1 to 8 cycles low at a random time step, either at a
+       random cycle or aimed at a high-word table write (from its first access
+       cycle to two cycles after its table cycle), the gap between the two
+       words, a table read or a pending write-back, with random APB accesses,
+       single-bit table upsets, the scrubber on in about half the rounds and
+       stub traffic in about two thirds, the master holding or dropping its
+       transfer
+     - Each entry at risk holds its old or new whole word, then all 2,304
+       words equal the model's, every register reads its reset value apart
+       from what a held access wrote, the held access completes in the first
+       cycle out of reset, the re-lock and lock count, and every output word
+       against the model. No double-bit upset, upset of a held word or
+       three-copy register, re-lock write or link fault is drawn
+     - A1, A2, A3
 
 Elaboration check
 -----------------
@@ -1297,8 +1312,7 @@ fails unless each of them prints its result line. The first takes the
 combinational fan-in of the inputs of the 18 geometry table macros, up to the
 first flops, and fails when it holds a flop with an asynchronous reset or an
 input port (the block's ``rst_ni`` among them). It also fails unless it finds
-nine macros of each kind. On the tree before the table port was reset at clock
-edges it named 172 flops.
+nine macros of each kind.
 
 The other two run on a copy of the netlist in which Yosys (``opt_dff``) has
 made every synchronous reset and load enable a pin of its flop. The reset

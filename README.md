@@ -32,8 +32,8 @@ four output links, with no dead time and a fixed latency.
 
 ## Release 1.0
 
-This tree is release 1.0, the first release of the block. It contains every
-unit of the default build, the two builds that leave out the track estimator or the vertex
+Release 1.0, the first release of the block, has the RTL of `aa52441`. It
+contains every unit of the default build, the two builds that leave out the track estimator or the vertex
 histogrammer, the ports and registers of `doc/interface.rst` and the C
 register header `sw/bht_regs.h`.
 
@@ -184,49 +184,6 @@ the design review cases U1 to U6 are in `doc/architecture.rst` and
 | Gate level: two copies of a netlist, one copy of a protected register (staging, active, scrub, pending, hold and table request bits) or one reset-chain flop upset in the second | outputs equal, every upset counted once, on the register file (6 cases, seeds 1 to 3) and the reset synchronizer (9 cases); forcing the voted output instead changes an output | `make gate-upset.<unit>` |
 | Gate level: reset from X in Icarus | passed by all seven changed units | `make gate-reset.<unit>` |
 
-### Synthesis and layout of the changed units
-
-The figures of this section predate the timing of the synchronized reset and
-the reset of the table port at clock edges (see Reset timing and the table
-port below), which replace them where they give their own.
-
-One `make -j2 synth` over every unit of build 1-1 passed in 21 minutes, with
-every unit meeting setup at the slow corner before placement, on the RTL
-before the last change of the intake FIFO's pointer update. The changed units
-gave these figures. Protected bits are counted in the elaborated design and
-every one kept three flops. The whole design is 3,055,953 cells and 568,457
-flops.
-
-| Unit | Cells | Flops | Protected bits | Setup slack (ns) |
-|---|---|---|---|---|
-| `bht_geom` (one of nine) | 3,929 | 783 | 9 | 2.425 |
-| `bht_regfile` | 24,980 | 5,339 | 956 | 1.968 |
-| `bht_ingress` | 70,764 | 13,597 | 32 | 1.537 |
-| `bht_schedule` | 8,129 | 3,994 | 16 | 2.274 |
-| `bht_distributor` | 311,761 | 63,330 | 320 | 2.323 |
-| `bht_reset_sync` | 16 | 8 | three chains, 6 kept flops | 2.166 |
-
-`make pnr-<unit>` and `make pnr-report` gave these clean layouts, with every
-net routed, no DRC violation and no negative slack at either corner. Each row
-names the commit its RTL came from, and the RTL of each unit is unchanged
-since.
-
-| Unit | Size | Cells | Util % | Setup slow / fast (ns) | Hold slow / fast (ns) | RTL commit |
-|---|---|---|---|---|---|---|
-| `bht_geom` (two SRAM macros) | full | 7,040 | 67.3 | 1.025 / 2.138 | 0.021 / 0.070 | `d60a9bc` |
-| `bht_event_timer` | full | 1,818 | 49.4 | 0.276 / 1.707 | 0.414 / 0.182 | `e542696` |
-| `bht_schedule` | full | 23,133 | 42.6 | 1.495 / 2.216 | 0.389 / 0.125 | `e542696` |
-| `bht_regfile` | full | 31,830 | 40.8 | 0.585 / 1.849 | 0.339 / 0.113 | `64b7db1` |
-| `bht_egress` | full | 6,523 | 43.3 | 1.516 / 2.234 | 0.415 / 0.181 | `ada1ff2` |
-| `bht_link_align` | full | 29,675 | 55.2 | 0.298 / 1.741 | 0.397 / 0.126 | `e542696` |
-| `bht_dist_intake` | full | 1,603 | 55.6 | 1.341 / 2.186 | 0.421 / 0.192 | `34eb7d1` |
-| `bht_dist_pop` | full | 8,119 | 52.2 | 0.222 / 1.745 | 0.385 / 0.139 | `34eb7d1` |
-
-The layouts of `bht_dist_accept` and `bht_sector_fifo`, whose RTL changed,
-have not finished or not been run, so their release 1.0 rows in Layout below
-do not describe the present RTL. The rows of every other unit are those of
-release 1.0, whose RTL is unchanged.
-
 ## Reset timing and the table port
 
 The synchronized reset is timed in every unit run, and the geometry tables
@@ -234,19 +191,23 @@ are driven only by flops that a reset changes at a clock edge.
 
 - In every unit but `bht_reset_sync`, `rst_ni` is the synchronized reset and
   takes input delays of 0.2 ns minimum and 5.0 ns maximum (the 3.0 ns unit
-  boundary and 2.0 ns for the block-level reset tree, a budget that no run
-  checks). Recovery and removal at every asynchronous clear pin, the
-  synchronous resets and the paths from the reset to `PREADY` and `PRDATA`
-  are timed at both corners. Only the block's own `rst_ni` pin, which reaches
-  the synchronizer alone, is a false path. `make synth-report` and
-  `make pnr-report` fail when a unit's reset clears flops untimed.
-- Every input of a table macro comes from flops with a synchronous reset or
-  none: the geometry unit's table port, acknowledge, write-back and scrub
-  pointer, the register file's held table request (valid bit at an edge,
-  direction, pair, index and code word never reset), `SCRUB`, the low-word
-  holding register and the aligner's lanes. A flushed lookup still reads the
-  table, and its read is dropped as before. Nothing at the ports changes
-  outside reset. A reset that falls while a table write or write-back is
+  boundary and 2.0 ns for the block-level reset tree). Recovery and removal
+  at every asynchronous clear pin, the synchronous resets and the paths from
+  the reset to `PREADY`, `PRDATA` and `PSLVERR` are timed, at the slow corner
+  in synthesis and at both corners in the layout. Only the block's own
+  `rst_ni` pin, which reaches the synchronizer alone, is a false path.
+  `make synth-report` and `make pnr-report` fail when a unit other than the
+  synchronizer has `rst_ni` but no recovery or removal check, or when a
+  reset slack is negative.
+- Every flop whose output reaches a table macro input through logic, and
+  every flop that feeds the data or the load enable of a held table write,
+  takes the reset at a clock edge or not at all. These are the geometry
+  unit's table port, acknowledge, read bookkeeping, write-back and scrub
+  pointer, the register file's held table request (valid bit reset at an
+  edge, direction, pair, index and code word never reset), read wait,
+  `SCRUB` and low-word holding register, and the aligner's lanes. A flushed
+  lookup still reads the table, and the read is dropped from the lookup and
+  its counts. A reset that falls while a table write or write-back is
   pending, or in its table cycle, writes the whole entry or leaves it, and no
   other entry changes.
 - `rst_ni` must stay low for at least one cycle (interface specification,
@@ -401,7 +362,8 @@ and 167 cycles for every event.
 
 ## Results
 
-Targets are those of the requirements. The simulation figures come from the
+This section gives the runs of release 1.0. The runs of the later changes are
+given in their own sections above. Targets are those of the requirements. The simulation figures come from the
 fixed seeds of `dv/tb/tests.list`, measured by `make test` in `make ci`.
 
 | Requirement | Target | Default build 1-1 | Build 0-1 |
@@ -455,8 +417,9 @@ Every unit met setup, and the worst slack is 1.537 ns in the ingress. Every
 unit output leaves a flop or is a constant, so no path between units goes
 untimed. Hold is negative before placement in the geometry unit (-0.908 ns)
 and the sector (-0.889 ns), where SRAM macro inputs meet the macros' 1.0 ns
-hold time at the slow corner, and is left to the layout flow. The per-unit
-tables are in the Synthesis and timing section of `doc/architecture.rst`.
+hold time at the slow corner, and is left to the layout flow. The Synthesis
+and timing section of `doc/architecture.rst` gives the per-unit tables of the
+present RTL.
 
 ### Layout (`make pnr`)
 
