@@ -640,18 +640,15 @@ Results
 ~~~~~~~
 
 The area table gives the figures of one copy of each unit from one run of
-``make synth`` on the tree of release 1.0 (``aa52441``), and the modules
-inside a unit are indented beneath it. The storage column is the number of
-flops that the unit documents and the storage plan call for, where they give
-one. The totals of all copies are the sums of the per-copy rows of the units
-times their copies, because the units are mapped one by one and the whole
-block is never mapped at once. The rows of the reset synchronizer, the
-ingress, the schedule, the geometry unit, the distributor, the egress and the
-register file, whose RTL differs from that of release 1.0, do not describe the
-present RTL. In the run of the timing table below, the units of the present
-RTL hold 3,050,691 cells and 568,457 flops in all copies.
+``make -j2 synth`` of ``69983ab``, whose RTL is the present one, and the
+modules inside a unit are indented beneath it. The copies of ``bht_tmr_reg``
+inside a unit differ in width, so their rows give the mean of one copy. The
+storage column is the number of flops that the unit documents and the storage
+plan call for, where they give one. The totals of all copies are the sums of
+the per-copy rows of the units times their copies, because the units are
+mapped one by one and the whole block is never mapped at once.
 
-.. list-table:: Area per copy at the slow corner, build 1-1, ``make synth`` of release 1.0
+.. list-table:: Area per copy at the slow corner, build 1-1, ``make synth`` of ``69983ab``
    :header-rows: 1
 
    * - Module
@@ -662,106 +659,130 @@ RTL hold 3,050,691 cells and 568,457 flops in all copies.
      - Area (um2)
    * - ``bht_reset_sync``
      - 1
-     - 3
+     - 16
+     - 8
      - 2
-     - 2
-     - 105
+     - 459
    * - ``bht_ingress``
      - 1
-     - 70,773
-     - 13,532
+     - 70,740
+     - 13,597
      - 7,344
-     - 1,381,267
+     - 1,386,198
    * - \ \ ``bht_link_rx``
      - 18
-     - 2,981
+     - 2,960
      - 523
      - 408
-     - 57,175
+     - 57,151
    * - \ \ ``bht_link_align``
      - 1
-     - 16,132
-     - 3,847
+     - 16,326
+     - 3,881
      -
-     - 332,137
+     - 334,984
    * - \ \ ``bht_event_timer``
      - 1
-     - 985
-     - 271
+     - 1,126
+     - 301
      -
-     - 19,981
+     - 22,430
    * - ``bht_schedule``
      - 1
-     - 7,954
-     - 3,952
+     - 8,129
+     - 3,994
      - 3,225
-     - 265,472
+     - 268,970
+   * - \ \ ``bht_tmr_reg``
+     - 3
+     - 52
+     - 16
+     -
+     - 1,181
    * - ``bht_geom``
      - 9
-     - 2,222
-     - 592
+     - 3,969
+     - 783
      - SRAM
-     - 49,292
+     - 77,755
+   * - \ \ ``bht_ecc_decode``
+     - 18
+     - 423
+     - 0
+     -
+     - 5,263
+   * - \ \ ``bht_ram_1p``
+     - 9
+     - 5
+     - 0
+     - SRAM
+     - 20
+   * - \ \ ``bht_tmr_reg``
+     - 18
+     - 46
+     - 14
+     -
+     - 1,011
    * - ``bht_distributor``
      - 1
-     - 314,558
-     - 61,741
+     - 306,225
+     - 63,330
      - 55,296
-     - 5,905,612
+     - 6,070,685
    * - \ \ ``bht_dist_intake``
      - 1
-     - 775
-     - 130
+     - 804
+     - 134
      -
-     - 12,711
+     - 13,122
    * - \ \ ``bht_dist_lane``
      - 9
-     - 6,112
+     - 6,123
      - 422
      -
-     - 80,474
+     - 80,388
    * - \ \ ``bht_dist_accept``
      - 1
-     - 1,672
+     - 1,648
      - 104
      -
-     - 19,869
+     - 19,584
    * - \ \ ``bht_dist_pop``
      - 1
-     - 2,314
+     - 3,950
      - 1,133
      -
-     - 75,323
+     - 83,908
    * - \ \ ``bht_sector_fifo``
      - 8
-     - 31,849
-     - 7,072
+     - 30,589
+     - 7,270
      - 6,912
-     - 634,181
+     - 653,813
    * - ``bht_sector``
      - 8
-     - 229,181
+     - 229,463
      - 46,123
      - 37,956
-     - 4,408,523
+     - 4,408,151
    * - \ \ ``bht_accumulator``
      - 8
-     - 116,727
+     - 116,603
      - 22,854
      - 20,480
-     - 2,060,855
+     - 2,059,953
    * - \ \ ``bht_associator``
      - 8
-     - 98,228
+     - 98,636
      - 20,763
      - 16,804
-     - 2,092,722
+     - 2,093,392
    * - \ \ ``bht_peak_finder``
      - 8
-     - 14,203
+     - 14,201
      - 2,506
      - 672
-     - 254,756
+     - 254,618
    * - \ \ ``bht_stub_store``
      - 8
      - 23
@@ -770,10 +791,10 @@ RTL hold 3,050,691 cells and 568,457 flops in all copies.
      - 189
    * - ``bht_estimator``
      - 4
-     - 106,706
+     - 106,226
      - 10,917
      -
-     - 1,568,192
+     - 1,564,341
    * - \ \ ``bht_estimator_control``
      - 4
      - 5,453
@@ -782,58 +803,58 @@ RTL hold 3,050,691 cells and 568,457 flops in all copies.
      - 177,394
    * - \ \ ``bht_estimator_select``
      - 4
-     - 54,048
+     - 53,557
      - 4,593
      -
-     - 745,837
+     - 742,124
    * - \ \ ``bht_estimator_regress``
      - 4
-     - 36,465
+     - 36,487
      - 2,724
      -
-     - 493,848
+     - 493,891
    * - \ \ ``bht_estimator_grade``
      - 4
-     - 10,740
+     - 10,729
      - 965
      -
-     - 151,113
+     - 150,932
    * - ``bht_merger``
      - 1
-     - 267,849
+     - 267,580
      - 56,949
      - 54,272
-     - 5,390,988
+     - 5,386,666
    * - \ \ ``bht_merge_intake``
      - 1
-     - 52,448
+     - 52,146
      - 17,284
      -
-     - 1,450,611
+     - 1,449,950
    * - \ \ ``bht_dup_remover``
      - 1
-     - 126,782
+     - 126,637
      - 21,529
      - 20,480
-     - 2,115,337
+     - 2,113,798
    * - \ \ ``bht_merge_rank``
      - 1
-     - 2,016
+     - 1,985
      - 452
      -
-     - 39,050
+     - 38,639
    * - \ \ ``bht_merge_output``
      - 1
-     - 86,603
+     - 86,812
      - 17,684
      -
-     - 1,785,991
+     - 1,784,279
    * - ``bht_vertex``
      - 1
-     - 69,843
+     - 70,272
      - 5,123
      - 5,350
-     - 925,026
+     - 921,939
    * - \ \ ``bht_event_seq``
      - 1
      - 42
@@ -842,22 +863,40 @@ RTL hold 3,050,691 cells and 568,457 flops in all copies.
      - 753
    * - ``bht_egress``
      - 1
-     - 6,483
+     - 6,482
      - 418
      -
-     - 98,228
+     - 98,449
    * - ``bht_regfile``
      - 1
-     - 14,375
-     - 3,329
+     - 24,918
+     - 5,339
      - 3,170
-     - 291,843
+     - 480,338
+   * - \ \ ``bht_ecc_encode``
+     - 1
+     - 181
+     - 0
+     -
+     - 2,627
+   * - \ \ ``bht_regfile_counters``
+     - 1
+     - 10,778
+     - 1,901
+     -
+     - 179,661
+   * - \ \ ``bht_tmr_reg``
+     - 7
+     - 1,374
+     - 410
+     -
+     - 30,827
    * - all copies
      -
-     - 3,032,108
-     - 563,026
+     - 3,050,691
+     - 568,457
      -
-     - 56,243,121
+     - 56,836,071
 
 Storage counts the elastic buffers of the link receivers (six words of 68
 bits), the configuration slots (2,728 bits) and descriptor slots (497 bits)
@@ -884,7 +923,7 @@ select a row and a bank. The two oldest entries of each FIFO are held in head
 registers, so that the pop decision and the registered pop ports start from
 flops.
 
-.. list-table:: Worst slack at the slow corner, build 1-1, ``make synth`` of ``aae96d3``
+.. list-table:: Worst slack at the slow corner, build 1-1, ``make synth`` of ``69983ab``
    :header-rows: 1
 
    * - Unit
@@ -948,13 +987,12 @@ flops.
      - 0.801
      - 1.805
 
-The timing table comes from one run of ``make -j2 synth`` of ``aae96d3``,
-whose RTL is the present one. Every unit meets setup at 80 MHz, and every unit
-but the synchronizer has positive recovery and removal slack at the clears
-that its ``rst_ni`` reaches. The synchronizer's ``rst_ni`` is the block's own
-pin, a false path, and only the register file has APB outputs. The register
-file's worst setup path runs from ``rst_ni`` to the APB outputs, with 1.805 ns
-to spare.
+The timing table comes from the same run of ``make -j2 synth`` of the present
+RTL. Every unit meets setup at 80 MHz, and every unit but the synchronizer has
+positive recovery and removal slack at the clears that its ``rst_ni`` reaches.
+The synchronizer's ``rst_ni`` is the block's own pin, a false path, and only
+the register file has APB outputs. The register file's worst setup path runs
+from ``rst_ni`` to the APB outputs, with 1.805 ns to spare.
 
 A unit output counts as registered when its worst path starts at a flop or
 macro and passes at most one buffer or inverter. An output without a timing
