@@ -217,32 +217,23 @@ are driven only by flops that a reset changes at a clock edge.
 
 | Check | Result | Make target |
 |---|---|---|
-| No asynchronously cleared flop and no input port in the combinational fan-in of the 18 table macros, in the flat elaboration | passed; fails on the tree before the change, naming 172 flops | `make elab` (`elab-reduced`) |
-| Table macro inputs change only in the time step of a rising edge (`inputs_at_edges` in `dv/sva/bht_ram_1p_chk.sv`) | bound in every testbench; fired 47 to 49 times a seed in the geometry unit testbench on a copy of the old geometry unit, and never on this tree | `make test` |
-| Geometry unit testbench, 96 resets a seed at random time steps around table writes and write-backs, every entry compared every cycle | seeds 1 to 3 passed | `make test` (`unit.geom.*`) |
+| No asynchronously cleared flop and no input port in the combinational fan-in of the 18 table macros, in the flat elaboration | passed | `make elab` (`elab-reduced`) |
+| No asynchronously cleared flop at the data or load enable of a flop that drives the write enable, byte mask, data or address pins of a table macro (the aligner's lanes left out by name) | passed, 88 registers | `make elab` (`elab-reduced`) |
+| Every synchronous reset from the block reset acts ahead of its load enable | passed, 93 registers | `make elab` (`elab-reduced`) |
+| Table macro inputs change only in the time step of a rising edge (`inputs_at_edges` in `dv/sva/bht_ram_1p_chk.sv`) | bound in every testbench that holds the wrapper, passed | `make test` |
+| Geometry unit testbench, 96 resets a seed around table writes and write-backs, half one time step before the closing edge and half at a random step, every written entry compared every cycle | seeds 1 to 3 passed | `make test` (`unit.geom.*`) |
 | `table_write_reset`, `writeback_reset`, `reset_first_access`: resets inside a cycle around table writes, write-backs and accesses, all 2,304 table words compared with the model after each | passed | `make test` |
+| `reset_random`: 16 resets a seed of random length at random moments or aimed at table writes, reads and write-backs, with APB traffic, table upsets, the scrubber and stub traffic | seeds 131 to 133 passed | `make test` |
 | Three-copy register proved in the synchronous and no-reset modes | proved, k-induction depth 4, 3 and 64 bits | `make formal` (`formal.tmr_reg_sync*`, `formal.tmr_reg_none*`) |
-| Synthesis and timing of every unit of build 1-1 | passed: every unit met setup (worst 1.537 ns, ingress), recovery 6.301 ns or more, removal 0.423 ns or more, `rst_ni` to the APB outputs 1.805 ns, three flops for every protected bit | `make synth` |
-| Gate level, changed units | see below | `make gate-reset.<unit>`, `make gate-upset.bht_regfile` |
-| `.ci/run` on a fresh clone of `ab8ecbd` (the RTL and tests of this tree), empty `HOME`, eight cores shared with four layout runs and `make synth` | 178 runs passed, none failed, 13 skipped or listed; mutants 39 killed, 9 proved, 2 waived, none surviving; coverage 97.2% of lines and 97.0% of branches; 41 minutes | `make ci` |
+| Synthesis and timing of every unit of build 1-1 (`69983ab`, the RTL of this tree) | passed: every unit met setup (worst 1.537 ns, ingress), recovery 6.301 ns or more, removal 0.423 ns or more, `rst_ni` to the APB outputs 1.805 ns, three flops for every protected bit, 3,050,691 cells and 568,457 flops in all, 14 minutes | `make synth` |
+| Gate level on those netlists, every unit of build 1-1 | all eleven passed `smoke` and reset from X, and `gate-upset` passed for the register file (9 cases) and the reset synchronizer (11 cases) | `make gate-test.<unit>`, `make gate-reset.<unit>`, `make gate-report`, `make gate-upset.<unit>` |
+| `.ci/run` on a fresh clone of `ab8ecbd`, empty `HOME`, eight cores shared with four layout runs and `make synth` | 178 runs passed, none failed, 13 skipped or listed; mutants 39 killed, 9 proved, 2 waived, none surviving; coverage 97.2% of lines and 97.0% of branches; 41 minutes | `make ci` |
 
-The figures of `make synth` come from one `make -j2 synth` of `aae96d3`,
-which has the RTL of this tree, beside four layout runs. In total the units
-hold 3,050,691 cells and 568,457 flops.
-
-| Unit | Setup (ns) | Recovery (ns) | Removal (ns) | `rst_ni` to APB (ns) |
-|---|---|---|---|---|
-| `bht_reset_sync` | 2.166 | none, own pin | none, own pin | |
-| `bht_ingress` | 1.537 | 6.551 | 0.580 | |
-| `bht_schedule` | 2.274 | 6.706 | 0.438 | |
-| `bht_geom` | 2.425 | 6.825 | 0.468 | |
-| `bht_distributor` | 2.448 | 6.509 | 0.618 | |
-| `bht_sector` | 2.448 | 6.335 | 0.782 | |
-| `bht_estimator` | 2.401 | 6.556 | 0.586 | |
-| `bht_merger` | 2.392 | 6.301 | 0.812 | |
-| `bht_vertex` | 2.447 | 6.732 | 0.423 | |
-| `bht_egress` | 2.424 | 6.666 | 0.473 | |
-| `bht_regfile` | 1.805 | 6.312 | 0.801 | 1.805 |
+The per-unit area and timing tables of the `make synth` run are in the
+Synthesis and timing section of `doc/architecture.rst`. The gate-level checks
+ran one unit at a time beside three layout runs and took 105 minutes in all.
+The largest step was the distributor's Verilator build (992,247 gates,
+10.0 GB).
 
 ### Layouts with the timed reset
 
@@ -270,23 +261,13 @@ whose clears are all tied off has no recovery or removal check.
 | `bht_merge_rank` | full | 4,193 | 52.7 | 1.341 / 2.154 | 0.368 / 0.173 | 5.069 / 6.406 | 0.601 / 0.285 | `95a4e01` |
 | `bht_vertex` | reduced | 17,078 | 31.0 | 0.866 / 2.254 | 0.514 / 0.173 | 5.444 / 6.543 | 0.607 / 0.280 | `95a4e01` |
 | `bht_geom` (two SRAM macros) | full | 7,122 | 67.5 | 0.587 / 2.205 | 0.224 / 0.064 | 5.262 / 6.474 | 1.151 / 0.493 | `d5c30c6` |
+| `bht_sector_fifo` | reduced | 27,538 | 38.2 | 0.142 / 1.688 | 0.445 / 0.152 | 5.132 / 6.442 | 0.629 / 0.279 | `69983ab` |
+| `bht_associator` | reduced | 38,718 | 34.7 | 1.451 / 2.198 | 0.367 / 0.105 | 4.192 / 6.076 | 1.262 / 0.538 | `69983ab` |
+| `bht_regfile` | full | 32,201 | 41.1 | 0.389 / 2.034 | 0.414 / 0.138 | 0.945 / 4.812 | 0.628 / 0.286 | `69983ab` |
+| `bht_dup_remover` | reduced | 30,176 | 33.2 | 1.588 / 2.223 | 0.432 / 0.173 | 4.172 / 6.049 | 0.976 / 0.421 | `69983ab` |
 
-The register file and the link aligner, whose RTL changed, were started from
-`aae96d3` and had not finished when these figures were taken. The intake
-FIFO, the peak finder, the associator, the estimator's line, numerator,
-solve and grade parts, the merger's intake, duplicate remover and output
-buffer have not been laid out with the timed reset. Their rows under Layout
-below predate it (see Known issues).
-
-### Gate level
-
-On the netlists of the `make synth` run above, `make gate-reset` passed for
-`bht_geom`, `bht_ingress` and `bht_regfile` (no control output unknown in the
-400 cycles after reset), and `make gate-upset.bht_regfile` passed. On netlists
-of `8abc3fd`, whose geometry unit, register file and aligner predate the
-change, `make gate-test` and `make gate-reset` passed for `bht_geom`,
-`bht_egress` and `bht_reset_sync`. `make gate-test` was not run on the
-netlists of this tree.
+The units without a row here have no layout with the timed reset yet (see
+Known issues).
 
 ## Layout of the repository
 
