@@ -130,10 +130,10 @@ again from the release tree and what the others read.
 
 The first feature after release 1.0 protects the state that outlives an event
 against single-event upsets. It is built, tested at the top level and in the
-geometry unit testbench, proved, synthesized and partly laid out. Release 1.1
-is not declared yet, because the layouts and the gate-level checks of some
-changed units, one `make synth` over all units after the last change and the
-release timings of `.ci/run` are still to be run (see Known issues).
+geometry unit testbench, proved, synthesized, checked at gate level and
+partly laid out. Release 1.1 is not declared yet, because the layouts with
+the timed reset of some units and the release timings of `.ci/run` are still
+to be run (see Known issues).
 
 - Every geometry table entry is stored as 72 bits, the 64-bit entry and 8
   check bits of a (72,64) Hsiao code, in the 256x64 SRAM macro and a 256x8
@@ -180,9 +180,9 @@ the design review cases U1 to U6 are in `doc/architecture.rst` and
 | Wrapper proof: with one copy of a bit upset at a time, the output equals a plain register's | proved by k-induction, depth 4, at 3 and 64 bits | `make formal` (`formal.tmr_reg`, `formal.tmr_reg_wide`) |
 | Deliberate test bugs F12 and F13 | each fails its proof | `make formal` |
 | Mutants M047 to M056, drawn over the new and changed lines of the geometry unit, register file, event timer and sector FIFO | all ten killed | `make ci` (mutants) |
-| Three flops for every protected bit in each unit's netlist | a check of `make synth`, met by every unit of build 1-1 in one run before the last change of the FIFO's pointer update | `make synth` |
+| Three flops for every protected bit in each unit's netlist | a check of `make synth`, met by every unit of build 1-1 (`69983ab`, the RTL of this tree) | `make synth` |
 | Gate level: two copies of a netlist, one copy of a protected register (staging, active, scrub, pending, hold and table request bits) or one reset-chain flop upset in the second | outputs equal, every upset counted once, on the register file (6 cases, seeds 1 to 3) and the reset synchronizer (9 cases); forcing the voted output instead changes an output | `make gate-upset.<unit>` |
-| Gate level: reset from X in Icarus | passed by all seven changed units | `make gate-reset.<unit>` |
+| Gate level: reset from X in Icarus | passed by every unit of build 1-1 (`69983ab`) | `make gate-reset.<unit>` |
 
 ## Reset timing and the table port
 
@@ -511,14 +511,17 @@ The Gate level section of `doc/verification.rst` has the table.
   cycle clears the low-word holding register, and the master's held transfer
   then writes the new high word over a zero low word without `PSLVERR`, as
   the specification's Reset section states (review case A2, data
-  corruption). No fix was made: keeping the low word through a reset, or
-  failing a high-word write without a low-word write since reset, changes the
-  specified behaviour.
-- `make elab` checks the combinational fan-in of the table macros' inputs
-  only. That the load enables and data of the held table request and the
-  pending write-back see no asynchronous clear within the cycle (review case
-  A1), and that every synchronous reset acts ahead of its enable (A3), rest
-  on reading the RTL.
+  corruption). It is not fixed, because keeping the low word through a
+  reset, or failing a high-word write without a low-word write since reset,
+  changes the specified behaviour.
+- The elaboration check of the table writes looks one register before the
+  flops at the macro pins. The timer's flush, which has an asynchronous
+  reset, reaches the write-back's load enable two registers back, through
+  flops that the reset clears at the next edge, and is not checked. The
+  aligner's lane register is left out of that check by name, because its
+  slot bit shares a wire with the write enable's fan-in. The check of the
+  synchronous resets follows the block reset through inverters and ORs only,
+  so a reset formed by other logic would not be seen.
 - Started from X at gate level, the register file's corrected-upset counter
   stays unknown after reset until the first table request or counter clear,
   because the copies of the held request's fields have no reset.
