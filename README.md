@@ -227,7 +227,7 @@ are driven only by flops that a reset changes at a clock edge.
 | Three-copy register proved in the synchronous and no-reset modes | proved, k-induction depth 4, 3 and 64 bits | `make formal` (`formal.tmr_reg_sync*`, `formal.tmr_reg_none*`) |
 | Synthesis and timing of every unit of build 1-1 (`69983ab`, the RTL of this tree) | passed: every unit met setup (worst 1.537 ns, ingress), recovery 6.301 ns or more, removal 0.423 ns or more, `rst_ni` to the APB outputs 1.805 ns, three flops for every protected bit, 3,050,691 cells and 568,457 flops in all, 14 minutes | `make synth` |
 | Gate level on those netlists, every unit of build 1-1 | all eleven passed `smoke` and reset from X, and `gate-upset` passed for the register file (9 cases) and the reset synchronizer (11 cases) | `make gate-test.<unit>`, `make gate-reset.<unit>`, `make gate-report`, `make gate-upset.<unit>` |
-| `.ci/run` on a fresh clone of `ab8ecbd`, empty `HOME`, eight cores shared with four layout runs and `make synth` | 178 runs passed, none failed, 13 skipped or listed; mutants 39 killed, 9 proved, 2 waived, none surviving; coverage 97.2% of lines and 97.0% of branches; 41 minutes | `make ci` |
+| `.ci/run` on a fresh clone of `daeb69d` (the RTL, tests and scripts of this tree), empty `HOME`, eight cores shared with three layout runs and two gate-level and test builds | 181 runs passed, none failed, 13 skipped or listed; mutants 39 killed, 9 proved, 2 waived, none surviving; coverage 97.2% of lines and 97.0% of branches, 139 of 140 cover points hit and 1 waived; 52 minutes | `make ci` |
 
 The per-unit area and timing tables of the `make synth` run are in the
 Synthesis and timing section of `doc/architecture.rst`. The gate-level checks
@@ -265,6 +265,7 @@ whose clears are all tied off has no recovery or removal check.
 | `bht_associator` | reduced | 38,718 | 34.7 | 1.451 / 2.198 | 0.367 / 0.105 | 4.192 / 6.076 | 1.262 / 0.538 | `69983ab` |
 | `bht_regfile` | full | 32,201 | 41.1 | 0.389 / 2.034 | 0.414 / 0.138 | 0.945 / 4.812 | 0.628 / 0.286 | `69983ab` |
 | `bht_dup_remover` | reduced | 30,176 | 33.2 | 1.588 / 2.223 | 0.432 / 0.173 | 4.172 / 6.049 | 0.976 / 0.421 | `69983ab` |
+| `bht_merge_output` | reduced | 34,579 | 31.9 | 1.624 / 2.255 | 0.368 / 0.115 | 4.280 / 6.079 | 0.875 / 0.374 | `69983ab` |
 
 The units without a row here have no layout with the timed reset yet (see
 Known issues).
