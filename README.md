@@ -266,6 +266,7 @@ whose clears are all tied off has no recovery or removal check.
 | `bht_regfile` | full | 32,201 | 41.1 | 0.389 / 2.034 | 0.414 / 0.138 | 0.945 / 4.812 | 0.628 / 0.286 | `69983ab` |
 | `bht_dup_remover` | reduced | 30,176 | 33.2 | 1.588 / 2.223 | 0.432 / 0.173 | 4.172 / 6.049 | 0.976 / 0.421 | `69983ab` |
 | `bht_merge_output` | reduced | 34,579 | 31.9 | 1.624 / 2.255 | 0.368 / 0.115 | 4.280 / 6.079 | 0.875 / 0.374 | `69983ab` |
+| `bht_merge_intake` | reduced | 27,037 | 54.3 | 1.198 / 2.100 | 0.367 / 0.111 | 4.569 / 6.229 | 0.945 / 0.401 | `69983ab` |
 
 The units without a row here have no layout with the timed reset yet (see
 Known issues).
