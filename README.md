@@ -501,14 +501,10 @@ The Gate level section of `doc/verification.rst` has the table.
 ## Known issues
 
 - Release 1.1 is not declared. Still to run for it: the layouts with the
-  timed reset of `bht_regfile` and `bht_link_align` (started, not finished)
-  and of `bht_sector_fifo`, `bht_peak_finder`, `bht_associator`,
-  `bht_estimator_line`, `bht_estimator_numerator`, `bht_estimator_solve`,
-  `bht_estimator_grade`, `bht_merge_intake`, `bht_dup_remover` and
-  `bht_merge_output` (not run; their rows under Layout predate the timed
-  reset, and the intake FIFO's predates its last RTL change), `make gate-test`
-  of the changed units on the netlists of this tree, and the `.ci/run`
-  timings on two and eight cores.
+  timed reset of `bht_link_align`, `bht_peak_finder`, `bht_estimator_line`,
+  `bht_estimator_numerator`, `bht_estimator_solve` and `bht_estimator_grade`
+  (their rows under Layout predate the timed reset), and the `.ci/run`
+  timings on two and eight cores with the machine otherwise idle.
 - A reset of the block alone while a high-word table write waits for its free
   cycle clears the low-word holding register, and the master's held transfer
   then writes the new high word over a zero low word without `PSLVERR`, as
