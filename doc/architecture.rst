@@ -588,8 +588,8 @@ slow-corner Liberty files, applies ``syn/bht.sdc`` and runs the stock resizer
 (``repair_design -pre_placement``), which buffers every net past the
 library's fanout, slew and load limits. Nets take the wire load of the cell
 library. Placement, the clock tree and routed wires are left to the layout
-flow, and so is every further repair of fanout. The resizer's buffers add 10
-to 15 percent to the area of a unit and are not in the area table.
+flow, and so is every further repair of fanout. The resizer's buffers are not
+in the area table.
 
 .. list-table:: Constraints
    :header-rows: 1
