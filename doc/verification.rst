@@ -1259,6 +1259,47 @@ APB accesses. After each reset they compare every word of the nine tables
 old or its new word with its check bits, and they end with twelve full events
 compared word by word.
 
+The four tests were run by hand, outside ``make ci``, on copies of the tree
+each holding one deliberate test bug, with build 1-1 and the seeds of
+``dv/tb/tests.list``. The bugs are not kept in the tree. Each took one reset
+away: from the valid bit of the register file's held table request, the scrub
+pointer, the valid bit of the pending write-back, ``SCRUB.ENABLE`` or the
+low-word holding register.
+
+.. list-table:: Deliberate test bugs of the reset (fail or pass per test)
+   :header-rows: 1
+
+   * - Reset taken away
+     - ``reset_random`` (3 seeds)
+     - ``table_write_reset``
+     - ``writeback_reset``
+     - ``reset_first_access``
+   * - held request valid bit
+     - fail, fail, fail
+     - fail
+     - fail
+     - fail
+   * - scrub pointer
+     - fail, fail, fail
+     - pass
+     - fail
+     - pass
+   * - write-back valid bit
+     - fail, fail, fail
+     - pass
+     - pass
+     - pass
+   * - ``SCRUB.ENABLE``
+     - fail, fail, fail
+     - fail
+     - fail
+     - fail
+   * - holding register
+     - fail, fail, fail
+     - fail
+     - pass
+     - fail
+
 .. list-table::
    :header-rows: 1
    :widths: 18 42 28 12
