@@ -47,11 +47,11 @@ if {[info exists ::env(ELAB_FLAT)]} {
   # one wide and one narrow macro per link pair
   yosys select -assert-count 9 t:RM_IHPSG13_1P_256x64_c2_bm_bist
   yosys select -assert-count 9 t:RM_IHPSG13_1P_256x8_c3_bm_bist
+  yosys select -set macros t:RM_IHPSG13_1P_256x64_c2_bm_bist t:RM_IHPSG13_1P_256x8_c3_bm_bist %u
 
   # the cone follows whole wires and cells, so a flop that only shares a bus
   # with a table input is named too
-  yosys select -set table_cone \
-    t:RM_IHPSG13_1P_256x64_c2_bm_bist t:RM_IHPSG13_1P_256x8_c3_bm_bist %u %ci1:-\[A_CLK\] %cie*
+  yosys select -set table_cone @macros %ci1:-\[A_CLK\] %cie*
   yosys select -set table_flops @table_cone %ci1:+\[Q\] @table_cone %d
   yosys select -assert-min 1 @table_flops
 
@@ -103,7 +103,6 @@ if {[info exists ::env(ELAB_FLAT)]} {
   # Flops at the write pins and the address, and the flops at their D and
   # enable pins. Reset pins are not followed, because the block reset comes
   # from the synchronizer, whose flops rst_ni clears.
-  yosys select -set macros t:RM_IHPSG13_1P_256x64_c2_bm_bist t:RM_IHPSG13_1P_256x8_c3_bm_bist %u
   yosys select -set write_cone @macros %ci1:+\[A_WEN,A_BM,A_DIN,A_ADDR\] %cie*
   yosys select -set write_flops @write_cone %ci1:+\[Q\] @write_cone %d @lane_flops %d
   yosys select -set write_registers @write_flops %co1:+\[Q\] @write_flops %d
