@@ -86,8 +86,10 @@ export CORE_AREA = 20 20 1040 1040
 # violations each in their first detailed routing pass at 40 percent, so they
 # are spread wider; the associator and the duplicate remover, of the same
 # kind, take the same. The peak finder left global routing cells over
-# capacity at 40 percent in a band across its core, so it is spread too.
-else ifneq ($(filter $(UNIT),bht_sector_fifo bht_merge_output bht_vertex bht_associator bht_dup_remover bht_peak_finder),)
+# capacity at 40 percent in a band across its core, so it is spread too. The
+# link aligner with the timed reset kept about 50 violations through its
+# detailed router's last passes at 40 percent, so it is spread as well.
+else ifneq ($(filter $(UNIT),bht_sector_fifo bht_merge_output bht_vertex bht_associator bht_dup_remover bht_peak_finder bht_link_align),)
 export CORE_UTILIZATION ?= 30
 else
 export CORE_UTILIZATION ?= 40
