@@ -109,12 +109,9 @@ the third cycle with ``rst_ni`` high. In reset:
   whole entry with its check bits or leaves the entry as it was, and no other
   entry changes.
 
-A high-word table write that the master holds over a reset writes its high
-word with a zero low word and completes without ``PSLVERR``, because the reset
-clears the low-word holding register. A header word in the first cycle out of
-reset, or in the next D - 1 cycles (D, the skew budget, is 8), is never taken
-as the lock point, although it is counted in the windows that the lock rule
-compares (see the event timer).
+A header word in the first cycle out of reset, or in the next D - 1 cycles
+(D, the skew budget, is 8), is never taken as the lock point, although it is
+counted in the windows that the lock rule compares (see the event timer).
 
 Input links
 -----------
@@ -742,8 +739,9 @@ All registers are 32 bits wide. Reserved bits read as zero and ignore writes.
 Access rules
 ~~~~~~~~~~~~
 
-* An access to a register or to an unmapped address, and a table write
-  refused for its ``PSTRB``, complete in their first access cycle.
+* An access to a register or to an unmapped address, a table write refused
+  for its ``PSTRB`` and a high-word table write refused for an empty holding
+  register complete in their first access cycle.
 * A table access waits, with ``PREADY`` low, for a free table cycle (below).
   Let a be its first access cycle and f the first free cycle of its pair
   after a. A table write completes at f + 1 and a table read at f + 3. The
@@ -752,9 +750,10 @@ Access rules
   from five to 37.
 * ``PSLVERR`` is set, and the access has no effect, for an unmapped address,
   a write to a read-only register, and a write whose ``PSTRB`` is not
-  ``0b1111``. It is also set for a table read of an uncorrectable entry and
-  for a table write whose held data word has an uncorrectable error (see
-  Upset protection). A failed read returns zero.
+  ``0b1111``. It is also set for a high-word table write while the holding
+  register is empty (see Geometry table access), for a table read of an
+  uncorrectable entry and for a table write whose held data word has an
+  uncorrectable error (see Upset protection). A failed read returns zero.
 * ``PPROT`` is ignored.
 
 Register map
@@ -974,12 +973,15 @@ Geometry table access
 
 A pair's table is busy in the 32 stub cycles of each event and free in the
 four cycles between events and whenever the timer is unlocked. A low-word
-write only stores the word in a holding register, one for the whole block and
-cleared by reset, and completes at once. A high-word write writes the whole
-entry, the held low word and the new high word, in one free cycle, so a lookup
-sees the old entry or the new one and never a mix. A read takes the whole
-entry in one free cycle and returns the addressed half one cycle later than a
-write would complete (see Access rules).
+write only stores the word in a holding register, one for the whole block,
+and completes at once. A high-word write writes the whole entry, the held low
+word and the new high word, in one free cycle, so a lookup sees the old entry
+or the new one and never a mix. A reset empties the holding register and a
+low-word write fills it. A high-word write while it is empty writes nothing
+and completes with ``PSLVERR``. That includes a high-word write that the
+master holds over a reset, and software then writes both halves again. A
+read takes the whole entry in one free cycle and returns the addressed half
+one cycle later than a write would complete (see Access rules).
 
 A table write whose access completes at cycle c is used by every event with
 ``T0 >= c - D - 8`` and by no earlier event.
@@ -1065,8 +1067,9 @@ recorded and queue a write-back as for any read. The scrubber, a pending
 write-back and a pending table access are not affected by a re-lock.
 
 The staging and active sets, ``COMMIT_PENDING``, ``SCRUB``, the low-word
-holding register, the pending APB table access (its valid bit, direction, pair
-and index) and each pair's pending write-back (valid bit and index), the event
+holding register and its full flag, the pending APB table access (its valid
+bit, direction, pair and index) and each pair's pending write-back (valid bit
+and index), the event
 timer's lock and phase state, its cycles since release and its re-lock, lock
 and period start pulses, the aligner's expected event ID and first-event flag,
 the schedule's phase, live slots and event numbering, the positions,
@@ -1131,8 +1134,8 @@ An upset there affects the events in flight, and a pulse that starts an action
      - No event. Entries are skipped or checked twice in one sweep, so the
        sweep counter can count one sweep early or late.
    * - staging and active sets, ``COMMIT_PENDING``, ``SCRUB``, low-word
-       holding register, pending APB table access (valid bit, direction, pair,
-       index)
+       holding register and its full flag, pending APB table access (valid
+       bit, direction, pair, index)
      - three copies, table access data held as a code word
      - no effect
      -

@@ -147,7 +147,8 @@
 #define BHT_SWEEP_COUNT               0x0868u
 #define BHT_UPSET_COUNT               0x086Cu
 
-/* geometry tables, write the low word first; reset leaves them unchanged */
+/* geometry tables, write the low word first; reset leaves them unchanged and
+   empties the low word held for the next high-word write */
 #define BHT_LUT_ENTRIES               256u
 #define BHT_LUT_LOW(pair, entry)      (0x4000u + 0x800u * (pair) + 8u * (entry))
 #define BHT_LUT_HIGH(pair, entry)     (BHT_LUT_LOW(pair, entry) + 4u)
