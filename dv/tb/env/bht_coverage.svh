@@ -292,6 +292,7 @@ class bht_coverage;
       bins find_while_other_pending = {BhtModelNoteFindOtherEntry};
       bins write_back_dropped = {BhtModelNoteWritebackDropped};
       bins apb_write_failed = {BhtModelNoteApbWriteFailed};
+      bins apb_write_without_low_word = {BhtModelNoteApbWriteRefused};
     }
   endgroup
 

@@ -256,6 +256,17 @@ class bht_env;
            model.table_done,
            model.table_cycle
            ));
+
+    // a refused high-word write completes in its first access cycle, which is the first cycle
+    // out of reset for a write held over a reset
+    if (model.write_refused && item.done_cycle != (item.first_access > reset_release_cycle + 2 ?
+                                                   item.first_access : reset_release_cycle + 2))
+      fail($sformatf(
+           "apb high-word write %h refused for an empty holding register, from access cycle %0d completed at cycle %0d, specified in its first access cycle",
+           item.addr,
+           item.first_access,
+           item.done_cycle
+           ));
     if (exact && (slverr != item.slverr || (!item.write && rdata != item.rdata &&
                                              !(model.read_alternative_valid &&
                                                model.read_alternative == item.rdata))))

@@ -157,6 +157,7 @@ class bht_model;
   longint commit_cycle;
   bit [31:0] active_before_commit[16];
   bit [31:0] holding;
+  bit holding_full;
   bit [15:0] prev_id;
 
   // STATUS.EVENT_ID and the IDs still on their way to it
@@ -189,6 +190,7 @@ class bht_model;
   bit table_access;
   longint table_cycle;
   longint table_done;
+  bit write_refused;
   bit slverr_known;
 
   // events whose output frames are not compared
@@ -277,6 +279,7 @@ class bht_model;
     commit_pending = 1'b0;
     commit_cycle = -1;
     holding = '0;
+    holding_full = 1'b0;
     prev_id = '0;
     status_id = '0;
     status_queue.delete();
@@ -725,14 +728,13 @@ class bht_model;
     int index;
     advance(cycle);
     kind = decode({addr[15:2], 2'b00}, index);
-    if (!(kind == BhtModelRegLutHigh && write && strb == 4'hF) &&
+    if (!(kind == BhtModelRegLutHigh && write && strb == 4'hF && holding_full) &&
         !(kind inside {BhtModelRegLutLow, BhtModelRegLutHigh} && !write))
       return;
     table_state.apb_active = 1'b1;
     table_state.apb_write  = write;
     table_state.apb_pair   = index / 256;
     table_state.apb_index  = index % 256;
-    table_state.apb_high   = wdata;
     table_state.apb_code   = bht_model_ecc::encode({wdata, holding});
     table_state.apb_cycle  = -1;
     table_state.apb_first  = in_reset ? -1 : (cycle < reset_end ? reset_end : cycle);
@@ -796,11 +798,12 @@ class bht_model;
     lock_change = cycle;
     table_last = reset_end - 1;
 
-    // a held table access starts again in the first cycle out of reset, with the cleared low word
+    // A held table access starts again in the first cycle out of reset. A held high-word write
+    // finds the holding register empty there and is refused without a table cycle.
     if (table_state.apb_active) begin
+      if (table_state.apb_write) table_state.apb_active = 1'b0;
       table_state.apb_first = reset_end;
       table_state.apb_cycle = -1;
-      table_state.apb_code  = bht_model_ecc::encode({table_state.apb_high, holding});
     end
   endfunction
 
@@ -909,6 +912,7 @@ class bht_model;
     exact = 1'b1;
     slverr_known = 1'b1;
     table_access = 1'b0;
+    write_refused = 1'b0;
     read_alternative_valid = 1'b0;
     read_alternative = '0;
     word_addr = {addr[15:2], 2'b00};
@@ -916,6 +920,14 @@ class bht_model;
     pair = index / 256;
     entry = index % 256;
     if (kind == BhtModelRegNone) begin
+      slverr = 1'b1;
+      return;
+    end
+
+    // high word with no low word since the reset
+    if (kind == BhtModelRegLutHigh && write && strb == 4'hF && !holding_full) begin
+      table_state.note(cycle, BhtModelNoteApbWriteRefused, pair, entry);
+      write_refused = 1'b1;
       slverr = 1'b1;
       return;
     end
@@ -968,7 +980,10 @@ class bht_model;
         end
         BhtModelRegStage: staging[index] = wdata & stage_mask(index);
         BhtModelRegScrub: scrub_reg = wdata[0];
-        BhtModelRegLutLow: holding = wdata;
+        BhtModelRegLutLow: begin
+          holding = wdata;
+          holding_full = 1'b1;
+        end
         BhtModelRegLutHigh: begin
           if (locked)
             lut_queue.push_back('{cycle: cycle, pair: pair, index: entry,

@@ -22,10 +22,12 @@ typedef enum int {
   BhtModelNoteApbOverWriteback,
   BhtModelNoteApbOverScrub,
   BhtModelNoteWritebackOverScrub,
-  BhtModelNoteApbWriteFailed
+  BhtModelNoteApbWriteFailed,
+  BhtModelNoteApbWriteRefused
 } bht_model_note_e;
 
-// cycle is the table cycle of the read or write the note belongs to
+// cycle is the table cycle of the read or write the note belongs to, or the completion of a
+// refused write
 typedef struct {
   longint cycle;
   bht_model_note_e kind;
@@ -80,7 +82,6 @@ class bht_model_table;
   bit apb_write;
   int apb_pair;
   int apb_index;
-  bit [31:0] apb_high;
   bit [71:0] apb_code;
   longint apb_first;
   longint apb_cycle;

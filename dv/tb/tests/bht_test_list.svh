@@ -332,6 +332,10 @@ function automatic bht_test create_test(string name, bht_env env);
       bht_reset_random_test test = new(env);
       return test;
     end
+    "low_word_reset": begin
+      bht_low_word_reset_test test = new(env);
+      return test;
+    end
     default: return null;
   endcase
 endfunction

@@ -212,34 +212,43 @@ class bht_apb_timing_test extends bht_interface_test;
     end
 
     // table write pending over a reset
-    // It restarts in the first cycle out of reset and finds the holding register cleared.
+    // It restarts in the first cycle out of reset, finds the holding register empty and fails.
+    // The entry, written in the first locked step, holds its old word or, where the reset let the
+    // waiting write finish, the new one.
     env.monitor.allow_cut = 1;
     begin
       longint t0 = first + PeriodCycles * (4 * steps + 2);
-      pair = 4;
-      index = 200;
+      bit [63:0] entry = {32'hC3C3_1234, 32'h5A5A_0F0F};
+      logic [71:0] word;
+      pair = 0;
+      index = 64;
       a = t0 + LaneFirst + 2;
       reset_rise = a + 9;
       out_of_reset = reset_rise + 2;
-      data = 32'h5A5A_0F0F;
+      data = entry[31:0];
       register_at(1, table_addr(pair, index, 0), a - 3, data);
       env.schedule_reset(a + 3, reset_rise);
       resets.push_back(a + 3);
       releases.push_back(out_of_reset);
-      item = item_of(1, table_addr(pair, index, 1), 32'hC3C3_1234);
+      item = item_of(1, table_addr(pair, index, 1), entry[63:32]);
       access_at(item, a);
-      if (item.done_cycle != out_of_reset + 2)
+      if (item.done_cycle != out_of_reset || !item.slverr)
         env.fail($sformatf(
-                 "table write pending over reset completed at cycle %0d, expected %0d (first cycle out of reset %0d)",
-                 item.done_cycle, out_of_reset + 2, out_of_reset));
-      written[256*pair+index] = {32'hC3C3_1234, 32'h0};
+                 "table write pending over reset completed at cycle %0d with PSLVERR %0d, expected cycle %0d (first cycle out of reset) with PSLVERR 1",
+                 item.done_cycle, item.slverr, out_of_reset));
+      env.table_peek(pair, index, word);
+      if (word === bht_model_ecc::encode(entry)) written[256*pair+index] = entry;
+      else if (word !== bht_model_ecc::encode(written[256*pair+index]))
+        env.fail($sformatf("entry of the write pending over reset holds %h, neither its old nor its new word",
+                           word));
+      env.model.table_settle(pair, index, word);
     end
     table_first = 0;
     item = item_of(0, table_addr(pair, index, 0));
     table_at(item, env.cycle + 2, "low word after reset");
-    if (item.rdata != 32'h0)
-      env.fail($sformatf("low word written by a high-word write after reset reads %h, expected 0",
-                         item.rdata));
+    if (item.rdata != written[256*pair+index][31:0])
+      env.fail($sformatf("low word after a refused high-word write reads %h, expected %h",
+                         item.rdata, written[256*pair+index][31:0]));
     commit_detector();
 
     // table read pending over a one-cycle reset
@@ -411,12 +420,23 @@ class bht_apb_errors_test extends bht_interface_test;
     access(1, table_addr(5, 77, 1), data, 4'h0, 1, "high word without strobes");
     table_expect(5, 77, {32'h8100_0003, low_held}, "entry after failed high words");
 
-    // reset clears the holding register and the registers but keeps the tables
+    // reset empties the holding register, returns the registers to their reset values and keeps
+    // the tables
     env.reset(4);
     data = 32'h8100_0004;
-    access(1, table_addr(6, 90, 1), data, 4'hF, 0, "high word after reset");
-    table_expect(6, 90, {32'h8100_0004, 32'h0}, "entry written after reset");
+    access(1, table_addr(5, 77, 1), data, 4'hF, 1, "high word after reset");
+    data = 32'h0BAD_0BAD;
+    access(1, table_addr(5, 77, 0), data, 4'h7, 1, "partial low word after reset");
+    data = 32'h8100_0004;
+    access(1, table_addr(5, 77, 1), data, 4'hF, 1, "high word after a partial low word");
+    table_expect(5, 77, {32'h8100_0003, low_held}, "entry after refused high words");
     table_expect(8, 201, {32'h8100_0001, low_held}, "entry kept over reset");
+    low_held = 32'hA5A5_0002;
+    data = low_held;
+    access(1, table_addr(6, 90, 0), data, 4'hF, 0, "low word after reset");
+    data = 32'h8100_0004;
+    access(1, table_addr(6, 90, 1), data, 4'hF, 0, "high word after a low word");
+    table_expect(6, 90, {32'h8100_0004, low_held}, "entry written after reset");
     check_sets(reset_set, reset_set, "after reset");
 
     // partial clear, re-lock and commit while locked

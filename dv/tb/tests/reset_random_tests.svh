@@ -266,7 +266,8 @@ class bht_reset_random_test extends bht_reset_table_test;
   endfunction
 
   // at the end of the cycle before the fall: the pending write-backs, the held table write that has
-  // not taken its table cycle, and a table write whose first access cycle is the cycle of the fall
+  // not taken its table cycle, and a high-word write whose first access cycle is the cycle of the
+  // fall and finds a low word held
   function void take_risks();
     bht_model_table t = env.model.table_state;
     bht_apb_item item = env.apb.current;
@@ -278,7 +279,7 @@ class bht_reset_random_test extends bht_reset_table_test;
     for (int p = 0; p < NumPairs; p++) if (t.wb_valid[p]) add_risk(p, t.wb_index[p], t.wb_code[p], "write-back");
     if (t.apb_active && t.apb_write && t.apb_cycle < 0 && t.apb_first >= 0)
       add_risk(t.apb_pair, t.apb_index, t.apb_code, "table write");
-    if (table_setup(1, 1)) begin
+    if (table_setup(1, 1) && env.model.holding_full) begin
       int index = int'(item.addr - AddrLutBase) / 8;
       add_risk(index / 256, index % 256, code_of({item.wdata, env.model.holding}),
                "table write starting");

@@ -183,7 +183,7 @@ virtual class bht_reset_table_test extends bht_table_test;
 endclass
 
 // table writes met by a reset, unlocked and under traffic, with the master holding or dropping
-// the write over the reset
+// the write over the reset, where a held high word finds the holding register empty
 class bht_table_write_reset_test extends bht_reset_table_test;
   localparam int Trials = 32;
 
@@ -195,7 +195,7 @@ class bht_table_write_reset_test extends bht_reset_table_test;
     int pair, index, step, length, kind;
     bit hold, used;
     word_t old_entry, new_entry;
-    bit [CodeWidth-1:0] old_code, new_code, held_code, seen, expected;
+    bit [CodeWidth-1:0] old_code, new_code, seen, expected;
     bit [31:0] low;
     longint a, f, r, first_out;
     bht_apb_item item;
@@ -215,7 +215,6 @@ class bht_table_write_reset_test extends bht_reset_table_test;
     old_entry = old_code[63:0];
     new_entry = used ? old_entry ^ word_t'(urange(1, 3)) : {$urandom, $urandom};
     new_code = code_of(new_entry);
-    held_code = code_of({new_entry[63:32], 32'h0});
 
     // first access cycle of the high word, its free cycle and the reset around them
     a = env.cycle + urange(10, 10 + PeriodCycles);
@@ -271,8 +270,7 @@ class bht_table_write_reset_test extends bht_reset_table_test;
     join
     env.apb_drop_in_reset = 0;
 
-    // a write done before the reset, dropped in it, or held over it and repeated with the low
-    // word cleared
+    // a write done before the reset, dropped in it, or held over it and refused
     if (item.dropped) begin
       if (hold) env.fail({what, ": the held write was dropped"});
       expected = seen;
@@ -281,12 +279,12 @@ class bht_table_write_reset_test extends bht_reset_table_test;
         env.fail($sformatf("%s: completed at %0d, expected %0d", what, item.done_cycle, f + 1));
       expected = new_code;
     end else begin
-      if (item.done_cycle != first_out + 2)
-        env.fail(
-            $sformatf(
-            "%s: held write completed at %0d, expected %0d", what, item.done_cycle, first_out + 2));
-      if (item.slverr) env.fail({what, ": held write set PSLVERR"});
-      expected = held_code;
+      if (item.done_cycle != first_out)
+        env.fail($sformatf(
+                 "%s: held write completed at %0d, expected %0d", what, item.done_cycle, first_out
+                 ));
+      if (!item.slverr) env.fail({what, ": held write completed without PSLVERR"});
+      expected = seen;
     end
     env.wait_cycles(4);
     expect_word(pair, index, expected, what);
@@ -569,6 +567,7 @@ class bht_reset_first_access_test extends bht_reset_table_test;
     bit [31:0] low;
     bit write = kind == 4 || kind == 6;
     bit low_after = kind == 4 && $urandom % 2;
+    bit refused = write && !low_after;
     longint expected;
     old_code = env.model.table_state.stored[pair][index];
     new_entry = {$urandom, $urandom};
@@ -576,8 +575,8 @@ class bht_reset_first_access_test extends bht_reset_table_test;
     if (write) item = item_of(1, table_addr(pair, index, 1), new_entry[63:32]);
     else item = item_of(0, table_addr(pair, index, $urandom % 2));
 
-    // a low word written before the reset is cleared by it, one written in the first cycle out
-    // of reset is kept
+    // a low word written before the reset is lost with it, so only one written in the first cycle
+    // out of reset lets the high word through
     if (write && !low_after) register_at(1, table_addr(pair, index, 0), (a < r ? a : r) - 3, low);
     if (low_after) a = first_out + 2;
     fork
@@ -596,7 +595,7 @@ class bht_reset_first_access_test extends bht_reset_table_test;
         access_at(item, a);
       end
     join
-    expected = (a < first_out ? first_out : a) + (write ? 2 : 4);
+    expected = (a < first_out ? first_out : a) + (refused ? 0 : write ? 2 : 4);
     if (item.done_cycle != expected)
       env.fail($sformatf(
                "%s: table %s %h from cycle %0d completed at %0d, expected %0d",
@@ -607,9 +606,11 @@ class bht_reset_first_access_test extends bht_reset_table_test;
                item.done_cycle,
                expected
                ));
-    if (item.slverr) env.fail({what, ": PSLVERR"});
+    if (item.slverr != refused)
+      env.fail($sformatf("%s: PSLVERR %0d, expected %0d", what, item.slverr, refused));
     env.wait_cycles(3);
-    if (write) expect_word(pair, index, code_of({new_entry[63:32], low_after ? low : 32'h0}), what);
+    if (low_after) expect_word(pair, index, code_of(new_entry), what);
+    else if (write && a < first_out) expect_word(pair, index, seen, what);
     else expect_word(pair, index, old_code, what);
   endtask
 
@@ -664,6 +665,241 @@ class bht_reset_first_access_test extends bht_reset_table_test;
     for (int n = 0; n < Trials; n++) trial(n);
     final_traffic("reset_first_access");
     $display("reset_first_access: %0d resets with an access at their end%s", Trials, tallies());
+  endtask
+endclass
+
+// High-word writes that find the holding register emptied by a reset: held by the master over a
+// reset that falls in each cycle of the transfer, and issued after a reset that followed the low
+// word alone or a whole entry. After each refusal the entry is written again in two halves.
+class bht_low_word_reset_test extends bht_reset_table_test;
+  localparam int HeldTrials = 15;
+  localparam int AfterTrials = 6;
+
+  function new(bht_env env);
+    super.new(env, "low_word_reset");
+  endfunction
+
+  static function string position_name(int position);
+    case (position)
+      0: return "setup cycle";
+      1: return "first access cycle";
+      2: return "waiting";
+      3: return "table cycle";
+      default: return "completion cycle";
+    endcase
+  endfunction
+
+  // a new value with a nonzero low word and another high word, a small change of both words for a
+  // module in use
+  function word_t new_value(int pair, int index, word_t old_entry);
+    word_t entry;
+    bit used = env.detector.by_entry[pair][index] != null;
+    do begin
+      if (used) entry = old_entry ^ (word_t'(urange(1, 3)) << 34) ^ word_t'(urange(1, 3));
+      else entry = {$urandom, $urandom};
+    end while (entry[31:0] == 0 || entry[63:32] == old_entry[63:32]);
+    return entry;
+  endfunction
+
+  function void pick(output int pair, output int index, input string what);
+    pair  = urange(0, NumPairs - 1);
+    index = $urandom % 2 ? used_index(pair) : unused_index(pair);
+    if (env.model.table_state.outcome_of(pair, index) != BhtModelEccClean)
+      env.fail($sformatf("%s: pair %0d entry %0d is not clean", what, pair, index));
+  endfunction
+
+  function void expect_refused(bht_apb_item item, longint first_access, string what,
+                               string outcome);
+    if (item.dropped) env.fail({what, ": the held high word was dropped"});
+    else if (item.done_cycle != first_access || !item.slverr)
+      env.fail($sformatf(
+               "%s: high word completed at %0d with PSLVERR %0d, expected %0d with PSLVERR 1",
+               what,
+               item.done_cycle,
+               item.slverr,
+               first_access
+               ));
+    else tally(outcome);
+  endfunction
+
+  task write_again(int pair, int index, word_t entry, string what);
+    bit [31:0] data;
+    env.write_entry(pair, index, entry);
+    env.wait_cycles(3);
+    expect_word(pair, index, code_of(entry), {what, ", entry written again"});
+    env.read(table_addr(pair, index, 0), data);
+    env.read(table_addr(pair, index, 1), data);
+    tally("entries written again");
+  endtask
+
+  // rst_ni falls in one cycle of the high word's transfer, from its setup cycle to its completion
+  // cycle, and the master holds the transfer over the reset
+  task held_trial(int n);
+    int position = n % 5;
+    bit locked = position == 2 || (n / 5) % 2 == 1;
+    int pair, index, step, length;
+    word_t entry;
+    bit [CodeWidth-1:0] old_code, seen;
+    bit [31:0] low;
+    longint a, f, r, first_out;
+    bht_apb_item item;
+    string what, place;
+
+    env.commit(env.detector.cfg);
+    if (locked) start_traffic();
+    if ($urandom % 2) env.scrub_enable(1);
+    place = position_name(position);
+    pick(pair, index, $sformatf("held trial %0d", n));
+    old_code = env.model.table_state.stored[pair][index];
+    entry = new_value(pair, index, old_code[63:0]);
+
+    // first access cycle a of the high word, its free cycle f and the fall r
+    a = env.cycle + urange(10, 10 + PeriodCycles);
+    if (locked && a < lock_point + PeriodCycles) a += PeriodCycles;
+    if (position == 2) while (free_after(a) == a + 1) a++;
+    f = free_after(a);
+    case (position)
+      0: r = a - 1;
+      1: r = a;
+      2: r = urange(a + 1, f - 1);
+      3: r = f;
+      default: r = f + 1;
+    endcase
+    step = draw_step();
+    length = urange(2, 4);
+    first_out = r + length + 2;
+    env.schedule_reset_step(r, r + length, step);
+    what = $sformatf(
+        "held trial %0d (%s, %s, pair %0d entry %0d, first access %0d, free cycle %0d, reset at %0d step %0d for %0d)",
+        n,
+        place,
+        locked ? "locked" : "unlocked",
+        pair,
+        index,
+        a,
+        f,
+        r,
+        step,
+        length
+    );
+
+    item = item_of(1, table_addr(pair, index, 1), entry[63:32]);
+    fork
+      begin
+        env.wait_until(r);
+        if (locked) stop_traffic();
+      end
+      begin
+        env.wait_until(first_out);
+        if (r >= a) settle(pair, index, old_code, code_of(entry), "held write", seen);
+        else seen = old_code;
+      end
+      begin
+        low = entry[31:0];
+        register_at(1, table_addr(pair, index, 0), a - 3, low);
+        access_at(item, a);
+      end
+    join
+
+    // the reset emptied the holding register, so the write fails in the first cycle out of reset
+    // and the entry keeps what the reset left in it
+    expect_refused(item, first_out, what, {"refused after a fall in the ", place});
+    env.wait_cycles(4);
+    expect_word(pair, index, seen, what);
+    check_all_entries(what);
+    read_pair(pair, index);
+    check_after_reset(what);
+    write_again(pair, index, entry, what);
+  endtask
+
+  // a reset after the low word alone (kind 0) or after a whole entry (kinds 1 and 2), then the
+  // high word as a new transfer; kind 2 puts a low word refused for its PSTRB before it, and with
+  // relock the timer locks again and the high word starts in a busy table cycle
+  task after_trial(int n);
+    int kind = n % 3;
+    bit relock = n % 2;
+    bit locked = $urandom % 2;
+    int pair, index, step, length;
+    word_t entry, previous;
+    bit [CodeWidth-1:0] kept;
+    bit [31:0] data;
+    longint r, first_out, h;
+    bht_apb_item item;
+    string what, earlier, busy;
+
+    env.commit(env.detector.cfg);
+    if (locked) start_traffic();
+    pick(pair, index, $sformatf("trial %0d after a reset", n));
+    earlier = kind == 0 ? "low word" : "whole entry";
+    busy = "";
+    if (relock) busy = " under traffic";
+    previous = env.model.table_state.stored[pair][index][63:0];
+    if (kind != 0) previous = new_value(pair, index, previous);
+    entry = new_value(pair, index, previous);
+
+    // low word or whole entry, then the fall a few cycles later
+    env.wait_cycles(urange(4, 40));
+    if (kind == 0) begin
+      data = entry[31:0];
+      register_at(1, table_addr(pair, index, 0), env.cycle + 2, data);
+    end else env.write_entry(pair, index, previous);
+    kept = code_of(previous);
+    r = env.cycle + urange(2, 6);
+    step = draw_step();
+    length = urange(2, 4);
+    first_out = r + length + 2;
+    env.schedule_reset_step(r, r + length, step);
+    env.wait_until(r);
+    if (locked) stop_traffic();
+
+    if (relock) begin
+      env.wait_until(first_out);
+      start_traffic();
+      h = lock_point + PeriodCycles + FirstLookup + urange(0, LookupCycles - 3);
+      while (h < env.cycle + 8) h += PeriodCycles;
+    end else h = first_out + (kind == 2 ? 3 : 0) + ($urandom % 2 ? 0 : urange(1, 6));
+    what = $sformatf(
+        "trial %0d after a reset (%s before it, %s, pair %0d entry %0d, reset at %0d step %0d for %0d, high word from %0d%s)",
+        n,
+        earlier,
+        locked ? "locked" : "unlocked",
+        pair,
+        index,
+        r,
+        step,
+        length,
+        h,
+        busy
+    );
+
+    if (kind == 2) begin
+      data = entry[31:0];
+      register_at(1, table_addr(pair, index, 0), h - 3, data, 4'(urange(0, 14)), 1);
+    end
+    item = item_of(1, table_addr(pair, index, 1), entry[63:32]);
+    access_at(item, h);
+    expect_refused(item, h, what, $sformatf("refused after a reset, kind %0d%s", kind, busy));
+    env.wait_cycles(4);
+    expect_word(pair, index, kept, what);
+    check_all_entries(what);
+    read_pair(pair, index);
+    check_after_reset(what);
+    write_again(pair, index, entry, what);
+
+    // a locked timer ignores a new cluster, so a reset ends the trial
+    if (relock) begin
+      stop_traffic();
+      env.reset(urange(2, 4));
+    end
+  endtask
+
+  task run();
+    start_reset_test();
+    for (int n = 0; n < HeldTrials; n++) held_trial(n);
+    for (int n = 0; n < AfterTrials; n++) after_trial(n);
+    final_traffic("low_word_reset");
+    $display("low_word_reset: %0d high words held over a reset, %0d issued after one%s",
+             HeldTrials, AfterTrials, tallies());
   endtask
 endclass
 // verilator lint_on WIDTHEXPAND
