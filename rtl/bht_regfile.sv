@@ -257,9 +257,14 @@ module bht_regfile
   logic [LutPairWidth-1:0] read_pair_q;
   logic [31:0] hold_q;
   logic hold_upset;
+  logic hold_load;
+  logic hold_full_q;
+  logic hold_full_upset;
 
   assign access = psel_i & penable_i;
-  assign error = ~mapped | (pwrite_i & (~writable | pstrb_i != 4'b1111));
+  // a high-word table write fails until a low word is held
+  assign error = ~mapped | (pwrite_i & (~writable | pstrb_i != 4'b1111 |
+      (hit_lut & lut_high & ~hold_full_q)));
 
   // a low-word table write only fills the holding register
   assign table_op = hit_lut & ~error & ~(pwrite_i & ~lut_high);
@@ -350,17 +355,32 @@ module bht_regfile
     end
   end
 
-  // low word of the next table write, reset at an edge as it feeds the code word
+  // Low word of the next table write and its full flag. Both are reset at an
+  // edge, because they feed the code word and the table request.
+  assign hold_load = write_done & hit_lut & ~lut_high;
+
   bht_tmr_reg #(
       .Width    (32),
       .ResetMode(ResetSync)
   ) u_tmr_hold (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (write_done & hit_lut & ~lut_high),
+      .we_i   (hold_load),
       .d_i    (pwdata_i),
       .q_o    (hold_q),
       .upset_o(hold_upset)
+  );
+
+  bht_tmr_reg #(
+      .Width    (1),
+      .ResetMode(ResetSync)
+  ) u_tmr_hold_full (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (hold_load),
+      .d_i    (1'b1),
+      .q_o    (hold_full_q),
+      .upset_o(hold_full_upset)
   );
 
   // control actions
@@ -493,8 +513,8 @@ module bht_regfile
     if (!rst_ni) begin
       upset_q <= 1'b0;
     end else begin
-      upset_q <= request_upset | hold_upset | scrub_upset | staging_upset | active_upset |
-          pending_upset;
+      upset_q <= request_upset | hold_upset | hold_full_upset | scrub_upset | staging_upset |
+          active_upset | pending_upset;
     end
   end
 
