@@ -31,9 +31,11 @@ module bht_regfile_chk
     input logic table_op,
     input logic table_start,
     input logic [31:0] hold_q,
+    input logic hold_full_q,
     input logic upset_q,
     input logic request_upset,
     input logic hold_upset,
+    input logic hold_full_upset,
     input logic scrub_upset,
     input logic staging_upset,
     input logic active_upset,
@@ -254,10 +256,25 @@ module bht_regfile_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(low_write) |-> $stable(hold_q))
   else $error("holding register changed without a low-word table write");
 
+  // the full flag is set by a low-word write and cleared only by the reset
+  full_by_low_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_full_q == $past(
+      hold_full_q || low_write
+  ))
+  else $error("holding register full flag not set by a low-word table write alone");
+
+  // a high-word table write with no low word since the reset
+  high_write_when_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      psel_i && penable_i && pwrite_i && paddr_i >= AddrLutBase && paddr_i[2] && !hold_full_q |->
+      pready_o && pslverr_o && !table_start)
+  else $error("high-word table write with an empty holding register not refused at once");
+
   // every disagreement is registered once before it is counted
   upset_registered_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) upset_q == $past(
-      request_upset || hold_upset || scrub_upset || staging_upset || active_upset || pending_upset
+      request_upset || hold_upset || hold_full_upset || scrub_upset || staging_upset ||
+      active_upset || pending_upset
   ))
   else $error("register file upset bit not the registered disagreement of its copies");
 
