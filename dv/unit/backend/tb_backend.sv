@@ -447,6 +447,7 @@ class regfile_model;
   int lock_count;
   int last_event_id;
   logic [31:0] hold;
+  bit hold_full;
   bit scrub;
   logic [31:0] table_error;
   int correction_count;
@@ -475,6 +476,7 @@ class regfile_model;
     lock_count = 0;
     last_event_id = 0;
     hold = '0;
+    hold_full = 0;
     scrub = 0;
   endfunction
 
@@ -1529,6 +1531,7 @@ module tb_backend;
   // cycles after the acknowledge and fails at random. The error lines carry noise
   // in every other cycle.
   bit lut_taken;
+  int lut_request_cycles;
   int lut_data_wait;
   bit lut_data_valid;
   bit lut_read_bad;
@@ -1541,6 +1544,7 @@ module tb_backend;
     lut_rdata = {NumPairs{64'hDEAD_BEEF_0BAD_F00D}};
     lut_error = NumPairs'($urandom);
     lut_data_valid = 1'b0;
+    if (lut_req.req === 1'b1) lut_request_cycles++;
     if (rst_n !== 1'b1) begin
       lut_taken = 0;
       lut_data_wait = 0;
@@ -1717,6 +1721,7 @@ module tb_backend;
   int table_reads;
   int failed_writes;
   int failed_reads;
+  int refused_high_words;
 
   // model update and response check, mid-cycle
   always @(negedge clk) begin
@@ -1733,7 +1738,8 @@ module tb_backend;
       access = psel && penable;
       a = int'(paddr);
       kind = regfile_model::kind(a);
-      error = (kind == 0) || (pwrite && (kind == 1 || pstrb != 4'hF));
+      error = (kind == 0) || (pwrite && (kind == 1 || pstrb != 4'hF ||
+          (kind == 4 && !model.hold_full)));
       table_op = !error && (kind == 4 || (kind == 3 && !pwrite));
       expect_ready = access && (!table_op || (pwrite ? lut_ack[(((a&'hFFFC)-'h4000)/'h800)%16] :
           lut_data_valid));
@@ -1744,6 +1750,11 @@ module tb_backend;
         $fatal(1, "pready %b at cycle %0d, want %b", pready, cycle, expect_ready);
       if (pslverr !== (expect_ready && (error || table_fail))) begin
         $fatal(1, "pslverr %b at cycle %0d", pslverr, cycle);
+      end
+
+      // a table request only while a table access waits for it
+      if (lut_req.req && !(access && table_op)) begin
+        $fatal(1, "table request at cycle %0d without a table access", cycle);
       end
 
       // scrub enable from the cycle after its write
@@ -1773,6 +1784,9 @@ module tb_backend;
         $fatal(1, "unlocked configuration at cycle %0d", cycle);
       end
 
+      if (expect_ready && pwrite && kind == 4 && !model.hold_full && pstrb == 4'hF) begin
+        refused_high_words++;
+      end
       if (expect_ready && table_op) begin
         if (pwrite) table_writes++;
         else table_reads++;
@@ -1804,7 +1818,10 @@ module tb_backend;
 
       if (expect_ready) begin
         if (pwrite && !error) begin
-          if (kind == 3) model.hold = pwdata;
+          if (kind == 3) begin
+            model.hold = pwdata;
+            model.hold_full = 1;
+          end
           if (kind == 4) begin
             automatic int pair = ((a & 'hFFFC) - 'h4000) / 'h800;
             automatic int entry = (((a & 'hFFFC) - 'h4000) % 'h800) / 8;
@@ -1924,7 +1941,7 @@ module tb_backend;
     copy = $urandom_range(2);
     bit_index = $urandom_range(1 << 20);
     case ($urandom_range(
-        6
+        7
     ))
       0: `BHT_FLIP_COPY(u_regfile.u_tmr_staging)
       1: `BHT_FLIP_COPY(u_regfile.u_tmr_active)
@@ -1932,6 +1949,7 @@ module tb_backend;
       3: `BHT_FLIP_COPY(u_regfile.u_tmr_scrub)
       4: `BHT_FLIP_COPY(u_regfile.u_tmr_hold)
       5: `BHT_FLIP_COPY(u_regfile.u_tmr_request_valid)
+      6: `BHT_FLIP_COPY(u_regfile.u_tmr_hold_full)
       default: `BHT_FLIP_COPY(u_regfile.u_tmr_request_fields)
     endcase
     copy_upsets++;
@@ -1952,6 +1970,8 @@ module tb_backend;
       relock_due = 0;
     end
   end
+
+  bit apb_error;
 
   task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data,
                      input logic [3:0] strb = 4'hF);
@@ -1974,6 +1994,7 @@ module tb_backend;
       if (waited > 40) $fatal(1, "access to %h took over a period", addr);
       @(negedge clk);
     end
+    apb_error = pslverr;
     @(posedge clk);
     #2;
     psel = 1'b0;
@@ -2032,6 +2053,7 @@ module tb_backend;
     table_reads = 0;
     failed_writes = 0;
     failed_reads = 0;
+    refused_high_words = 0;
     desc = '0;
     foreach (lut_table[p, i]) lut_table[p][i] = {$urandom, $urandom};
 
@@ -2076,6 +2098,14 @@ module tb_backend;
     apb(0, 16'h0010, 0);
     apb(1, 16'h0014, 32'h1);
     apb(0, 16'h0014, 0);
+
+    // a high-word table write before any low word fails and writes nothing
+    begin
+      automatic logic [63:0] entry = lut_table[7][200];
+      table_write(16'h4000 + 16'('h800 * 7 + 8 * 200 + 4), 32'h3333_0001, 1,
+                  "high word before any low word");
+      expect_entry(7, 200, entry, "high word before any low word");
+    end
 
     // table writes and reads, unlocked, with upsets
     upsets_on = 1;
@@ -2299,6 +2329,75 @@ module tb_backend;
     flushes_checked++;
   endtask
 
+  // A table write with its expected outcome. A refused write must raise no table
+  // request, and the entry must read back as the model holds it.
+  task automatic table_write(input logic [15:0] addr, input logic [31:0] data, input bit fail,
+                             input string what);
+    int requests;
+    requests = lut_request_cycles;
+    apb(1, addr, data);
+    @(posedge clk);
+    #2;
+    if (apb_error !== fail) $fatal(1, "%s: PSLVERR %b, want %b", what, apb_error, fail);
+    if (fail && lut_request_cycles != requests) $fatal(1, "%s: table request raised", what);
+  endtask
+
+  task automatic expect_entry(input int pair, input int entry, input logic [63:0] want,
+                              input string what);
+    if (lut_table[pair][entry] !== want) begin
+      $fatal(1, "%s: pair %0d entry %0d holds %h, want %h", what, pair, entry,
+             lut_table[pair][entry], want);
+    end
+    apb(0, 16'h4000 + 16'('h800 * pair + 8 * entry), 0);
+    apb(0, 16'h4004 + 16'('h800 * pair + 8 * entry), 0);
+  endtask
+
+  task automatic reset_pulse();
+    @(posedge clk);
+    #3;
+    rst_n  = 1'b0;
+    locked = 1'b0;
+    repeat (4) @(posedge clk);
+    #2;
+    rst_n = 1'b1;
+  endtask
+
+  // a reset empties the holding register, also under a high-word write held over it
+  task automatic table_writes_after_reset();
+    logic [15:0] low;
+    logic [63:0] entry;
+    low = 16'h4000 + 16'('h800 * 4 + 8 * 33);
+
+    table_write(low, 32'h1111_0001, 0, "low word of a pair");
+    table_write(low + 4, 32'h2222_0001, 0, "high word of a pair");
+    entry = 64'h2222_0001_1111_0001;
+    expect_entry(4, 33, entry, "pair of words");
+
+    table_write(low, 32'h1111_0002, 0, "low word before a reset");
+    reset_pulse();
+    table_write(low + 4, 32'h2222_0002, 1, "high word after a reset");
+    expect_entry(4, 33, entry, "high word after a reset");
+
+    table_write(low, 32'h1111_0003, 0, "low word before a held high word");
+    fork
+      table_write(low + 4, 32'h2222_0003, 1, "high word held over a reset");
+      begin
+        wait (psel && penable);
+        #1;
+        rst_n  = 1'b0;
+        locked = 1'b0;
+        repeat (4) @(posedge clk);
+        #2;
+        rst_n = 1'b1;
+      end
+    join
+    expect_entry(4, 33, entry, "high word held over a reset");
+
+    table_write(low, 32'h1111_0004, 0, "low word after a reset");
+    table_write(low + 4, 32'h2222_0004, 0, "high word after a reset and a low word");
+    expect_entry(4, 33, 64'h2222_0004_1111_0004, "pair after a reset");
+  endtask
+
   // reads every counter and checks that the model, which each read was compared with, holds want
   task automatic check_counters(int want, string when);
     logic [15:0] addresses[$];
@@ -2355,6 +2454,7 @@ module tb_backend;
     // intake start, mid-intake, last step, decision, rank bases, rank start, mid-ranking,
     // egress start and mid-frame
     foreach (FlushOffsets[i]) flush_at(FlushOffsets[i]);
+    table_writes_after_reset();
     count_to_saturation();
     $display(
         "backend: %0d events, %0d kept, %0d ownership drops, %0d duplicate removals, %0d kept tracks on the vertex lanes",
@@ -2364,6 +2464,8 @@ module tb_backend;
         constellations, directed_tracks[Kept], directed_tracks[OwnerDrop],
         directed_tracks[DupDrop]);
     $display("  flushes at %0d steps of an event, each followed by new events", flushes_checked);
+    $display("  %0d high-word table writes refused for an empty holding register",
+             refused_high_words);
     $display(
         "  every counter stepped to 65535, held there and counted again after a clear in %0d cycles",
         count_cycles);
