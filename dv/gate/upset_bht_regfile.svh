@@ -127,8 +127,8 @@ task automatic start_random_access(int cycle);
   end
 endtask
 
-// a table write that carries the holding register, every staging and active word, SCRUB,
-// STATUS, and last the upset counter
+// a table write that carries the holding register and its full flag, every staging and active
+// word, SCRUB, STATUS, and last the upset counter
 task automatic start_closing_access;
   if (closing_step == 0) begin
     start_access(1'b1, table_address(0, 0, 1'b1), random_word());
@@ -285,6 +285,14 @@ task automatic upset(string name, bit on);
       force u_upset.u_tmr_hold.\copy2_q[7] = 1'b0;
     end else begin
       force u_upset.u_tmr_hold.\copy2_q[7] = 1'b1;
+    end
+  end else if (name == "hold_full_copy1") begin
+    if (!on) begin
+      release u_upset.u_tmr_hold_full.copy1_q;
+    end else if (u_upset.u_tmr_hold_full.copy1_q) begin
+      force u_upset.u_tmr_hold_full.copy1_q = 1'b0;
+    end else begin
+      force u_upset.u_tmr_hold_full.copy1_q = 1'b1;
     end
   end else if (name == "request_copy0_valid") begin
     if (!on) begin
