@@ -751,9 +751,11 @@ The last column names the design review cases that the test covers.
      - Register accesses and low-word table writes complete in their first
        access cycle, a table write completes at f + 1 and a read at f + 2
        after the first free table cycle f (3 to 35 and 4 to 36 access
-       cycles), a waiting access restarts after reset with the holding
-       register cleared and the table kept, events around each reset leave
-       whole or not at all
+       cycles). The high-word write waiting over the reset finds the holding
+       register empty and completes with ``PSLVERR`` in the first cycle out
+       of reset, and its entry holds its old word or the whole new one. The
+       waiting read restarts there and returns the kept entry. Events around
+       each reset leave whole or not at all
      - X3
    * - ``apb_errors``
      - 72
@@ -764,7 +766,9 @@ The last column names the design review cases that the test covers.
        set
      - ``PSLVERR`` and no effect where the specification asks for them,
        reads of unmapped addresses return 0, one holding register for all
-       pairs that survives failed accesses and clears on reset
+       pairs that survives failed accesses. After a reset, a high-word write
+       fails with ``PSLVERR`` and leaves its entry, also after a low word
+       refused for its ``PSTRB``, until a whole low word is written
      - S5
    * - ``commit_edges``
      - 73
@@ -972,7 +976,9 @@ reset of the whole block.
      - ``reset`` (an APB read and a header cluster), ``cover_reset`` (an APB
        write), ``apb_timing`` (a table write and a table read waiting over a
        reset), ``reset_words`` (link words in the last reset cycle and
-       headers in the first cycle out)
+       headers in the first cycle out), ``reset_first_access`` and
+       ``low_word_reset`` (high-word table writes held over a reset or issued
+       in the first cycle out)
 
 Some outcomes follow from the specification and are checked as such. A vertex
 at bin 255 is reported as bin 254, because the window sum of bin 254 is never
@@ -1259,12 +1265,14 @@ APB accesses. After each reset they compare every word of the nine tables
 old or its new word with its check bits, and they end with twelve full events
 compared word by word.
 
-The four tests were run by hand, outside ``make ci``, on copies of the tree
-each holding one deliberate test bug, with build 1-1 and the seeds of
+The first four tests were run by hand, outside ``make ci``, on copies of the
+tree each holding one deliberate test bug, with build 1-1 and the seeds of
 ``dv/tb/tests.list``. The bugs are not kept in the tree. Each took one reset
 away: from the valid bit of the register file's held table request, the scrub
 pointer, the valid bit of the pending write-back, ``SCRUB.ENABLE`` or the
-low-word holding register.
+low-word holding register. These runs predate the rule that a high-word write
+finding the holding register empty fails, and they were not repeated with the
+tests changed for it or with ``low_word_reset``.
 
 .. list-table:: Deliberate test bugs of the reset (fail or pass per test)
    :header-rows: 1
@@ -1314,8 +1322,8 @@ low-word holding register.
        with the stub traffic stopped at the reset and unlocked, master
        holding or dropping the write
      - The written entry holds its old or new word with its check bits, every
-       other word of every pair unchanged, a held write completes after the
-       reset as specified
+       other word of every pair unchanged, a held write completes with
+       ``PSLVERR`` in the first cycle out of reset and writes nothing
      - A1, A2, A3
    * - ``writeback_reset``
      - ``rst_ni`` falling around the free cycle of a pending write-back found
@@ -1325,8 +1333,11 @@ low-word holding register.
      - A1, A3
    * - ``reset_first_access``
      - Register and table accesses in the first cycle out of reset, held over
-       its end or cut by a late fall of ``rst_ni``
-     - Completion cycles and data of the Reset section and the access rules
+       its end or cut by a late fall of ``rst_ni``, high-word writes with the
+       low word written before the reset or in the first cycle out of it
+     - Completion cycles and data of the Reset section and the access rules.
+       A high-word write without a low word since the reset fails with
+       ``PSLVERR`` in its first access cycle and leaves its entry
      - A2
    * - ``reset_random``
      - 16 resets a seed, 1 to 8 cycles low at a random time step, either at a
@@ -1343,6 +1354,24 @@ low-word holding register.
        against the model. No double-bit upset, upset of a held word or
        three-copy register, re-lock write or link fault is drawn
      - A1, A2, A3
+   * - ``low_word_reset``
+     - 2 seeds of 21 trials, each with a nonzero low word L and a high word
+       H. In 15 the master holds the high-word write over a reset, 2 to 4
+       cycles low, that falls in its setup cycle, its first access cycle,
+       while it waits for a free cycle under stub traffic, its table cycle
+       or its completion cycle, three of each. In 6 the reset falls 2 to 6
+       cycles after the low word alone or after a whole entry, and the high
+       word follows as a new transfer, after a low word refused for its
+       ``PSTRB`` in two of them and in a busy table cycle of a new lock in
+       three
+     - The high-word write completes with ``PSLVERR`` in its first access
+       cycle (the first cycle out of reset when held). Its entry keeps its
+       old word, except that a fall from the first access cycle to the
+       completion cycle may leave H over L whole with its check bits, as
+       the Reset section allows for a pending write. All 2,304 words and
+       every APB outcome equal the model's, L and H written again both take,
+       and twelve full events leave as the model predicts
+     -
 
 Elaboration check
 -----------------
@@ -1818,12 +1847,15 @@ coverage``.
        ``apb_write_after_read``, ``apb_over_write_back``, ``apb_over_scrub``,
        ``write_back_over_scrub``, ``second_find``, ``find_before_write_back``,
        ``find_while_other_pending``, ``write_back_dropped``,
-       ``apb_write_failed``
-     - Requests that meet on a table, as the model resolves them
+       ``apb_write_failed``, ``apb_write_without_low_word``
+     - Requests that meet on a table, as the model resolves them, and
+       high-word writes refused for an empty holding register
      - ``table_collisions``, ``table_double_find`` (``second_find``,
        ``find_before_write_back``), ``table_hold_upset``
-       (``write_back_dropped``). No test is written to reach
-       ``apb_write_failed``.
+       (``write_back_dropped``), ``low_word_reset``, ``table_write_reset``,
+       ``reset_first_access``, ``reset_random``, ``apb_timing`` and
+       ``apb_errors`` (``apb_write_without_low_word``). No test is written to
+       reach ``apb_write_failed``.
    * - ``cg_table_flip.cp_bits``: ``single``, ``double``, and
        ``cp_check``: ``entry``, ``check_bits``, crossed
      - Bits inverted by one table upset, and whether they include check bits
