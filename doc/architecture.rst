@@ -331,8 +331,8 @@ the cycle the reset arrives is done whole:
   the register file's held request and ``SCRUB``, and the aligner's lanes.
 * every flop that feeds the data or the load enable of a held write (the
   register file's request and the geometry unit's write-back). These are the
-  geometry unit's read bookkeeping and the register file's holding register
-  and read wait.
+  geometry unit's read bookkeeping and the register file's holding register,
+  its full flag and read wait.
 
 The valid bits of the held writes are reset at an edge. Their direction,
 pair, index and code word are never reset and load only from the APB ports,
@@ -387,8 +387,8 @@ The registers held in three copies are these.
      - pending write-back valid bit and index
    * - ``bht_regfile``
      - staging set, active set, ``COMMIT_PENDING``, ``SCRUB``, low-word
-       holding register, valid bit, direction, pair and index of the held
-       table request
+       holding register and its full flag, valid bit, direction, pair and
+       index of the held table request
 
 The write data of a held table request is a 72-bit code word, encoded when
 the access starts and corrected by the geometry unit before the write. The set
@@ -640,7 +640,7 @@ Results
 ~~~~~~~
 
 The area table gives the figures of one copy of each unit from one run of
-``make -j2 synth`` of ``69983ab``, whose RTL is the present one, and the
+``make -j1 synth`` of ``730e7a6``, whose RTL is the present one, and the
 modules inside a unit are indented beneath it. The copies of ``bht_tmr_reg``
 inside a unit differ in width, so their rows give the mean of one copy. The
 storage column is the number of flops that the unit documents and the storage
@@ -648,7 +648,7 @@ plan call for, where they give one. The totals of all copies are the sums of
 the per-copy rows of the units times their copies, because the units are
 mapped one by one and the whole block is never mapped at once.
 
-.. list-table:: Area per copy at the slow corner, build 1-1, ``make synth`` of ``69983ab``
+.. list-table:: Area per copy at the slow corner, build 1-1, ``make synth`` of ``730e7a6``
    :header-rows: 1
 
    * - Module
@@ -869,10 +869,10 @@ mapped one by one and the whole block is never mapped at once.
      - 98,449
    * - ``bht_regfile``
      - 1
-     - 24,918
-     - 5,339
+     - 24,939
+     - 5,342
      - 3,170
-     - 480,338
+     - 480,891
    * - \ \ ``bht_ecc_encode``
      - 1
      - 181
@@ -886,17 +886,17 @@ mapped one by one and the whole block is never mapped at once.
      -
      - 179,661
    * - \ \ ``bht_tmr_reg``
-     - 7
-     - 1,374
-     - 410
+     - 8
+     - 1,204
+     - 359
      -
-     - 30,827
+     - 27,002
    * - all copies
      -
-     - 3,050,691
-     - 568,457
+     - 3,050,712
+     - 568,460
      -
-     - 56,836,071
+     - 56,836,624
 
 Storage counts the elastic buffers of the link receivers (six words of 68
 bits), the configuration slots (2,728 bits) and descriptor slots (497 bits)
@@ -923,7 +923,7 @@ select a row and a bank. The two oldest entries of each FIFO are held in head
 registers, so that the pop decision and the registered pop ports start from
 flops.
 
-.. list-table:: Worst slack at the slow corner, build 1-1, ``make synth`` of ``69983ab``
+.. list-table:: Worst slack at the slow corner, build 1-1, ``make synth`` of ``730e7a6``
    :header-rows: 1
 
    * - Unit
@@ -982,17 +982,17 @@ flops.
      - 0.473
      -
    * - ``bht_regfile``
-     - 1.805
-     - 6.312
-     - 0.801
-     - 1.805
+     - 1.735
+     - 6.402
+     - 0.723
+     - 1.735
 
-The timing table comes from the same run of ``make -j2 synth`` of the present
+The timing table comes from the same run of ``make -j1 synth`` of the present
 RTL. Every unit meets setup at 80 MHz, and every unit but the synchronizer has
 positive recovery and removal slack at the clears that its ``rst_ni`` reaches.
 The synchronizer's ``rst_ni`` is the block's own pin, a false path, and only
 the register file has APB outputs. The register file's worst setup path runs
-from ``rst_ni`` to the APB outputs, with 1.805 ns to spare.
+from ``rst_ni`` to the APB outputs, with 1.735 ns to spare.
 
 A unit output counts as registered when its worst path starts at a flop or
 macro and passes at most one buffer or inverter. An output without a timing
@@ -1090,7 +1090,7 @@ which ``make pnr`` reads it and its floorplan (see Flow configuration).
      - 40 percent utilization
    * - ``bht_link_align``
      - full
-     - 40 percent utilization
+     - 30 percent utilization
    * - ``bht_egress``
      - full
      - 40 percent utilization
@@ -1201,7 +1201,9 @@ mostly flops with wide multiplexers behind them and do not route at 40
 percent, so they take a core sized for 30 percent utilization, and so do the
 associator and the duplicate remover, which are of the same kind. The peak
 finder takes 30 percent too, because at 40 percent its global routing
-overflows in a band across the core. The utilization is taken against the
+overflows in a band across the core, and so does the link aligner, whose
+detailed routing kept about 50 violations through its last passes at 40
+percent. The utilization is taken against the
 area of the flow's synthesized netlist, which includes the buffers of the
 flow's ABC script. Global placement removes them, so a unit with many of them
 sits well below its target utilization.

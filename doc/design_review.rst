@@ -669,13 +669,20 @@ that relies on the model's words alone, the row says so.
        plan's claim, and the entry holds a valid code word that software never
        wrote.
      - data corruption
-     - None. The specification states the restart with a cleared low word.
-       A flag in three copies with a synchronous reset could record a
-       low-word write since reset, so that a high-word write without it
-       writes nothing and completes with ``PSLVERR``. That would change the
-       specification.
-     - ``table_write_reset`` and ``reset_first_access`` check the specified
-       restart. The case stays open.
+     - A reset empties the holding register, and a full flag in three copies
+       with a synchronous reset records a low-word write since then. A
+       high-word write while the flag is clear writes nothing and completes
+       with ``PSLVERR`` in its first access cycle, so software writes both
+       halves again. The same holds for a low-word write, a reset and then a
+       high-word write as a new transfer.
+     - ``low_word_reset`` holds high-word writes over resets in each of their
+       cycles and issues them after a reset that followed the low word. It
+       failed on the tree before the change, where the write completed late
+       without ``PSLVERR`` and stored the high word over a zero low word, and
+       passes after it. ``table_write_reset``, ``reset_first_access``,
+       ``reset_random``, ``apb_errors``, the directed cases of
+       ``unit.backend`` and ``high_write_when_empty`` of the register file
+       checker check the refusal, and mutant M057 is killed.
    * - A3
      - A synchronous reset written inside a load enable acts only when the
        flop loads (Yosys keeps it as ``$sdffce``). The scrub pointer steps
@@ -691,7 +698,7 @@ that relies on the model's words alone, the row says so.
        and no such flop sits behind a clock gate. ``make elab`` fails on any
        flop whose synchronous reset waits for its enable. A set or clear from
        other logic, such as a flush, is not a reset.
-     - The check of ``make elab`` finds 93 registers on the synchronous block
+     - The check of ``make elab`` finds 96 registers on the synchronous block
        reset, none with the reset behind its load enable.
        ``writeback_reset`` shows the scrub pointer back at entry 0 after a
        reset, and ``table_write_reset`` completes table writes after resets

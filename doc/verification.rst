@@ -1061,7 +1061,8 @@ specification. The mutants of a unit run against its testbench.
        vertex result and output frames of random events, a flush in
        mid-frame, register accesses against a register model, with an
        access pending when reset ends, table accesses that fail on an
-       uncorrectable word or entry, upsets of the held code word and of one
+       uncorrectable word or entry, high-word writes before any low word,
+       after a reset that followed a low word and held over a reset, upsets of the held code word and of one
        copy of each protected register, and every register file counter run
        to saturation and cleared
    * - ``vertex_hist``
@@ -1371,7 +1372,7 @@ tests changed for it or with ``low_word_reset``.
        the Reset section allows for a pending write. All 2,304 words and
        every APB outcome equal the model's, L and H written again both take,
        and twelve full events leave as the model predicts
-     -
+     - A2
 
 Elaboration check
 -----------------
@@ -1409,7 +1410,7 @@ registers of the geometry unit, is not checked.
    * - Table macro inputs
      - 18 macros, none with an asynchronous reset at its inputs
    * - Synchronous block reset
-     - 93 registers, none with the reset behind its load enable
+     - 96 registers, none with the reset behind its load enable
    * - One register before the table writes
      - 88 registers, none loaded from a flop with an asynchronous reset
 
@@ -1658,9 +1659,12 @@ their checkers start after the first three clock edges.
        ``read_done_two_after_ack``, ``read_done_only_after_ack``,
        ``no_request_while_decoding``). ``SCRUB`` takes effect in the cycle
        after its write and changes only by a write, the holding register only
-       by a low-word write, and the upset flop follows the copies'
+       by a low-word write, its full flag is set by a low-word write alone, a
+       high-word write while the flag is clear completes at once with
+       ``PSLVERR`` and no request, and the upset flop follows the copies'
        disagreement one cycle later (``scrub_from_next_cycle``,
        ``scrub_only_by_write``, ``hold_only_by_low_write``,
+       ``full_by_low_write``, ``high_write_when_empty``,
        ``upset_registered_once``). An access in the first cycle out of reset
        completes or raises its table request
        (``register_access_after_reset``, ``table_access_after_reset``). The
@@ -2688,7 +2692,7 @@ limit (ten times the unchanged run plus 60 s), a failed proof, a row that
 cannot be placed, and more than two waivers. A row that does not build or
 whose line is gone fails nothing and is then taken out of the table.
 
-The table has 51 rows, 26 in control and 25 in data logic. The ``make ci``
+The table has 52 rows, 27 in control and 25 in data logic. The ``make ci``
 run of the Runs section ran the first 41 of them, killed 30, proved 9
 equivalent and found none surviving. Two are waived: M013, which changes only
 an elaboration check of ``bht_accumulator`` (its ``$error`` fails lint and
@@ -2702,7 +2706,12 @@ in data logic. Each runs against the unit testbench that compiles its file.
 ``bht_schedule.sv`` changed as well, but no unit testbench compiles it, so no
 row was drawn on it. The rows were committed before any of them ran. Each was
 then run with ``make NPROC=2 mutant.<id>``, and all ten were killed by
-seed 1.
+seed 1. M057 was drawn on the holding register's full flag, which it drops
+from the write error, and ``dv/mutants/run.sh one M057`` killed it with
+seed 1 of ``backend``, whose first high-word write before any low word saw
+no ``PREADY`` in its first access cycle. The four older rows of
+``bht_regfile.sv`` (M024, M028, M051 and M052) were run again on the changed
+file and killed.
 
 .. list-table::
    :header-rows: 1
@@ -2991,8 +3000,8 @@ with a case file, and ``make gate`` runs them after the other two checks.
      - Controls
    * - ``bht_regfile``
      - one copy of a bit of the staging set, the active set, ``SCRUB``,
-       ``COMMIT_PENDING``, the holding register and the table request's
-       valid bit, under random APB traffic and table answers
+       ``COMMIT_PENDING``, the holding register, its full flag and the table
+       request's valid bit, under random APB traffic and table answers
      - the vote of the staging set, the active set and ``SCRUB``
    * - ``bht_reset_sync``
      - each flop of each chain, counted once, and a last flop in a second

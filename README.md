@@ -180,9 +180,9 @@ the design review cases U1 to U6 are in `doc/architecture.rst` and
 | Wrapper proof: with one copy of a bit upset at a time, the output equals a plain register's | proved by k-induction, depth 4, at 3 and 64 bits | `make formal` (`formal.tmr_reg`, `formal.tmr_reg_wide`) |
 | Deliberate test bugs F12 and F13 | each fails its proof | `make formal` |
 | Mutants M047 to M056, drawn over the new and changed lines of the geometry unit, register file, event timer and sector FIFO | all ten killed | `make ci` (mutants) |
-| Three flops for every protected bit in each unit's netlist | a check of `make synth`, met by every unit of build 1-1 (`69983ab`, the RTL of this tree) | `make synth` |
+| Three flops for every protected bit in each unit's netlist | a check of `make synth`, met by every unit of build 1-1 (`730e7a6`, the RTL of this tree) | `make synth` |
 | Gate level: two copies of a netlist, one copy of a protected register (staging, active, scrub, pending, hold and table request bits) or one reset-chain flop upset in the second | outputs equal, every upset counted once, on the register file (6 cases, seeds 1 to 3) and the reset synchronizer (9 cases); forcing the voted output instead changes an output | `make gate-upset.<unit>` |
-| Gate level: reset from X in Icarus | passed by every unit of build 1-1 (`69983ab`) | `make gate-reset.<unit>` |
+| Gate level: reset from X in Icarus | passed by every unit of build 1-1 (`69983ab`), and by the register file again with the RTL of this tree | `make gate-reset.<unit>` |
 
 ## Reset timing and the table port
 
@@ -210,6 +210,10 @@ are driven only by flops that a reset changes at a clock edge.
   its counts. A reset that falls while a table write or write-back is
   pending, or in its table cycle, writes the whole entry or leaves it, and no
   other entry changes.
+- A reset empties the low-word holding register, and a flag in three copies
+  records a low-word table write since then. A high-word table write while
+  the register is empty writes nothing and completes with `PSLVERR` in its
+  first access cycle, also when the master holds it over the reset.
 - `rst_ni` must stay low for at least one cycle (interface specification,
   Reset).
 
@@ -219,14 +223,17 @@ are driven only by flops that a reset changes at a clock edge.
 |---|---|---|
 | No asynchronously cleared flop and no input port in the combinational fan-in of the 18 table macros, in the flat elaboration | passed | `make elab` (`elab-reduced`) |
 | No asynchronously cleared flop at the data or load enable of a flop that drives the write enable, byte mask, data or address pins of a table macro (the aligner's lanes left out by name) | passed, 88 registers | `make elab` (`elab-reduced`) |
-| Every synchronous reset from the block reset acts ahead of its load enable | passed, 93 registers | `make elab` (`elab-reduced`) |
+| Every synchronous reset from the block reset acts ahead of its load enable | passed, 96 registers | `make elab` (`elab-reduced`) |
 | Table macro inputs change only in the time step of a rising edge (`inputs_at_edges` in `dv/sva/bht_ram_1p_chk.sv`) | bound in every testbench that holds the wrapper, passed | `make test` |
 | Geometry unit testbench, 96 resets a seed around table writes and write-backs, half one time step before the closing edge and half at a random step, every written entry compared every cycle | seeds 1 to 3 passed | `make test` (`unit.geom.*`) |
 | `table_write_reset`, `writeback_reset`, `reset_first_access`: resets inside a cycle around table writes, write-backs and accesses, all 2,304 table words compared with the model after each | passed | `make test` |
 | `reset_random`: 16 resets a seed of random length at random moments or aimed at table writes, reads and write-backs, with APB traffic, table upsets, the scrubber and stub traffic | seeds 131 to 133 passed | `make test` |
+| `low_word_reset`: 21 high-word writes a seed held over a reset that falls in each of their cycles or issued after a reset that followed the low word, every outcome and all 2,304 table words compared with the model | seeds 124 and 125 passed; both failed on the tree before the full flag | `make test` |
+| Backend unit testbench: high-word writes before any low word, after a reset that followed one and held over a reset | seeds 1 to 3 passed | `make test` (`unit.backend.*`) |
+| Mutant M057, the full flag dropped from the write error, and the four older rows of the register file run again | all five killed by `dv/mutants/run.sh one <id>` | `make ci` (mutants) |
 | Three-copy register proved in the synchronous and no-reset modes | proved, k-induction depth 4, 3 and 64 bits | `make formal` (`formal.tmr_reg_sync*`, `formal.tmr_reg_none*`) |
-| Synthesis and timing of every unit of build 1-1 (`69983ab`, the RTL of this tree) | passed: every unit met setup (worst 1.537 ns, ingress), recovery 6.301 ns or more, removal 0.423 ns or more, `rst_ni` to the APB outputs 1.805 ns, three flops for every protected bit, 3,050,691 cells and 568,457 flops in all, 14 minutes | `make synth` |
-| Gate level on those netlists, every unit of build 1-1 | all eleven passed `smoke` and reset from X, and `gate-upset` passed for the register file (9 cases) and the reset synchronizer (11 cases) | `make gate-test.<unit>`, `make gate-reset.<unit>`, `make gate-report`, `make gate-upset.<unit>` |
+| Synthesis and timing of every unit of build 1-1 (`730e7a6`, the RTL of this tree) | passed: every unit met setup (worst 1.537 ns, ingress), recovery 6.301 ns or more, removal 0.423 ns or more, `rst_ni` to the APB outputs 1.735 ns, three flops for every protected bit, 3,050,712 cells and 568,460 flops in all, 65 minutes with one job beside three layouts. Only the register file's figures differ from those of `69983ab` | `make synth` |
+| Gate level, every unit of build 1-1 | on the netlists of `69983ab` all eleven passed `smoke` and reset from X, and `gate-upset` passed for the register file (9 cases) and the reset synchronizer (11 cases). The register file, whose RTL is the only one changed since, then passed `smoke`, reset from X and `gate-upset` (10 cases, one a copy of the full flag) on a netlist of its present RTL | `make gate-test.<unit>`, `make gate-reset.<unit>`, `make gate-report`, `make gate-upset.<unit>` |
 | `.ci/run` on a fresh clone of `daeb69d` (the RTL, tests and scripts of this tree), empty `HOME`, eight cores shared with three layout runs and two gate-level and test builds | 181 runs passed, none failed, 13 skipped or listed; mutants 39 killed, 9 proved, 2 waived, none surviving; coverage 97.2% of lines and 97.0% of branches, 139 of 140 cover points hit and 1 waived; 52 minutes | `make ci` |
 
 The per-unit area and timing tables of the `make synth` run are in the
@@ -240,8 +247,9 @@ The largest step was the distributor's Verilator build (992,247 gates,
 Every row below is a run of `make pnr-<unit>` with the timed reset, printed by
 `make pnr-report`: every net routed, no DRC violation and no negative setup,
 hold, recovery or removal slack at either corner. The commit is the tree the
-run read. The RTL of each unit in that tree is the RTL of this tree. A unit
-whose clears are all tied off has no recovery or removal check.
+run read. The RTL of each unit in that tree is the RTL of this tree, but for
+the register file's row, which predates the holding register's full flag. A
+unit whose clears are all tied off has no recovery or removal check.
 
 | Unit | Size | Cells | Util % | Setup slow / fast (ns) | Hold slow / fast (ns) | Recovery slow / fast (ns) | Removal slow / fast (ns) | Commit |
 |---|---|---|---|---|---|---|---|---|
@@ -267,6 +275,8 @@ whose clears are all tied off has no recovery or removal check.
 | `bht_dup_remover` | reduced | 30,176 | 33.2 | 1.588 / 2.223 | 0.432 / 0.173 | 4.172 / 6.049 | 0.976 / 0.421 | `69983ab` |
 | `bht_merge_output` | reduced | 34,579 | 31.9 | 1.624 / 2.255 | 0.368 / 0.115 | 4.280 / 6.079 | 0.875 / 0.374 | `69983ab` |
 | `bht_merge_intake` | reduced | 27,037 | 54.3 | 1.198 / 2.100 | 0.367 / 0.111 | 4.569 / 6.229 | 0.945 / 0.401 | `69983ab` |
+| `bht_link_align` | full | 30,149 | 42.0 | 0.174 / 1.758 | 0.376 / 0.129 | 3.036 / 5.626 | 1.065 / 0.414 | `8a8d0c0` |
+| `bht_peak_finder` | full | 25,105 | 38.7 | 1.067 / 2.009 | 0.350 / 0.152 | 5.194 / 6.488 | 0.668 / 0.273 | `8a8d0c0` |
 
 The units without a row here have no layout with the timed reset yet (see
 Known issues).
@@ -501,17 +511,11 @@ The Gate level section of `doc/verification.rst` has the table.
 ## Known issues
 
 - Release 1.1 is not declared. Still to run for it: the layouts with the
-  timed reset of `bht_link_align`, `bht_peak_finder`, `bht_estimator_line`,
-  `bht_estimator_numerator`, `bht_estimator_solve` and `bht_estimator_grade`
-  (their rows under Layout predate the timed reset), and the `.ci/run`
-  timings on two and eight cores with the machine otherwise idle.
-- A reset of the block alone while a high-word table write waits for its free
-  cycle clears the low-word holding register, and the master's held transfer
-  then writes the new high word over a zero low word without `PSLVERR`, as
-  the specification's Reset section states (review case A2, data
-  corruption). It is not fixed, because keeping the low word through a
-  reset, or failing a high-word write without a low-word write since reset,
-  changes the specified behaviour.
+  timed reset of `bht_estimator_line`, `bht_estimator_numerator`,
+  `bht_estimator_solve` and `bht_estimator_grade` (their rows under Layout
+  predate the timed reset), the layout of the register file with its full
+  flag, and the `.ci/run` timings on two and eight cores with the machine
+  otherwise idle.
 - The elaboration check of the table writes looks one register before the
   flops at the macro pins. The timer's flush, which has an asynchronous
   reset, reaches the write-back's load enable two registers back, through
