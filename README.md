@@ -277,6 +277,7 @@ unit whose clears are all tied off has no recovery or removal check.
 | `bht_merge_intake` | reduced | 27,037 | 54.3 | 1.198 / 2.100 | 0.367 / 0.111 | 4.569 / 6.229 | 0.945 / 0.401 | `69983ab` |
 | `bht_link_align` | full | 30,149 | 42.0 | 0.174 / 1.758 | 0.376 / 0.129 | 3.036 / 5.626 | 1.065 / 0.414 | `8a8d0c0` |
 | `bht_peak_finder` | full | 25,105 | 38.7 | 1.067 / 2.009 | 0.350 / 0.152 | 5.194 / 6.488 | 0.668 / 0.273 | `8a8d0c0` |
+| `bht_estimator_solve` | full | 28,558 | 33.4 | 0.808 / 2.251 | 0.439 / 0.118 | none | none | `8a8d0c0` |
 
 The units without a row here have no layout with the timed reset yet (see
 Known issues).
@@ -511,9 +512,9 @@ The Gate level section of `doc/verification.rst` has the table.
 ## Known issues
 
 - Release 1.1 is not declared. Still to run for it: the layouts with the
-  timed reset of `bht_estimator_line`, `bht_estimator_numerator`,
-  `bht_estimator_solve` and `bht_estimator_grade` (their rows under Layout
-  predate the timed reset), the layout of the register file with its full
+  timed reset of `bht_estimator_line`, `bht_estimator_numerator` and
+  `bht_estimator_grade` (their rows under Layout predate the timed reset), the
+  layout of the register file with its full
   flag, and the `.ci/run` timings on two and eight cores with the machine
   otherwise idle.
 - The elaboration check of the table writes looks one register before the
