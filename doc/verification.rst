@@ -1078,7 +1078,10 @@ specification. The mutants of a unit run against its testbench.
        bend ranges, the peak list, the regression, the first estimate and
        the vertex histogram, the lock, truncation of the 73rd copy, every
        link status, commit and table write timing, frames cut by a re-lock
-       and a reset, stub identities, and the duplicate and ownership rules
+       and a reset, a high-word write held over a reset that falls after its
+       table cycle (its entry and the lookup copy take the new word) and one
+       that falls before it, stub identities, and the duplicate and ownership
+       rules
 
 The register file counters are saturated in ``backend`` by two runs. A
 top-level test needs 65,535 events (2,359,260 cycles at the full size) to

@@ -597,9 +597,21 @@ class bht_model;
     advance(cycle);
     if (in_reset) return;
     cut_frames(cycle);
+    flush_lut();
+    held_write_taken();
     reset_state();
     in_reset = 1'b1;
     lock_change = cycle;
+  endfunction
+
+  // A held high-word write that had its table cycle before the fall has written its entry, but its
+  // transfer is refused after the reset and never reaches the lookup queue. The lookup copy takes
+  // the entry here, because the reset clears the table cycle before the release.
+  function void held_write_taken();
+    if (!table_state.apb_active || !table_state.apb_write || table_state.apb_cycle < 0 ||
+        table_state.apb_outcome == BhtModelEccUncorrectable)
+      return;
+    lut_event.entry[table_state.apb_pair][table_state.apb_index] = table_state.apb_data;
   endfunction
 
   // table cycles

@@ -184,6 +184,7 @@ class bht_model_table;
       return;
     end
     apb_outcome = bht_model_ecc::decode(apb_code, data);
+    apb_data = data;
     if (apb_outcome == BhtModelEccUncorrectable) begin
       note(t, BhtModelNoteApbWriteFailed, apb_pair, apb_index);
       return;

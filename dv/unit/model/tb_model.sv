@@ -818,6 +818,48 @@ module tb_model;
       expect_equal(slverr, 1, "past the tables");
     endfunction
 
+    // high-word writes held over a reset that falls after their table cycle or before it
+    function void test_held_write_reset();
+      bit slverr;
+      bit exact;
+      bit [31:0] value;
+      start(1'b1, 1'b1);
+      write(16'h4000, 32'h1111_2222);
+      write(16'h4804, 32'h3333_4444);
+
+      write(16'h4000, 32'h5555_6666);
+      model.apb_begin(cycle, 1'b1, 16'h4804, 32'h7777_8888, 4'hF);
+      step();
+      step();
+      expect_equal(model.table_state.apb_cycle, cycle - 1, "table cycle before the reset");
+      model.reset_assert(cycle);
+      step();
+      step();
+      model.reset_release(cycle);
+      step();
+      step();
+      model.apb_access(cycle, 1'b1, 16'h4804, 32'h7777_8888, 4'hF, value, slverr, exact);
+      expect_equal(slverr, 1, "held write refused after the reset");
+      expect_equal(model.table_state.stored[1][0][63:0], 64'h7777_8888_5555_6666,
+                   "stored entry of a write past its table cycle");
+      expect_equal(model.lut_event.entry[1][0], 64'h7777_8888_5555_6666,
+                   "lookup entry of a write past its table cycle");
+      step();
+
+      write(16'h4000, 32'h9999_AAAA);
+      model.apb_begin(cycle, 1'b1, 16'h4804, 32'hBBBB_CCCC, 4'hF);
+      model.reset_assert(cycle);
+      step();
+      step();
+      model.reset_release(cycle);
+      step();
+      step();
+      model.apb_access(cycle, 1'b1, 16'h4804, 32'hBBBB_CCCC, 4'hF, value, slverr, exact);
+      expect_equal(slverr, 1, "held write refused after a reset in its first access cycle");
+      expect_equal(model.lut_event.entry[1][0], 64'h7777_8888_5555_6666,
+                   "lookup entry of a write without a table cycle");
+    endfunction
+
     // fitted track of a sector with one stub identity per layer, 0 where the mask is clear
     static function bht_model_track_t dup_track(int sector, int cand, int phi0, int tanl, int mask,
                                                 int ids[7]);
@@ -1158,6 +1200,7 @@ module tb_model;
       test_config_timing();
       test_cuts();
       test_registers();
+      test_held_write_reset();
       test_duplicate_rule();
       test_track_ids();
       test_duplicate_event();
