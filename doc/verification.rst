@@ -1266,8 +1266,9 @@ The reset tests let ``rst_ni`` fall at a chosen time step inside a cycle,
 late in the cycle more often than not, around table writes, write-backs and
 APB accesses. After each reset they compare every word of the nine tables
 (2,304 words) with the model, where the entry that the reset met must hold its
-old or its new word with its check bits, and they end with twelve full events
-compared word by word.
+old or its new word with its check bits, and the new one when its table cycle
+ended before ``rst_ni`` fell. They end with twelve full events compared word by
+word.
 
 The first four tests were run by hand, outside ``make ci``, on copies of the
 tree each holding one deliberate test bug, with build 1-1 and the seeds of
@@ -1321,13 +1322,16 @@ tests changed for it or with ``low_word_reset``.
      - Own checks
      - Review
    * - ``table_write_reset``
-     - ``rst_ni`` falling at a chosen time step of a cycle while an APB table
-       write waits, in its free cycle f and at f + 1 and f + 2, timer locked
-       with the stub traffic stopped at the reset and unlocked, master
-       holding or dropping the write
-     - The written entry holds its old or new word with its check bits, every
-       other word of every pair unchanged, a held write completes with
-       ``PSLVERR`` in the first cycle out of reset and writes nothing
+     - ``rst_ni`` falling at a chosen time step of a cycle before the first
+       access cycle of an APB table write, while it waits, in its free cycle
+       f and at f + 1 and f + 2, timer locked with the stub traffic stopped
+       at the reset and unlocked, master holding or dropping the write
+     - The written entry keeps its old word after a fall before the first
+       access cycle, holds its old or new word with its check bits after a
+       fall from the first access cycle to f, and holds the new word after a
+       later fall, because the write took at the edge that ended f. Every
+       other word of every pair is unchanged, and a held write completes with
+       ``PSLVERR`` in the first cycle out of reset and writes nothing after it
      - A1, A2, A3
    * - ``writeback_reset``
      - ``rst_ni`` falling around the free cycle of a pending write-back found
@@ -1370,9 +1374,11 @@ tests changed for it or with ``low_word_reset``.
        three
      - The high-word write completes with ``PSLVERR`` in its first access
        cycle (the first cycle out of reset when held). Its entry keeps its
-       old word, except that a fall from the first access cycle to the
-       completion cycle may leave H over L whole with its check bits, as
-       the Reset section allows for a pending write. All 2,304 words and
+       old word after a fall in the setup cycle. A fall from the first access
+       cycle to the table cycle f may leave H over L whole with its check
+       bits, as the Reset section allows for a pending write. A fall in the
+       completion cycle f + 1 must leave H over L with its check bits,
+       because the write took at the edge that ended f. All 2,304 words and
        every APB outcome equal the model's, L and H written again both take,
        and twelve full events leave as the model predicts
      - A2

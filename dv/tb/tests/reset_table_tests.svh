@@ -5,7 +5,8 @@
 // verilator lint_off UNUSEDSIGNAL
 // A reset that meets a table write may leave either the old or the new word in the entry. The test
 // reads the word from the RAM model after the reset, checks that it is one of the two with its own
-// check bits, and hands the one it found to the model.
+// check bits, and hands the one it found to the model. A write whose table cycle ended before
+// rst_ni fell must have taken.
 virtual class bht_reset_table_test extends bht_table_test;
   longint lock_point;
   bit traffic_locked;
@@ -108,6 +109,25 @@ virtual class bht_reset_table_test extends bht_table_test;
                index,
                word,
                old_word,
+               new_word
+               ));
+    env.model.table_settle(pair, index, seen);
+  endtask
+
+  // the write took at the edge that ended its table cycle, before the fall
+  task settle_written(int pair, int index, bit [CodeWidth-1:0] new_word, string what,
+                      output bit [CodeWidth-1:0] seen);
+    logic [CodeWidth-1:0] word;
+    env.table_peek(pair, index, word);
+    seen = new_word;
+    if (word === new_word) tally({what, " done before the reset"});
+    else
+      env.fail($sformatf(
+               "%s: pair %0d entry %0d holds %h after the reset, expected the new word %h",
+               what,
+               pair,
+               index,
+               word,
                new_word
                ));
     env.model.table_settle(pair, index, seen);
@@ -257,8 +277,9 @@ class bht_table_write_reset_test extends bht_reset_table_test;
       end
       begin
         env.wait_until(first_out);
-        if (r <= f + 1) settle(pair, index, old_code, new_code, "write", seen);
-        else seen = new_code;
+        if (r > f) settle_written(pair, index, new_code, "write", seen);
+        else if (r >= a) settle(pair, index, old_code, new_code, "write", seen);
+        else seen = old_code;
         env.wait_until(first_out + 1);
         expect_word(pair, index, seen, {what, ", first cycle out of reset"});
       end
@@ -708,17 +729,10 @@ class bht_low_word_reset_test extends bht_reset_table_test;
       env.fail($sformatf("%s: pair %0d entry %0d is not clean", what, pair, index));
   endfunction
 
-  function void expect_refused(bht_apb_item item, longint first_access, string what,
-                               string outcome);
+  // the environment checks that the refusal comes in the first cycle out of reset
+  function void expect_refused(bht_apb_item item, string what, string outcome);
     if (item.dropped) env.fail({what, ": the held high word was dropped"});
-    else if (item.done_cycle != first_access || !item.slverr)
-      env.fail($sformatf(
-               "%s: high word completed at %0d with PSLVERR %0d, expected %0d with PSLVERR 1",
-               what,
-               item.done_cycle,
-               item.slverr,
-               first_access
-               ));
+    else if (!item.slverr) env.fail({what, ": the held high word completed without PSLVERR"});
     else tally(outcome);
   endfunction
 
@@ -791,7 +805,8 @@ class bht_low_word_reset_test extends bht_reset_table_test;
       end
       begin
         env.wait_until(first_out);
-        if (r >= a) settle(pair, index, old_code, code_of(entry), "held write", seen);
+        if (r > f) settle_written(pair, index, code_of(entry), "held write", seen);
+        else if (r >= a) settle(pair, index, old_code, code_of(entry), "held write", seen);
         else seen = old_code;
       end
       begin
@@ -803,7 +818,7 @@ class bht_low_word_reset_test extends bht_reset_table_test;
 
     // the reset emptied the holding register, so the write fails in the first cycle out of reset
     // and the entry keeps what the reset left in it
-    expect_refused(item, first_out, what, {"refused after a fall in the ", place});
+    expect_refused(item, what, {"refused after a fall in the ", place});
     env.wait_cycles(4);
     expect_word(pair, index, seen, what);
     check_all_entries(what);
@@ -824,7 +839,6 @@ class bht_low_word_reset_test extends bht_reset_table_test;
     bit [CodeWidth-1:0] kept;
     bit [31:0] data;
     longint r, first_out, h;
-    bht_apb_item item;
     string what, earlier, busy;
 
     env.commit(env.detector.cfg);
@@ -876,9 +890,9 @@ class bht_low_word_reset_test extends bht_reset_table_test;
       data = entry[31:0];
       register_at(1, table_addr(pair, index, 0), h - 3, data, 4'(urange(0, 14)), 1);
     end
-    item = item_of(1, table_addr(pair, index, 1), entry[63:32]);
-    access_at(item, h);
-    expect_refused(item, h, what, $sformatf("refused after a reset, kind %0d%s", kind, busy));
+    data = entry[63:32];
+    register_at(1, table_addr(pair, index, 1), h, data, 4'hF, 1);
+    tally($sformatf("refused after a reset, kind %0d%s", kind, busy));
     env.wait_cycles(4);
     expect_word(pair, index, kept, what);
     check_all_entries(what);
