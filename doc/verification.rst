@@ -749,13 +749,15 @@ The last column names the design review cases that the test covers.
        unlocked and under traffic, a table write and a table read waiting
        over a reset in mid-traffic
      - Register accesses and low-word table writes complete in their first
-       access cycle, a table write completes at f + 1 and a read at f + 2
-       after the first free table cycle f (3 to 35 and 4 to 36 access
-       cycles). The high-word write waiting over the reset finds the holding
-       register empty and completes with ``PSLVERR`` in the first cycle out
-       of reset, and its entry holds its old word or the whole new one. The
-       waiting read restarts there and returns the kept entry. Events around
-       each reset leave whole or not at all
+       access cycle. A table write completes at f + 1 and a read at f + 3,
+       where f is the first free table cycle after the first access cycle,
+       and every table access is also held to the specified 3 to 35 access
+       cycles for a write and 5 to 37 for a read. The high-word write
+       waiting over the reset finds the holding register empty and completes
+       with ``PSLVERR`` in the first cycle out of reset, and its entry holds
+       its old word or the whole new one. The waiting read restarts there
+       and returns the kept entry. Events around each reset leave whole or
+       not at all
      - X3
    * - ``apb_errors``
      - 72
