@@ -749,13 +749,15 @@ The last column names the design review cases that the test covers.
        unlocked and under traffic, a table write and a table read waiting
        over a reset in mid-traffic
      - Register accesses and low-word table writes complete in their first
-       access cycle, a table write completes at f + 1 and a read at f + 2
-       after the first free table cycle f (3 to 35 and 4 to 36 access
-       cycles). The high-word write waiting over the reset finds the holding
-       register empty and completes with ``PSLVERR`` in the first cycle out
-       of reset, and its entry holds its old word or the whole new one. The
-       waiting read restarts there and returns the kept entry. Events around
-       each reset leave whole or not at all
+       access cycle. A table write completes at f + 1 and a read at f + 3,
+       where f is the first free table cycle after the first access cycle,
+       and every table access is also held to the specified 3 to 35 access
+       cycles for a write and 5 to 37 for a read. The high-word write
+       waiting over the reset finds the holding register empty and completes
+       with ``PSLVERR`` in the first cycle out of reset, and its entry holds
+       its old word or the whole new one. The waiting read restarts there
+       and returns the kept entry. Events around each reset leave whole or
+       not at all
      - X3
    * - ``apb_errors``
      - 72
@@ -1078,7 +1080,10 @@ specification. The mutants of a unit run against its testbench.
        bend ranges, the peak list, the regression, the first estimate and
        the vertex histogram, the lock, truncation of the 73rd copy, every
        link status, commit and table write timing, frames cut by a re-lock
-       and a reset, stub identities, and the duplicate and ownership rules
+       and a reset, a high-word write held over a reset that falls after its
+       table cycle (its entry and the lookup copy take the new word) and one
+       that falls before it, stub identities, and the duplicate and ownership
+       rules
 
 The register file counters are saturated in ``backend`` by two runs. A
 top-level test needs 65,535 events (2,359,260 cycles at the full size) to
@@ -1263,8 +1268,9 @@ The reset tests let ``rst_ni`` fall at a chosen time step inside a cycle,
 late in the cycle more often than not, around table writes, write-backs and
 APB accesses. After each reset they compare every word of the nine tables
 (2,304 words) with the model, where the entry that the reset met must hold its
-old or its new word with its check bits, and they end with twelve full events
-compared word by word.
+old or its new word with its check bits, and the new one when its table cycle
+ended before ``rst_ni`` fell. They end with twelve full events compared word by
+word.
 
 The first four tests were run by hand, outside ``make ci``, on copies of the
 tree each holding one deliberate test bug, with build 1-1 and the seeds of
@@ -1318,13 +1324,16 @@ tests changed for it or with ``low_word_reset``.
      - Own checks
      - Review
    * - ``table_write_reset``
-     - ``rst_ni`` falling at a chosen time step of a cycle while an APB table
-       write waits, in its free cycle f and at f + 1 and f + 2, timer locked
-       with the stub traffic stopped at the reset and unlocked, master
-       holding or dropping the write
-     - The written entry holds its old or new word with its check bits, every
-       other word of every pair unchanged, a held write completes with
-       ``PSLVERR`` in the first cycle out of reset and writes nothing
+     - ``rst_ni`` falling at a chosen time step of a cycle before the first
+       access cycle of an APB table write, while it waits, in its free cycle
+       f and at f + 1 and f + 2, timer locked with the stub traffic stopped
+       at the reset and unlocked, master holding or dropping the write
+     - The written entry keeps its old word after a fall before the first
+       access cycle, holds its old or new word with its check bits after a
+       fall from the first access cycle to f, and holds the new word after a
+       later fall, because the write took at the edge that ended f. Every
+       other word of every pair is unchanged, and a held write completes with
+       ``PSLVERR`` in the first cycle out of reset and writes nothing after it
      - A1, A2, A3
    * - ``writeback_reset``
      - ``rst_ni`` falling around the free cycle of a pending write-back found
@@ -1367,9 +1376,11 @@ tests changed for it or with ``low_word_reset``.
        three
      - The high-word write completes with ``PSLVERR`` in its first access
        cycle (the first cycle out of reset when held). Its entry keeps its
-       old word, except that a fall from the first access cycle to the
-       completion cycle may leave H over L whole with its check bits, as
-       the Reset section allows for a pending write. All 2,304 words and
+       old word after a fall in the setup cycle. A fall from the first access
+       cycle to the table cycle f may leave H over L whole with its check
+       bits, as the Reset section allows for a pending write. A fall in the
+       completion cycle f + 1 must leave H over L with its check bits,
+       because the write took at the edge that ended f. All 2,304 words and
        every APB outcome equal the model's, L and H written again both take,
        and twelve full events leave as the model predicts
      - A2
