@@ -1516,7 +1516,9 @@ module tb_backend;
   // register file stimulus and checks
   regfile_model model;
   logic [63:0] lut_table[9][256];
+  logic [63:0] lut_stored[9][256];
   bit lut_busy;
+  bit lut_hold_off;
   bit reg_done;
   int lut_delay;
   bit increments_on;
@@ -1527,9 +1529,10 @@ module tb_backend;
 
   // Geometry table stand-in. It takes the request in a free cycle, at once while
   // locked and after a random wait while unlocked, and acknowledges one cycle later.
-  // A write fails when its code word is uncorrectable. A read gives its entry two
-  // cycles after the acknowledge and fails at random. The error lines carry noise
-  // in every other cycle.
+  // A write stores the decoded code word in lut_stored, the table as the design
+  // wrote it, and fails without storing when the word is uncorrectable. A read gives
+  // its stored entry two cycles after the acknowledge and fails at random. The error
+  // lines carry noise in every other cycle.
   bit lut_taken;
   int lut_request_cycles;
   int lut_data_wait;
@@ -1561,15 +1564,18 @@ module tb_backend;
       lut_ack[lut_req.pair] = 1'b1;
       if (lut_req.write) begin
         logic [63:0] corrected;
-        lut_error[lut_req.pair] = hsiao_model::decode(lut_req.wcode, corrected) == 2;
+        bit uncorrectable;
+        uncorrectable = hsiao_model::decode(lut_req.wcode, corrected) == 2;
+        lut_error[lut_req.pair] = uncorrectable;
+        if (!uncorrectable) lut_stored[lut_req.pair][lut_req.index] = corrected;
       end else begin
         lut_data_wait = 2;
         lut_data_pair = int'(lut_req.pair);
         lut_read_bad = $urandom_range(5) == 0;
-        lut_data = lut_read_bad ? {$urandom, $urandom} : lut_table[lut_req.pair][lut_req.index];
+        lut_data = lut_read_bad ? {$urandom, $urandom} : lut_stored[lut_req.pair][lut_req.index];
       end
       lut_taken = 0;
-    end else if (lut_req.req && !lut_busy) begin
+    end else if (lut_req.req && !lut_busy && !lut_hold_off) begin
       if (lut_delay == 0 || locked) begin
         lut_taken = 1;
         lut_delay = $urandom_range(3);
@@ -1833,6 +1839,10 @@ module tb_backend;
                      lut_req, pair, entry, model.hold);
             end
             if (code_flips < 2) lut_table[pair][entry] = {pwdata, model.hold};
+            if (lut_stored[pair][entry] !== lut_table[pair][entry]) begin
+              $fatal(1, "table write at cycle %0d stored %h in pair %0d entry %0d, want %h", cycle,
+                     lut_stored[pair][entry], pair, entry, lut_table[pair][entry]);
+            end
           end
           if ((a & 'hFFFC) == 'h10) model.scrub = pwdata[0];
           if (a >= 'h100 && a < 'h140) begin
@@ -2055,7 +2065,9 @@ module tb_backend;
     failed_reads = 0;
     refused_high_words = 0;
     desc = '0;
+    lut_hold_off = 0;
     foreach (lut_table[p, i]) lut_table[p][i] = {$urandom, $urandom};
+    lut_stored = lut_table;
 
     // access pending when reset ends completes in the first cycle out of reset
     rst_n = 1'b0;
@@ -2277,11 +2289,7 @@ module tb_backend;
       begin
         wait (cycle == reset_cycle);
         #3;
-        rst_n  = 1'b0;
-        locked = 1'b0;
-        repeat (4) @(posedge clk);
-        #2;
-        rst_n = 1'b1;
+        reset_pulse(0);
       end
     join
   endtask
@@ -2330,7 +2338,7 @@ module tb_backend;
   endtask
 
   // A table write with its expected outcome. A refused write must raise no table
-  // request, and the entry must read back as the model holds it.
+  // request.
   task automatic table_write(input logic [15:0] addr, input logic [31:0] data, input bit fail,
                              input string what);
     int requests;
@@ -2342,19 +2350,28 @@ module tb_backend;
     if (fail && lut_request_cycles != requests) $fatal(1, "%s: table request raised", what);
   endtask
 
+  // The entry that the stand-in stored from the design's write requests must equal
+  // want, and so must the model's entry, which both read-backs are compared with.
   task automatic expect_entry(input int pair, input int entry, input logic [63:0] want,
                               input string what);
+    if (lut_stored[pair][entry] !== want) begin
+      $fatal(1, "%s: pair %0d entry %0d written as %h, want %h", what, pair, entry,
+             lut_stored[pair][entry], want);
+    end
     if (lut_table[pair][entry] !== want) begin
-      $fatal(1, "%s: pair %0d entry %0d holds %h, want %h", what, pair, entry,
+      $fatal(1, "%s: model of pair %0d entry %0d holds %h, want %h", what, pair, entry,
              lut_table[pair][entry], want);
     end
     apb(0, 16'h4000 + 16'('h800 * pair + 8 * entry), 0);
     apb(0, 16'h4004 + 16'('h800 * pair + 8 * entry), 0);
   endtask
 
-  task automatic reset_pulse();
-    @(posedge clk);
-    #3;
+  // the reset falls 3 ns after the next edge, or at once without align
+  task automatic reset_pulse(input bit align = 1'b1);
+    if (align) begin
+      @(posedge clk);
+      #3;
+    end
     rst_n  = 1'b0;
     locked = 1'b0;
     repeat (4) @(posedge clk);
@@ -2366,6 +2383,8 @@ module tb_backend;
   task automatic table_writes_after_reset();
     logic [15:0] low;
     logic [63:0] entry;
+    int requests;
+    int waited;
     low = 16'h4000 + 16'('h800 * 4 + 8 * 33);
 
     table_write(low, 32'h1111_0001, 0, "low word of a pair");
@@ -2378,20 +2397,46 @@ module tb_backend;
     table_write(low + 4, 32'h2222_0002, 1, "high word after a reset");
     expect_entry(4, 33, entry, "high word after a reset");
 
+    // reset in the first access cycle, before the table request
     table_write(low, 32'h1111_0003, 0, "low word before a held high word");
     fork
       table_write(low + 4, 32'h2222_0003, 1, "high word held over a reset");
       begin
         wait (psel && penable);
         #1;
-        rst_n  = 1'b0;
-        locked = 1'b0;
-        repeat (4) @(posedge clk);
-        #2;
-        rst_n = 1'b1;
+        reset_pulse(0);
       end
     join
     expect_entry(4, 33, entry, "high word held over a reset");
+
+    // reset with the table request raised and not acknowledged
+    table_write(low, 32'h1111_0005, 0, "low word before a pending high word");
+    lut_hold_off = 1;
+    fork
+      apb(1, low + 4, 32'h2222_0005);
+      begin
+        waited = 0;
+        while (lut_req.req !== 1'b1) begin
+          @(posedge clk);
+          #1;
+          waited++;
+          if (waited > 8) $fatal(1, "high word pending over a reset: no table request");
+        end
+        reset_pulse();
+        requests = lut_request_cycles;
+        @(negedge clk);
+        if (pready !== 1'b1 || pslverr !== 1'b1) begin
+          $fatal(1, "high word pending over a reset: PREADY %b PSLVERR %b after the reset", pready,
+                 pslverr);
+        end
+      end
+    join
+    lut_hold_off = 0;
+    repeat (4) @(posedge clk);
+    if (lut_request_cycles != requests) begin
+      $fatal(1, "high word pending over a reset: table request after the reset");
+    end
+    expect_entry(4, 33, entry, "high word pending over a reset");
 
     table_write(low, 32'h1111_0004, 0, "low word after a reset");
     table_write(low + 4, 32'h2222_0004, 0, "high word after a reset and a low word");
