@@ -263,6 +263,12 @@ module bht_regfile_chk
   ))
   else $error("holding register full flag not set by a low-word table write alone");
 
+  // Not disabled by the reset, so that a flag that the reset leaves set fails in
+  // the first cycle out of reset.
+  full_cleared_by_reset :
+  assert property (@(posedge clk_i) !rst_ni |=> !hold_full_q)
+  else $error("holding register full flag not cleared by the reset");
+
   // a high-word table write with no low word since the reset
   high_write_when_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
