@@ -218,7 +218,8 @@ GATE_UPSET_UNITS := bht_regfile bht_reset_sync
 GATE_UPSET_SEED ?= 1
 GATE_UPSET_CASES_bht_regfile := staging_copy1_bit425 active_copy2_bit300 scrub_copy0 pending_copy1 \
   hold_copy2_bit7 hold_full_copy1 request_copy0_valid
-GATE_UPSET_CONTROLS_bht_regfile := staging_vote_bit425 active_vote_bit300 scrub_vote
+GATE_UPSET_CONTROLS_bht_regfile := staging_vote_bit425 active_vote_bit300 scrub_vote \
+  hold_full_vote
 GATE_UPSET_CASES_bht_reset_sync := chain0_meta chain1_meta chain2_meta chain0_last chain1_last \
   chain2_last chain2_last_reset chain0_meta_release chain1_last_release
 GATE_UPSET_CONTROLS_bht_reset_sync := vote vote_release

@@ -326,6 +326,14 @@ task automatic upset(string name, bit on);
     end else begin
       force u_upset.u_tmr_scrub.q_o = 1'b1;
     end
+  end else if (name == "hold_full_vote") begin
+    if (!on) begin
+      release u_upset.u_tmr_hold_full.q_o;
+    end else if (u_upset.u_tmr_hold_full.q_o) begin
+      force u_upset.u_tmr_hold_full.q_o = 1'b0;
+    end else begin
+      force u_upset.u_tmr_hold_full.q_o = 1'b1;
+    end
   end else begin
     $fatal(1, "gate upset: no case %s for bht_regfile", name);
   end
