@@ -1064,7 +1064,9 @@ specification. The mutants of a unit run against its testbench.
        mid-frame, register accesses against a register model, with an
        access pending when reset ends, table accesses that fail on an
        uncorrectable word or entry, high-word writes before any low word,
-       after a reset that followed a low word and held over a reset, upsets of the held code word and of one
+       after a reset that followed a low word and held over a reset, also
+       with its table request raised and unanswered when the reset falls,
+       the table as the design wrote it compared with the model, upsets of the held code word and of one
        copy of each protected register, and every register file counter run
        to saturation and cleared
    * - ``vertex_hist``
@@ -1676,7 +1678,9 @@ their checkers start after the first three clock edges.
        disagreement one cycle later (``scrub_from_next_cycle``,
        ``scrub_only_by_write``, ``hold_only_by_low_write``,
        ``full_by_low_write``, ``high_write_when_empty``,
-       ``upset_registered_once``). An access in the first cycle out of reset
+       ``upset_registered_once``). The flag is clear in the cycle after every
+       reset cycle (``full_cleared_by_reset``, not disabled in reset). An
+       access in the first cycle out of reset
        completes or raises its table request
        (``register_access_after_reset``, ``table_access_after_reset``). The
        re-lock pulse lasts one cycle (``relock_single_cycle``), the active
@@ -2703,7 +2707,7 @@ limit (ten times the unchanged run plus 60 s), a failed proof, a row that
 cannot be placed, and more than two waivers. A row that does not build or
 whose line is gone fails nothing and is then taken out of the table.
 
-The table has 52 rows, 27 in control and 25 in data logic. The ``make ci``
+The table has 53 rows, 28 in control and 25 in data logic. The ``make ci``
 run of the Runs section ran the first 41 of them, killed 30, proved 9
 equivalent and found none surviving. Two are waived: M013, which changes only
 an elaboration check of ``bht_accumulator`` (its ``$error`` fails lint and
@@ -2722,7 +2726,10 @@ from the write error, and ``dv/mutants/run.sh one M057`` killed it with
 seed 1 of ``backend``, whose first high-word write before any low word saw
 no ``PREADY`` in its first access cycle. The four older rows of
 ``bht_regfile.sv`` (M024, M028, M051 and M052) were run again on the changed
-file and killed.
+file and killed. M058 takes the reset away from the full flag, so a low
+word written before a reset still counts as held after it, and seed 1 of
+``backend`` killed it through ``full_cleared_by_reset`` at the first reset in
+traffic.
 
 .. list-table::
    :header-rows: 1
@@ -2998,9 +3005,13 @@ copies of the unit's netlist in Icarus from reset with the same inputs, and in
 the second forces one net to its opposite value over one rising edge. A case
 upsets one copy of a protected register and must leave every output of the
 two copies equal, with the upset counted as often as the unit's file in
-``dv/gate`` says. A control upsets the vote that feeds all three copies, as a
-register without copies would be upset, and must change an output, which
-shows that the comparison sees an upset. ``GATE_UPSET_UNITS`` names the units
+``dv/gate`` says. A control forces the voted output over the same edge and
+must change an output, which shows that the comparison sees a wrong value of
+that register. The copies reload from a vote of their own in the netlist, so
+a control lasts one cycle and shows only where the register is read in that
+cycle. The control of the full flag changes ``PREADY`` and ``PSLVERR``
+because a high-word write is in its access phase at the forced edge with the
+seed of ``GATE_UPSET_SEED``. ``GATE_UPSET_UNITS`` names the units
 with a case file, and ``make gate`` runs them after the other two checks.
 
 .. list-table:: Gate-level upset cases
@@ -3013,7 +3024,8 @@ with a case file, and ``make gate`` runs them after the other two checks.
      - one copy of a bit of the staging set, the active set, ``SCRUB``,
        ``COMMIT_PENDING``, the holding register, its full flag and the table
        request's valid bit, under random APB traffic and table answers
-     - the vote of the staging set, the active set and ``SCRUB``
+     - the vote of the staging set, the active set, ``SCRUB`` and the full
+       flag
    * - ``bht_reset_sync``
      - each flop of each chain, counted once, and a last flop in a second
        reset and a flop over the edge that releases it, not counted

@@ -211,9 +211,10 @@ gate: gate-tools
 # upset check, two copies of a unit's netlist in Icarus from reset with the same inputs; in the
 # second, one net is forced to its opposite value over one rising edge. A case upsets one copy of
 # a protected register and must leave every output equal and be counted as often as the unit's
-# file in dv/gate says. A control upsets the vote that feeds all three copies, as a register
-# without copies would be upset, and must change an output, which shows that the comparison sees
-# an upset.
+# file in dv/gate says. A control forces the voted output over the same edge and must change an
+# output, which shows that the comparison sees a wrong value of that register. The copies reload
+# from a vote of their own in the netlist, so a control lasts one cycle and shows only where the
+# register is read in that cycle.
 GATE_UPSET_UNITS := bht_regfile bht_reset_sync
 GATE_UPSET_SEED ?= 1
 GATE_UPSET_CASES_bht_regfile := staging_copy1_bit425 active_copy2_bit300 scrub_copy0 pending_copy1 \

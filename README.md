@@ -230,10 +230,10 @@ are driven only by flops that a reset changes at a clock edge.
 | `reset_random`: 16 resets a seed of random length at random moments or aimed at table writes, reads and write-backs, with APB traffic, table upsets, the scrubber and stub traffic | seeds 131 to 133 passed | `make test` |
 | `low_word_reset`: 21 high-word writes a seed held over a reset that falls in each of their cycles or issued after a reset that followed the low word, every outcome and all 2,304 table words compared with the model | seeds 124 and 125 passed; both failed on the tree before the full flag | `make test` |
 | Backend unit testbench: high-word writes before any low word, after a reset that followed one and held over a reset | seeds 1 to 3 passed | `make test` (`unit.backend.*`) |
-| Mutant M057, the full flag dropped from the write error, and the four older rows of the register file run again | all five killed by `dv/mutants/run.sh one <id>` | `make ci` (mutants) |
+| Mutants M057 (the full flag dropped from the write error) and M058 (the flag without reset), and the four older rows of the register file run again | all six killed by `dv/mutants/run.sh one <id>` | `make ci` (mutants) |
 | Three-copy register proved in the synchronous and no-reset modes | proved, k-induction depth 4, 3 and 64 bits | `make formal` (`formal.tmr_reg_sync*`, `formal.tmr_reg_none*`) |
 | Synthesis and timing of every unit of build 1-1 (`730e7a6`, the RTL of this tree) | passed: every unit met setup (worst 1.537 ns, ingress), recovery 6.301 ns or more, removal 0.423 ns or more, `rst_ni` to the APB outputs 1.735 ns, three flops for every protected bit, 3,050,712 cells and 568,460 flops in all, 65 minutes with one job beside three layouts. Only the register file's figures differ from those of `69983ab` | `make synth` |
-| Gate level, every unit of build 1-1 | on the netlists of `69983ab` all eleven passed `smoke` and reset from X, and `gate-upset` passed for the register file (9 cases) and the reset synchronizer (11 cases). The register file, whose RTL is the only one changed since, then passed `smoke`, reset from X and `gate-upset` (10 cases, one a copy of the full flag) on a netlist of its present RTL | `make gate-test.<unit>`, `make gate-reset.<unit>`, `make gate-report`, `make gate-upset.<unit>` |
+| Gate level, every unit of build 1-1 | on the netlists of `69983ab` all eleven passed `smoke` and reset from X, and `gate-upset` passed for the register file (9 cases) and the reset synchronizer (11 cases). The register file, whose RTL is the only one changed since, then passed `smoke`, reset from X and `gate-upset` (11 cases, among them a copy of the full flag and a control of its vote) on a netlist of its present RTL | `make gate-test.<unit>`, `make gate-reset.<unit>`, `make gate-report`, `make gate-upset.<unit>` |
 | `.ci/run` on a fresh clone of `daeb69d` (the RTL, tests and scripts of this tree), empty `HOME`, eight cores shared with three layout runs and two gate-level and test builds | 181 runs passed, none failed, 13 skipped or listed; mutants 39 killed, 9 proved, 2 waived, none surviving; coverage 97.2% of lines and 97.0% of branches, 139 of 140 cover points hit and 1 waived; 52 minutes | `make ci` |
 
 The per-unit area and timing tables of the `make synth` run are in the
