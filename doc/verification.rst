@@ -1336,10 +1336,13 @@ tests changed for it or with ``low_word_reset``.
        ``PSLVERR`` in the first cycle out of reset and writes nothing after it
      - A1, A2, A3
    * - ``writeback_reset``
-     - ``rst_ni`` falling around the free cycle of a pending write-back found
-       by the scrubber or a lookup
-     - The entry holds the upset or the corrected word, no other word changes,
-       the scrub pointer restarts at 0
+     - ``rst_ni`` falling at a chosen time step of a cycle, from one cycle
+       before the find of a single-bit upset by the scrubber or a lookup to
+       two cycles after the free cycle wb of its write-back
+     - The entry holds the upset or the corrected word with its check bits
+       after a fall up to wb, and the corrected word after a later fall,
+       because the write-back took at the edge that ended wb. No other word
+       changes, and the scrub pointer restarts at 0
      - A1, A3
    * - ``reset_first_access``
      - Register and table accesses in the first cycle out of reset, held over

@@ -353,11 +353,9 @@ class bht_writeback_reset_test extends bht_reset_table_test;
     bit [CodeWidth-1:0] seen;
     bit [31:0] data;
     bit kept;
-    if (r <= wb + 1) settle(pair, index, upset_code, good_code, "write-back", seen);
-    else begin
-      expect_word(pair, index, good_code, {what, ", written back before the reset"});
-      seen = good_code;
-    end
+    if (r == wb + 1) tally("falls in the cycle after the write-back");
+    if (r > wb) settle_written(pair, index, good_code, "write-back", seen);
+    else settle(pair, index, upset_code, good_code, "write-back", seen);
     kept = seen == upset_code;
     check_all_entries(what);
     check_after_reset(what);
