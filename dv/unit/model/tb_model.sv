@@ -818,11 +818,23 @@ module tb_model;
       expect_equal(slverr, 1, "past the tables");
     endfunction
 
-    // high-word writes held over a reset that falls after their table cycle or before it
-    function void test_held_write_reset();
+    // two reset cycles under a held high-word write of entry 0 of pair 1, then its completion
+    function bit held_over_reset(bit [31:0] high);
       bit slverr;
       bit exact;
       bit [31:0] value;
+      model.reset_assert(cycle);
+      step();
+      step();
+      model.reset_release(cycle);
+      step();
+      step();
+      model.apb_access(cycle, 1'b1, 16'h4804, high, 4'hF, value, slverr, exact);
+      return slverr;
+    endfunction
+
+    // high-word writes held over a reset that falls after their table cycle or before it
+    function void test_held_write_reset();
       start(1'b1, 1'b1);
       write(16'h4000, 32'h1111_2222);
       write(16'h4804, 32'h3333_4444);
@@ -832,14 +844,7 @@ module tb_model;
       step();
       step();
       expect_equal(model.table_state.apb_cycle, cycle - 1, "table cycle before the reset");
-      model.reset_assert(cycle);
-      step();
-      step();
-      model.reset_release(cycle);
-      step();
-      step();
-      model.apb_access(cycle, 1'b1, 16'h4804, 32'h7777_8888, 4'hF, value, slverr, exact);
-      expect_equal(slverr, 1, "held write refused after the reset");
+      expect_equal(held_over_reset(32'h7777_8888), 1, "held write refused after the reset");
       expect_equal(model.table_state.stored[1][0][63:0], 64'h7777_8888_5555_6666,
                    "stored entry of a write past its table cycle");
       expect_equal(model.lut_event.entry[1][0], 64'h7777_8888_5555_6666,
@@ -848,14 +853,8 @@ module tb_model;
 
       write(16'h4000, 32'h9999_AAAA);
       model.apb_begin(cycle, 1'b1, 16'h4804, 32'hBBBB_CCCC, 4'hF);
-      model.reset_assert(cycle);
-      step();
-      step();
-      model.reset_release(cycle);
-      step();
-      step();
-      model.apb_access(cycle, 1'b1, 16'h4804, 32'hBBBB_CCCC, 4'hF, value, slverr, exact);
-      expect_equal(slverr, 1, "held write refused after a reset in its first access cycle");
+      expect_equal(held_over_reset(32'hBBBB_CCCC), 1,
+                   "held write refused after a reset in its first access cycle");
       expect_equal(model.lut_event.entry[1][0], 64'h7777_8888_5555_6666,
                    "lookup entry of a write without a table cycle");
     endfunction
