@@ -247,9 +247,8 @@ The largest step was the distributor's Verilator build (992,247 gates,
 Every row below is a run of `make pnr-<unit>` with the timed reset, printed by
 `make pnr-report`: every net routed, no DRC violation and no negative setup,
 hold, recovery or removal slack at either corner. The commit is the tree the
-run read. The RTL of each unit in that tree is the RTL of this tree, but for
-the register file's row, which predates the holding register's full flag. A
-unit whose clears are all tied off has no recovery or removal check.
+run read. The RTL of each unit in that tree is the RTL of this tree. A unit
+whose clears are all tied off has no recovery or removal check.
 
 | Unit | Size | Cells | Util % | Setup slow / fast (ns) | Hold slow / fast (ns) | Recovery slow / fast (ns) | Removal slow / fast (ns) | Commit |
 |---|---|---|---|---|---|---|---|---|
@@ -271,13 +270,13 @@ unit whose clears are all tied off has no recovery or removal check.
 | `bht_geom` (two SRAM macros) | full | 7,122 | 67.5 | 0.587 / 2.205 | 0.224 / 0.064 | 5.262 / 6.474 | 1.151 / 0.493 | `d5c30c6` |
 | `bht_sector_fifo` | reduced | 27,538 | 38.2 | 0.142 / 1.688 | 0.445 / 0.152 | 5.132 / 6.442 | 0.629 / 0.279 | `69983ab` |
 | `bht_associator` | reduced | 38,718 | 34.7 | 1.451 / 2.198 | 0.367 / 0.105 | 4.192 / 6.076 | 1.262 / 0.538 | `69983ab` |
-| `bht_regfile` | full | 32,201 | 41.1 | 0.389 / 2.034 | 0.414 / 0.138 | 0.945 / 4.812 | 0.628 / 0.286 | `69983ab` |
 | `bht_dup_remover` | reduced | 30,176 | 33.2 | 1.588 / 2.223 | 0.432 / 0.173 | 4.172 / 6.049 | 0.976 / 0.421 | `69983ab` |
 | `bht_merge_output` | reduced | 34,579 | 31.9 | 1.624 / 2.255 | 0.368 / 0.115 | 4.280 / 6.079 | 0.875 / 0.374 | `69983ab` |
 | `bht_merge_intake` | reduced | 27,037 | 54.3 | 1.198 / 2.100 | 0.367 / 0.111 | 4.569 / 6.229 | 0.945 / 0.401 | `69983ab` |
 | `bht_link_align` | full | 30,149 | 42.0 | 0.174 / 1.758 | 0.376 / 0.129 | 3.036 / 5.626 | 1.065 / 0.414 | `8a8d0c0` |
 | `bht_peak_finder` | full | 25,105 | 38.7 | 1.067 / 2.009 | 0.350 / 0.152 | 5.194 / 6.488 | 0.668 / 0.273 | `8a8d0c0` |
 | `bht_estimator_solve` | full | 28,558 | 33.4 | 0.808 / 2.251 | 0.439 / 0.118 | none | none | `8a8d0c0` |
+| `bht_regfile` | full | 32,817 | 41.6 | 0.428 / 1.987 | 0.376 / 0.123 | 0.714 / 4.729 | 1.075 / 0.481 | `730e7a6` |
 
 The units without a row here have no layout with the timed reset yet (see
 Known issues).
@@ -513,10 +512,9 @@ The Gate level section of `doc/verification.rst` has the table.
 
 - Release 1.1 is not declared. Still to run for it: the layouts with the
   timed reset of `bht_estimator_line`, `bht_estimator_numerator` and
-  `bht_estimator_grade` (their rows under Layout predate the timed reset), the
-  layout of the register file with its full
-  flag, and the `.ci/run` timings on two and eight cores with the machine
-  otherwise idle.
+  `bht_estimator_grade` (their rows under Layout predate the timed reset), and
+  the `.ci/run` timings on two and eight cores with the machine otherwise
+  idle.
 - The elaboration check of the table writes looks one register before the
   flops at the macro pins. The timer's flush, which has an asynchronous
   reset, reaches the write-back's load enable two registers back, through
