@@ -131,9 +131,8 @@ again from the release tree and what the others read.
 The first feature after release 1.0 protects the state that outlives an event
 against single-event upsets. It is built, tested at the top level and in the
 geometry unit testbench, proved, synthesized, checked at gate level and
-partly laid out. Release 1.1 is not declared yet, because the layouts with
-the timed reset of some units and the release timings of `.ci/run` are still
-to be run (see Known issues).
+laid out. Release 1.1 is not declared yet, because the release timings of
+`.ci/run` are still to be run (see Known issues).
 
 - Every geometry table entry is stored as 72 bits, the 64-bit entry and 8
   check bits of a (72,64) Hsiao code, in the 256x64 SRAM macro and a 256x8
@@ -277,9 +276,12 @@ whose clears are all tied off has no recovery or removal check.
 | `bht_peak_finder` | full | 25,105 | 38.7 | 1.067 / 2.009 | 0.350 / 0.152 | 5.194 / 6.488 | 0.668 / 0.273 | `8a8d0c0` |
 | `bht_estimator_solve` | full | 28,558 | 33.4 | 0.808 / 2.251 | 0.439 / 0.118 | none | none | `8a8d0c0` |
 | `bht_regfile` | full | 32,817 | 41.6 | 0.428 / 1.987 | 0.376 / 0.123 | 0.714 / 4.729 | 1.075 / 0.481 | `730e7a6` |
+| `bht_estimator_numerator` | full | 30,183 | 38.6 | 1.589 / 2.235 | 0.382 / 0.135 | none | none | `8a8d0c0` |
+| `bht_estimator_line` | full | 22,652 | 32.6 | 1.527 / 2.222 | 0.457 / 0.164 | none | none | `8a8d0c0` |
+| `bht_estimator_grade` | full | 16,644 | 44.9 | 1.264 / 2.238 | 0.404 / 0.140 | none | none | `8a8d0c0` |
 
-The units without a row here have no layout with the timed reset yet (see
-Known issues).
+Every unit and part of `PNR_UNITS` has a row. The rows were printed unit by
+unit, not by one `make pnr-report` over all 28.
 
 ## Layout of the repository
 
@@ -510,11 +512,8 @@ The Gate level section of `doc/verification.rst` has the table.
 
 ## Known issues
 
-- Release 1.1 is not declared. Still to run for it: the layouts with the
-  timed reset of `bht_estimator_line`, `bht_estimator_numerator` and
-  `bht_estimator_grade` (their rows under Layout predate the timed reset), and
-  the `.ci/run` timings on two and eight cores with the machine otherwise
-  idle.
+- Release 1.1 is not declared. Still to run for it: the `.ci/run` timings on
+  two and eight cores with the machine otherwise idle.
 - The elaboration check of the table writes looks one register before the
   flops at the macro pins. The timer's flush, which has an asynchronous
   reset, reaches the write-back's load enable two registers back, through
