@@ -131,8 +131,8 @@ again from the release tree and what the others read.
 The first feature after release 1.0 protects the state that outlives an event
 against single-event upsets. It is built, tested at the top level and in the
 geometry unit testbench, proved, synthesized, checked at gate level and
-laid out. Release 1.1 is not declared yet, because the release timings of
-`.ci/run` are still to be run (see Known issues).
+laid out. Release 1.1 is not declared yet, because the two-core timing of
+`.ci/run` is still to be run (see Known issues).
 
 - Every geometry table entry is stored as 72 bits, the 64-bit entry and 8
   check bits of a (72,64) Hsiao code, in the 256x64 SRAM macro and a 256x8
@@ -233,7 +233,7 @@ are driven only by flops that a reset changes at a clock edge.
 | Three-copy register proved in the synchronous and no-reset modes | proved, k-induction depth 4, 3 and 64 bits | `make formal` (`formal.tmr_reg_sync*`, `formal.tmr_reg_none*`) |
 | Synthesis and timing of every unit of build 1-1 (`730e7a6`, the RTL of this tree) | passed: every unit met setup (worst 1.537 ns, ingress), recovery 6.301 ns or more, removal 0.423 ns or more, `rst_ni` to the APB outputs 1.735 ns, three flops for every protected bit, 3,050,712 cells and 568,460 flops in all, 65 minutes with one job beside three layouts. Only the register file's figures differ from those of `69983ab` | `make synth` |
 | Gate level, every unit of build 1-1 | on the netlists of `69983ab` all eleven passed `smoke` and reset from X, and `gate-upset` passed for the register file (9 cases) and the reset synchronizer (11 cases). The register file, whose RTL is the only one changed since, then passed `smoke`, reset from X and `gate-upset` (11 cases, among them a copy of the full flag and a control of its vote) on a netlist of its present RTL | `make gate-test.<unit>`, `make gate-reset.<unit>`, `make gate-report`, `make gate-upset.<unit>` |
-| `.ci/run` on a fresh clone of `daeb69d` (the RTL, tests and scripts of this tree), empty `HOME`, eight cores shared with three layout runs and two gate-level and test builds | 181 runs passed, none failed, 13 skipped or listed; mutants 39 killed, 9 proved, 2 waived, none surviving; coverage 97.2% of lines and 97.0% of branches, 139 of 140 cover points hit and 1 waived; 52 minutes | `make ci` |
+| `.ci/run` on a fresh clone of `39b6732` (the RTL, tests and scripts of this tree), empty `HOME` and an empty cache, eight cores with the machine otherwise idle | 183 runs passed, none failed, 13 skipped or listed; mutants 41 killed, 9 proved, 2 waived, none surviving (M003 gone); coverage 97.2% of lines and 97.0% of branches, 140 of 141 cover points hit and 1 waived; 45 minutes (334 minutes of CPU time) | `make ci` |
 
 The per-unit area and timing tables of the `make synth` run are in the
 Synthesis and timing section of `doc/architecture.rst`. The gate-level checks
@@ -512,8 +512,10 @@ The Gate level section of `doc/verification.rst` has the table.
 
 ## Known issues
 
-- Release 1.1 is not declared. Still to run for it: the `.ci/run` timings on
-  two and eight cores with the machine otherwise idle.
+- Release 1.1 is not declared. Still to run for it: the `.ci/run` timing on
+  two cores with the machine otherwise idle. On eight cores it took 45
+  minutes (Checks of the change), against 13 minutes for release 1.0, so the
+  two-core run may not stay inside CI's two-hour limit.
 - The elaboration check of the table writes looks one register before the
   flops at the macro pins. The timer's flush, which has an asynchronous
   reset, reaches the write-back's load enable two registers back, through
