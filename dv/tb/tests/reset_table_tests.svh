@@ -133,6 +133,15 @@ virtual class bht_reset_table_test extends bht_table_test;
     env.model.table_settle(pair, index, seen);
   endtask
 
+  // the word that a fall at r left in an entry whose write has its first access cycle a and its
+  // table cycle f: the old word before a, the new one after f and either in between
+  task settle_at(int pair, int index, bit [CodeWidth-1:0] old_word, bit [CodeWidth-1:0] new_word,
+                 longint a, longint f, longint r, string what, output bit [CodeWidth-1:0] seen);
+    if (r > f) settle_written(pair, index, new_word, what, seen);
+    else if (r >= a) settle(pair, index, old_word, new_word, what, seen);
+    else seen = old_word;
+  endtask
+
   task expect_word(int pair, int index, bit [CodeWidth-1:0] expected, string what);
     logic [CodeWidth-1:0] word;
     env.table_peek(pair, index, word);
@@ -277,9 +286,7 @@ class bht_table_write_reset_test extends bht_reset_table_test;
       end
       begin
         env.wait_until(first_out);
-        if (r > f) settle_written(pair, index, new_code, "write", seen);
-        else if (r >= a) settle(pair, index, old_code, new_code, "write", seen);
-        else seen = old_code;
+        settle_at(pair, index, old_code, new_code, a, f, r, "write", seen);
         env.wait_until(first_out + 1);
         expect_word(pair, index, seen, {what, ", first cycle out of reset"});
       end
@@ -354,8 +361,7 @@ class bht_writeback_reset_test extends bht_reset_table_test;
     bit [31:0] data;
     bit kept;
     if (r == wb + 1) tally("falls in the cycle after the write-back");
-    if (r > wb) settle_written(pair, index, good_code, "write-back", seen);
-    else settle(pair, index, upset_code, good_code, "write-back", seen);
+    settle_at(pair, index, upset_code, good_code, 0, wb, r, "write-back", seen);
     kept = seen == upset_code;
     check_all_entries(what);
     check_after_reset(what);
@@ -803,9 +809,7 @@ class bht_low_word_reset_test extends bht_reset_table_test;
       end
       begin
         env.wait_until(first_out);
-        if (r > f) settle_written(pair, index, code_of(entry), "held write", seen);
-        else if (r >= a) settle(pair, index, old_code, code_of(entry), "held write", seen);
-        else seen = old_code;
+        settle_at(pair, index, old_code, code_of(entry), a, f, r, "held write", seen);
       end
       begin
         low = entry[31:0];
