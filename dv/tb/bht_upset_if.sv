@@ -217,28 +217,36 @@ interface bht_upset_if (
   int flips_made;
 
   // Flips are made two time units after a rising edge, so each lands in the cycle that the next
-  // edge ends, away from every edge and from the testbench's own steps. They are made by this
-  // process because Verilator 5.052 rejects a write into a design flop from a task that a class
-  // calls through a virtual interface, and a flip made in the time step of an edge can miss the
-  // logic that compares the copies.
+  // edge ends, away from every edge and from the testbench's own steps. They are made by a
+  // process without delays, woken by a strobe that a process with a delay toggles: Verilator
+  // evaluates again, after every delay that ends, the logic that reads what a process with
+  // delays writes, which for the flopped state of the design is nearly all of it. Verilator
+  // 5.052 also rejects a write into a design flop from a task that a class calls through a
+  // virtual interface, and a flip made in the time step of an edge can miss the logic that
+  // compares the copies.
+  logic flip_strobe = 1'b0;
+
   initial
     forever begin
       @(posedge clk);
-      #2;
-      for (int n = 0; n < flips_waiting; n++) begin
-        flip_t item;
-        item = flip_slots[n];
-        case (item.kind)
-          FlipTable: apply_table(int'(item.unit), int'(item.index), item.mask);
-          FlipState: apply_state(group_names[item.group], int'(item.unit), int'(item.index));
-          FlipCopy:
-          apply_copy(group_names[item.group], int'(item.unit), int'(item.copy), int'(item.index));
-          default: apply_chain(int'(item.unit), int'(item.index));
-        endcase
-      end
-      flips_made += flips_waiting;
-      flips_waiting = 0;
+      #2 flip_strobe = !flip_strobe;
     end
+
+  always @(flip_strobe) begin
+    for (int n = 0; n < flips_waiting; n++) begin
+      flip_t item;
+      item = flip_slots[n];
+      case (item.kind)
+        FlipTable: apply_table(int'(item.unit), int'(item.index), item.mask);
+        FlipState: apply_state(group_names[item.group], int'(item.unit), int'(item.index));
+        FlipCopy:
+        apply_copy(group_names[item.group], int'(item.unit), int'(item.copy), int'(item.index));
+        default: apply_chain(int'(item.unit), int'(item.index));
+      endcase
+    end
+    flips_made += flips_waiting;
+    flips_waiting = 0;
+  end
 
   // returns once the flip is made, in the cycle after the one in which it was asked for
   task automatic post(flip_kind_e kind, string group, int unit, int copy, int index,
