@@ -1121,7 +1121,9 @@ Upset tests
 Upsets are made by the testbench from outside the design, never through a
 port, parameter or define of the block. A table word is flipped in the array
 of the RAM model, and one bit of one copy of a three-copy register, or one bit
-of a single-copy group, is inverted by hierarchical reference. The model keeps
+of a single-copy group, is inverted by hierarchical reference, two time units
+after the rising edge that follows the request, by a process of the upset
+interface without delays. The model keeps
 each table as code words and predicts every correction, find, table drop,
 trailer flag, sweep and corrected upset that the interface specification
 defines. Each test below checks every output word against the model, and the

@@ -99,7 +99,7 @@ the release tree described under Release checks and Results.
 | Line and branch coverage of `rtl/` | 90% each | 97.0% of the lines and 96.7% of the branches, no exclusion | `make coverage` |
 | Cover points of the test plan | every point | 96 of 96, no waiver | `make coverage` |
 | One-line RTL faults | 30, none surviving, at most two waived | 41 rows, 30 killed, 9 proved equivalent, 2 waived, none surviving | `make mutants` |
-| Run time of the extended CI | about half an hour | 42 minutes on two cores (missed, see Known issues) and 13 minutes on eight | `make ci` |
+| Run time of the extended CI | about half an hour | 42 minutes on two cores and 13 minutes on eight on the release tree (missed; for the present tree see Running and Known issues) | `make ci` |
 | Full-size design synthesized and timed at 80 MHz, slow corner | failing paths fixed in the RTL | every unit met setup before placement, worst slack 1.537 ns, with hold left to the layout (see Synthesis) | `make synth` |
 | Layout at 80 MHz | every net routed, no DRC violation, no negative setup or hold slack at the slow and fast corners | met by all 28 units and parts of `PNR_UNITS`, 22 of them laid out from the release tree (see Layout); `make pnr` not run as one command | `make pnr-<unit>`, `make pnr-report` |
 | Synthesized netlist in one top-level test and out of reset from X | `smoke` passes, every control output known | passed by all eleven units of build 1-1, each on its own (see Gate level); not measured for the whole block, which does not fit Verilator in the memory of this machine | `make gate`, `make gate-report` |
@@ -131,8 +131,8 @@ again from the release tree and what the others read.
 The first feature after release 1.0 protects the state that outlives an event
 against single-event upsets. It is built, tested at the top level and in the
 geometry unit testbench, proved, synthesized, checked at gate level and
-laid out. Release 1.1 is not declared yet, because the two-core timing of
-`.ci/run` is still to be run (see Known issues).
+laid out. The two-core timing of `.ci/run`, its last open check, is in
+Running. Release 1.1 has not been declared.
 
 - Every geometry table entry is stored as 72 bits, the 64-bit entry and 8
   check bits of a (72,64) Hsiao code, in the 256x64 SRAM macro and a 256x8
@@ -325,14 +325,13 @@ Testbench builds go through ccache, with its cache in `build/ccache`, so
 that a mutant recompiles only the module it changes. The C++ of each
 top-level testbench is compiled as 32 concatenated files
 (`TOP_OUTPUT_GROUPS`), because every one of its files loads a precompiled
-header of about 120 MB. A clean run of `.ci/run` on the release tree with an
-empty `HOME` and an empty cache, on two cores of this workplace's 8-core
-machine (`taskset -c 0,1`, so `nproc` gives 2) while the layout and synthesis runs
-were kept on the other six, took 42 minutes and passed 147 runs, failed none
-and skipped or listed 12. The same run on all eight cores, with the machine
-otherwise idle but for one `make pnr-report` at the lowest priority, took
-13 minutes with the same results. Both are inside CI's two-hour limit, and
-the two-core run misses the aim of half an hour.
+header of about 120 MB. A clean run of `.ci/run` on `81360a6` with an empty
+`HOME` and an empty cache, on two cores of this workplace's 8-core machine
+(`taskset -c 0,1`, so `nproc` gives 2) with the other six idle, took 63
+minutes (7,529 s of CPU time) and passed 183 runs, failed none and skipped
+or listed 13, with the mutant table, coverage and cover points as in Checks
+of the change. It is inside CI's two-hour limit and misses the aim of half
+an hour (see Known issues).
 
 ## Builds
 
@@ -512,10 +511,6 @@ The Gate level section of `doc/verification.rst` has the table.
 
 ## Known issues
 
-- Release 1.1 is not declared. Still to run for it: the `.ci/run` timing on
-  two cores with the machine otherwise idle. On eight cores it took 45
-  minutes (Checks of the change), against 13 minutes for release 1.0, so the
-  two-core run may not stay inside CI's two-hour limit.
 - The elaboration check of the table writes looks one register before the
   flops at the macro pins. The timer's flush, which has an asynchronous
   reset, reaches the write-back's load enable two registers back, through
@@ -658,8 +653,11 @@ The Gate level section of `doc/verification.rst` has the table.
   ownership-drop counter, which takes up to 128 per event, is saturated by
   `owner_drop_saturation` after 512 events of 128 drops each (34,615
   cycles in `make test` on build 1-1).
-- `make ci` on two cores misses the half-hour aim, at 42 minutes (see
-  Running).
+- `make ci` on two cores misses the half-hour aim, at 63 minutes for
+  `81360a6` (see Running). Of its 7,529 s of CPU time the top-level runs
+  took 1,748 s and the proofs 513 s. In a run of the tree before it, timed
+  recipe by recipe, the four top-level testbench builds, the unit testbench
+  builds and the mutants took most of the rest.
 - With a `residual_cut` of 0 or 1, single stubs at y = 2047 in layer 0 and
   y = -2048 in layer 6 put the first estimate of layer 6 two units from its
   own stub, so the cut drops an end of the line (case V4 of the design
